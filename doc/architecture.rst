@@ -1,0 +1,171 @@
+Fennimore-MLSE architecture
+===========================
+
+The engine runs one per-survivor Viterbi recursion for many contexts through a single
+pipeline. Every unit that holds per-survivor state owns a ping-pong memory, reads its
+source states when a step issues, and at the select stage copies each new state's
+winning predecessor, updates it and writes it to the other bank. The pipeline has a
+fixed latency and never stalls. All flow control happens before issue.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``fm_regs``
+     - AXI4-Lite slave, pending, frozen and active configuration, build check, tables,
+       status, statistics, interrupt
+   * - ``fm_ingress``
+     - AXI4-Stream input, skid register, per-context sample-pair queues, drops, room
+   * - ``fm_sched``
+     - round-robin step issue over ready contexts, issue cycle sequencing, source
+       addresses
+   * - ``fm_burst``
+     - per-context burst state, step types, traceback jobs, status records, saved state
+   * - ``fm_phase``
+     - per-survivor rotation and second-order phase loop
+   * - ``fm_est``
+     - per-survivor channel taps, residual ISI, LMS update
+   * - ``fm_branch``
+     - candidate errors, branch metrics, subset minimum
+   * - ``fm_acs``
+     - path metrics and valid flags, folded add-compare-select, select bus, best state
+   * - ``fm_smu``
+     - survivor tails, decision ring, block traceback
+   * - ``fm_survivor_buf``
+     - source delay line and butterfly buffer used by every copy-on-select unit
+   * - ``fm_egress``
+     - output FIFO, data and status beats
+   * - ``fm_mlse``
+     - top level with the build configuration as a parameter
+   * - ``fm_mlse_large``, ``fm_mlse_small``
+     - the two shipped builds
+
+Step geometry
+-------------
+
+A step of a context has S·U·P candidates. An issue cycle carries up to LANES of them,
+taken source by source, so it holds G = 2^g survivors, or one survivor spans R = 2^r
+cycles when U·P is above LANES. ``fm_geometry`` in ``fm_pkg`` derives g, r and the
+rest from the configuration record and the build. A step takes 2^(n - g + r) issue
+cycles.
+
+Sources of butterfly t are y·2^(n-k) + t and its destinations are t·U + x. When G is at
+least U, one cycle holds 2^(g - k) whole butterflies, paired by ``fm_source``. When G is
+below U, a butterfly spans U/G cycles (times R) and its destinations leave the ACS G at
+a time over U/G select cycles. ``fm_column`` places every state in one of G column
+memories so that the sources of a cycle and the destinations written in one select
+cycle always fall in distinct columns. ``fm_row`` gives the state's row inside the
+context's slot range. The test ``fm_pkg_tb`` checks both functions exhaustively for
+every legal configuration of both builds.
+
+.. list-table:: Examples (large build)
+   :header-rows: 1
+
+   * - configuration
+     - G
+     - cycles per step
+   * - 64-state QPSK DFSE
+     - 8 (two butterflies)
+     - 8
+   * - 16-state QPSK DFSE
+     - 4
+     - 4
+   * - 4-state TCM 8-PSK (U = 2, P = 2)
+     - 4
+     - 1
+   * - 256-state 16-QAM DFSE
+     - 2
+     - 128
+
+Pipeline contract
+-----------------
+
+Stage numbers are counted from the issue cycle and live in ``fm_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - what happens
+   * - 0 (``StIssue``)
+     - ``fm_sched`` drives the registered issue bus ``fm_issue_t``. Every unit presents
+       its read address {bank, row} for each valid column.
+   * - 1 (``StRead``)
+     - read data of every column memory
+   * - 2
+     - ``fm_smu`` drives the source tails (``fm_tail_t`` per column) to ``fm_est``
+   * - 6 (``StFwd``)
+     - forward bus ``fm_fwd_t`` per column: y' from ``fm_phase``, ISI and f_0 from
+       ``fm_est``. A FINAL cycle instead drives the terminal survivor's values
+       (``fm_final_t``)
+   * - 11 (``StBm``)
+     - ``fm_branch`` drives ``fm_bm_t`` results, result index col·2^xc + (x - x_base)
+   * - 14 (``StSel``)
+     - ``fm_acs`` drives the select bus ``fm_sel_t`` for a butterfly group whose last
+       cycle issued 14 cycles earlier, one select cycle per G destinations
+   * - select + 5 (``StWrite``)
+     - every unit has written each destination of that select cycle to bank
+       ``sel.bank``
+
+The select bus carries ``win_pos``, the winner's place in the butterfly group: the
+source's column when G is at least U, and the predecessor digit y otherwise.
+``fm_survivor_buf`` keeps the source states of a group from the read stage until the
+last select cycle of the group and returns the winner's state for each select lane.
+
+A context's next step may issue StWrite + 2^out cycles after the last issue cycle of
+its previous step (``out`` is ``geom.out_log``), so the read of the new bank always
+follows the last write. For 64-state QPSK that gives 8 + 20 = 28 cycles per step alone,
+or 11.4 Msym/s at 320 MHz.
+
+INIT steps use the same issue pattern as an ordinary step, and every unit writes its
+initial value for each destination on the select bus. A FINAL step is one issue cycle
+with the best state as its only source.
+
+Traceback and output
+--------------------
+
+``fm_burst`` turns end-of-step records (``fm_done_t``) into traceback jobs
+(``fm_tb_req_t``) following the block rule of the interface specification.
+``fm_smu`` walks the decision ring one step per cycle, reverses each block and sends
+symbols and an end-of-burst marker (``fm_sym_t``) to ``fm_egress``, which adds the
+status beats from the record that ``fm_burst`` wrote at FINAL. Output backpressure
+stalls only the traceback. The ring then fills and the scheduler stops issuing for the
+contexts whose rows run out.
+
+Memories
+--------
+
+Memories hold data only. Every per-context control field sits in flops reset by
+``rst_n``. Every memory is a ``fm_ram_1r1w`` or ``fm_ram_1p`` wrapper.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - owner
+     - organisation (large build)
+   * - metric and valid
+     - ``fm_acs``
+     - 8 columns × 2 banks × 512 rows
+   * - tail
+     - ``fm_smu``
+     - 8 columns × 2 banks × 512 rows × 28 bits
+   * - taps
+     - ``fm_est``
+     - 8 columns × 2 banks × 512 rows × 8 complex taps
+   * - phase and frequency
+     - ``fm_phase``
+     - 8 columns × 2 banks × 512 rows × 48 bits
+   * - decision ring
+     - ``fm_smu``
+     - 8 columns × 512 rows × 128 steps
+   * - sample-pair queues
+     - ``fm_ingress``
+     - 64 contexts × 32 pairs
+   * - pending configuration and tables
+     - ``fm_regs``
+     - per context

@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed twice by readers who had no part in it and were given only the
+requirements and the plan. Each finding below has its failing case, its severity, the
+fix now in the design or the reason there is none, and the test or run that covers it.
+A test name refers to an entry of ``dv/tests.list``. The status column says whether that
+test runs and passes on the current design.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - R1
+     - A trained start stored a large metric in every unknown state. With 128-state BPSK
+       a wrong path's metric wraps the modulo compare within a few steps and wins. The
+       first width rule also ignored the candidate add.
+     - high
+     - Per-state valid flags replace the large initial metric. The width rule is
+       (D_max + 1)·4095 < 2^17 with an 18-bit metric.
+     - ``fm_acs_tb`` (maximum branch metrics at the largest D), the candidate-difference
+       assertion in ``fm_acs``, top-level case ``r1_trained_start_max_d``
+     - see known issues
+   * - R2
+     - A new configuration taken at INIT while the previous burst's last traceback still
+       waits decodes the old burst with the new trellis. A half-written pending copy could
+       also be taken.
+     - high
+     - Commit freezes the pending copy (writes refused with SLVERR until INIT takes it).
+       INIT waits until every traceback job of the previous burst has started, and every
+       job carries its own geometry.
+     - ``fm_regs_tb`` (frozen write), top-level case ``r2_reconfigure_between_bursts``
+     - see known issues
+   * - R3
+     - RLS and front-filter memories smaller than the slot pool aliased between contexts.
+     - high
+     - Separate RLS and filter bases, each checked against its own pool and for overlap.
+     - ``fm_regs_tb`` (pool end and overlap refusals)
+     - see known issues
+   * - R4
+     - A context reset in mid-burst turned the rest of the burst into a phantom burst, or
+       a flush deleted the next burst's preamble.
+     - high
+     - Samples are dropped up to and including the interrupted burst's TLAST, later ones
+       are kept, and the drop is counted.
+     - ``fm_control_tb``, top-level case ``r4_disable_mid_burst``
+     - see known issues
+   * - R5
+     - Queue pointers and burst state in RAM survived a reset, and X reached the ports at
+       power-up.
+     - high
+     - Every per-context control field is a flop reset by ``rst_n``. RAMs hold data only.
+     - ``fm_control_tb`` (reset in mid-traffic), top-level case ``reset_mid_traffic``,
+       every test runs from random initial state
+     - see known issues
+   * - R6
+     - The digit-sum column map was not conflict-free (64-state QPSK, 4-state TCM).
+     - high
+     - ``fm_column`` and ``fm_source`` in ``fm_pkg`` (XOR map with butterfly pairing).
+     - ``fm_pkg_tb`` (exhaustive over every legal S, U and G of both builds), throughput
+       case ``throughput_large_8ctx``
+     - ``fm_pkg_tb`` passes
+   * - R7
+     - The select bus carried only a winning column, so units could not tell which source
+       of a multi-cycle butterfly won, and the estimator lacked the winner's tail.
+     - high
+     - The select bus carries ``win_pos`` and y. ``fm_survivor_buf`` holds a whole
+       butterfly group, and the estimator buffers each source's tail with its taps.
+     - ``fm_est_tb`` (G < U in both builds)
+     - see known issues
+   * - R8
+     - The front-filter update used the rotated-frame error and diverged past π/2.
+     - high
+     - The filter gradient uses ε = e·e^(jθ). The front filter is not in this release
+       and its modes are refused by the build check.
+     - planned with the front filter
+     - not built
+   * - R9
+     - A one-step-per-cycle ring read caps traceback below the ingress rate for one-cycle
+       steps.
+     - medium
+     - Planned: ring banked by step parity for two steps per cycle. This release walks
+       one step per cycle, so contexts with one-cycle steps are limited by traceback.
+     - throughput case with 4-state TCM (planned)
+     - open
+   * - R10
+     - The code table could not hold every legal C·U.
+     - medium
+     - C·U is capped at 256 (large) and 64 (small) by the build check. This release
+       carries 32 entries per step and refuses larger coded tables with reason 15.
+     - ``fm_regs_tb`` (table-size refusal)
+     - see known issues
+   * - R11
+     - SOVA could not follow the competitor for U > 2, and the parallel metric difference
+       was never stored.
+     - medium
+     - The ACS outputs y_ru and p_ru, the branch lanes output bm2, and the ring stores
+       both with the metric differences. SOVA itself is not in this release.
+     - planned with SOVA
+     - not built
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - S1
+     - In a coded burst a TAIL step that forced one symbol invalidated every candidate
+       leaving the state in which the data ended, so the correct path was deleted.
+     - high
+     - TAIL steps force the branch label x and leave the parallel symbol free. TRAIN
+       steps still force the symbol.
+     - model self-test, top-level case ``tcm8psk_phase``
+     - see known issues
+   * - S2
+     - With U > 2 one stored runner-up leaves some label bits with saturated LLRs.
+     - medium
+     - The specification's SOVA rule keeps, for each label bit, the best losing candidate
+       that differs in that bit. SOVA is not in this release, so every LLR is hard.
+     - planned with SOVA
+     - not built
+   * - S3
+     - A front filter and channel taps adapting together decay toward zero.
+     - high
+     - While the filter adapts, f_0 is held at 1.0 and excluded from the updates. The
+       front filter is not in this release.
+     - planned with the front filter
+     - not built
+   * - S4
+     - Two disabled contexts committed on the same rows and then enabled overwrite each
+       other, and a disabled context's waiting traceback read another context's rows.
+     - high
+     - The pool check runs at commit and again at enable, against every context that is
+       enabled, frozen or still busy. A disabled context keeps its rows until its last
+       write and traceback job have finished.
+     - ``fm_regs_tb`` (enable re-check)
+     - see known issues
+   * - S5
+     - A full ingress queue held the shared input and starved every other context.
+     - high
+     - ``s_axis_room`` reports per-context room, and a sender that respects it never sees
+       ``s_axis_tready`` low.
+     - ``fm_control_tb`` (one full queue), top-level case ``interleaved_8ctx``
+     - see known issues

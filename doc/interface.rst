@@ -1,0 +1,779 @@
+Fennimore-MLSE interface specification
+======================================
+
+Fennimore-MLSE takes T/2-spaced complex samples of up to 64 carriers (contexts) on one
+AXI4-Stream input, runs a per-survivor-processing Viterbi recursion for each burst of each
+context, and sends hard symbols with bit LLRs and a burst status record on one AXI4-Stream
+output. Software configures every context through AXI4-Lite. Everything the block does is
+visible at these ports, and this document defines it exactly enough to build a bit-exact
+model. The algorithm follows "Per-Survivor Processing: A General Approach to MLSE in
+Uncertain Environments" (Raheli, Polydoros and Tzou), sections III and IV.
+
+Builds
+------
+
+Two builds are shipped. Both have the same ports except for the widths that depend on the
+number of contexts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large build (``fm_mlse_large``)
+     - small build (``fm_mlse_small``)
+   * - trellis states S
+     - up to 256
+     - up to 16
+   * - constellation M
+     - 2, 4, 8, 16
+     - 2, 4, 8
+   * - channel taps (L + 1)
+     - up to 8
+     - up to 4
+   * - T/2 front-filter taps
+     - up to 16
+     - up to 8
+   * - contexts
+     - 64
+     - 8
+   * - branch lanes
+     - 32
+     - 4
+   * - column memories G_max
+     - 8
+     - 1
+   * - RLS estimator
+     - yes (up to 4 taps, 64 states)
+     - no
+   * - survivor slots per bank
+     - 4096
+     - 128
+   * - code table entries (C·U)
+     - 256
+     - 64
+   * - ingress queue per context
+     - 64 samples
+     - 32 samples
+   * - CTX_W
+     - 6
+     - 3
+
+Ports
+-----
+
+One clock drives the block. ``rst_n`` is asserted asynchronously and released
+synchronously inside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 320 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - active-low reset
+   * - ``s_axil_awaddr``, ``s_axil_awvalid``, ``s_axil_awready``
+     - slave
+     - 20
+     - AXI4-Lite write address
+   * - ``s_axil_wdata``, ``s_axil_wstrb``, ``s_axil_wvalid``, ``s_axil_wready``
+     - slave
+     - 32, 4
+     - AXI4-Lite write data
+   * - ``s_axil_bresp``, ``s_axil_bvalid``, ``s_axil_bready``
+     - slave
+     - 2
+     - AXI4-Lite write response
+   * - ``s_axil_araddr``, ``s_axil_arvalid``, ``s_axil_arready``
+     - slave
+     - 20
+     - AXI4-Lite read address
+   * - ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``, ``s_axil_rready``
+     - slave
+     - 32, 2
+     - AXI4-Lite read data
+   * - ``s_axis_tdata``
+     - in
+     - 24
+     - one T/2 sample, I in bits 11:0, Q in bits 23:12, two's complement
+   * - ``s_axis_tuser``
+     - in
+     - CTX_W
+     - context of the sample
+   * - ``s_axis_tlast``, ``s_axis_tvalid``, ``s_axis_tready``
+     - slave
+     - 1
+     - end of burst and handshake
+   * - ``s_axis_room``
+     - out
+     - contexts
+     - per-context queue room, see Ingress flow control
+   * - ``m_axis_tdata``
+     - out
+     - 32
+     - data or status beat
+   * - ``m_axis_tdest``
+     - out
+     - CTX_W
+     - context of the beat
+   * - ``m_axis_tuser``
+     - out
+     - 1
+     - 0 for a data beat, 1 for a status beat
+   * - ``m_axis_tlast``, ``m_axis_tvalid``, ``m_axis_tready``
+     - master
+     - 1
+     - last status beat of a burst and handshake
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``|(GLB_ERR & GLB_IRQ_EN)``
+
+All AXI channels follow the AXI4 handshake rules: a source holds valid and payload until
+ready, and ready may depend on valid.
+
+Reset
+-----
+
+While ``rst_n`` is low and for two cycles after it is sampled high, every ready output
+(``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``, ``s_axis_tready``) is low,
+``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axis_tvalid`` and ``irq`` are low, and
+``s_axis_room`` is zero. A transfer offered in the first cycle after reset is therefore
+held by the sender and accepted once the block leaves reset. After reset every register
+holds its reset value, every context is disabled with no pending, frozen or active
+configuration, every queue is empty and no saved state exists. Memory contents are not
+cleared. Every survivor value is rewritten by the INIT step of the next burst before it
+is read, so stale memory never reaches an output.
+
+Trellis model
+-------------
+
+A context's trellis has S = 2^n states and U = 2^k branches per state. A state holds the
+last branch labels, newest in the low bits. The successor of state s on branch label x is
+d = ((s << k) | x) mod S, and the predecessors of d are p_y = (d >> k) | (y << (n - k))
+for the predecessor digit y = 0 .. U-1.
+
+Each branch selects a subset of the constellation. The subset label is x itself for an
+uncoded context (ν = 0), and ``SUBSET[c·U + x]`` for a coded context, where c = s mod 2^ν
+is the code state of the source s. A subset holds every symbol whose low Z label bits
+equal the subset label, so it has P = M / 2^Z parallel symbols, and parallel symbol p
+has the label ``subset | (p << Z)``.
+
+.. list-table:: Typical settings
+   :header-rows: 1
+
+   * - use
+     - k
+     - Z
+     - ν
+     - S
+   * - DFSE, uncoded
+     - log2 M
+     - log2 M
+     - 0
+     - M^K
+   * - RSSE, uncoded
+     - J
+     - J
+     - 0
+     - 2^(J·K)
+   * - TCM, no ISI state (4-state 8-PSK: k = 1, Z = 2)
+     - coded bits
+     - partition depth
+     - log2 C
+     - C
+   * - TCM with ISI state
+     - coded bits
+     - partition depth
+     - log2 C
+     - 2^max(ν, K·k)
+
+Constellations
+--------------
+
+Points are small integers with Ungerboeck set-partition labels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - point of label l
+   * - 2 (BPSK)
+     - l = 0: (24, 0), l = 1: (-24, 0)
+   * - 4 (QPSK)
+     - l = 0: (17, 17), 1: (-17, 17), 2: (-17, -17), 3: (17, -17)
+   * - 8 (8-PSK)
+     - angle l·45 degrees: (24, 0), (17, 17), (0, 24), (-17, 17), (-24, 0), (-17, -17),
+       (0, -24), (17, -17)
+   * - 16 (16-QAM)
+     - with i = 2·l3 + l1 and q = 2·(l2 xor l3) + (l0 xor l1), the point is
+       (8·(2i - 3), 8·(2q - 3))
+
+Here l0 is the low label bit. The points are listed as (I, Q).
+
+Arithmetic
+----------
+
+All arithmetic is integer. ``rnd(x, s)`` is ``floor((x + 2^(s-1)) / 2^s)``, which is an
+arithmetic right shift by s after adding half an LSB. ``sat_w(x)`` clamps x to the signed
+w-bit range. Complex products are formed exactly before any rounding.
+
+.. list-table:: Stored and exchanged quantities
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - input sample r
+     - 12-bit signed integer per component
+   * - rotated sample y', error e, reconstructed ŝ
+     - 16-bit signed per component, 2 fraction bits
+   * - channel tap f_i
+     - 16-bit signed per component, 13 fraction bits (1.0 is 8192)
+   * - ISI sum
+     - 26-bit signed per component, 13 fraction bits
+   * - branch metric
+     - 12-bit unsigned, saturating at 4095
+   * - path metric
+     - 18-bit modulo
+   * - metric difference
+     - 12-bit unsigned, saturating at 4095
+   * - phase θ
+     - 24-bit unsigned fraction of a turn
+   * - frequency ω
+     - 24-bit signed, same unit per symbol
+   * - gains μ, γ1, γ2
+     - 16-bit unsigned register values
+   * - LLR
+     - 6-bit signed, -31 .. 31
+
+Symbol-spaced input
+~~~~~~~~~~~~~~~~~~~
+
+Samples of a burst are paired in arrival order. Symbol j uses samples 2j and 2j + 1. With
+the front filter bypassed, r_j is sample 2j and sample 2j + 1 is not used.
+
+Rotation
+~~~~~~~~
+
+Every source survivor s rotates r_j by its own phase θ(s). With the table index
+``idx = ((θ + 2^13) >> 14) mod 1024``, ``C = COS[idx]`` and ``S = SIN[idx]``, where
+``COS[i] = floor(16384·cos(2πi/1024) + 0.5)`` and ``SIN[i] = floor(16384·sin(2πi/1024) + 0.5)``:
+
+- y'.re = rnd(r.re·C + r.im·S, 12)
+- y'.im = rnd(r.im·C - r.re·S, 12)
+
+Branch error and metric
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The source's tail holds its last seven symbol labels (three in the small build), label 1
+being the newest. â_i is the point of tail label i. The residual ISI of source s is
+``isi = Σ_{i=1..L} f_i(s)·â_i`` in Q.13. For a candidate symbol a:
+
+- e = sat_16(rnd(y'·2^11 - isi - f_0(s)·a, 11)) per component
+- d2 = e.re² + e.im²
+- bm = min(4095, d2 >> bm_shift)
+
+Candidate validity
+~~~~~~~~~~~~~~~~~~
+
+A candidate (source s, branch label x, parallel index p) is allowed in a DATA step. In a
+TRAIN step only the candidate whose symbol label equals the known preamble symbol is
+allowed. In a TAIL step only candidates with branch label x equal to the known tail label
+are allowed, and p is free. Forcing the branch label rather than a symbol lets a coded
+burst terminate from whatever state its data ended in.
+
+Subset minimum
+~~~~~~~~~~~~~~
+
+For each source and branch label, the P candidates are ordered by (allowed first, bm
+ascending, p ascending). The first one gives bm, p, e and the symbol label of the branch,
+and the branch is allowed when it is. bm2 is the bm of the second allowed candidate, or
+4095 when fewer than two are allowed.
+
+Add, compare, select
+~~~~~~~~~~~~~~~~~~~~
+
+Destination d has U candidates, one from each predecessor p_y with branch label
+x = d mod U. Candidate y is valid when p_y is a valid survivor and its branch is allowed,
+and its metric is c_y = (m(p_y) + bm) mod 2^18. Metric a precedes metric b when
+``(a - b) mod 2^18 >= 2^17``.
+
+- When at least one candidate is valid, the winner is the first valid candidate in the
+  order (metric, then lower y). The runner-up is the next valid one. The new survivor is
+  valid.
+- When no candidate is valid, the winner is y = 0 and the new survivor is invalid.
+- The runner-up digit y_ru is the lowest y other than the winner when no second valid
+  candidate exists, or 0 when U = 1.
+- delta = min(4095, (c_ru - c_win) mod 2^18) when a valid runner-up exists, else 4095.
+- delta_p = bm2 - bm of the winning branch.
+
+The new metric m(d) is c_win. The path metric width follows the rule
+(D_max + 1)·4095 < 2^17 with D_max = ceil(n/k) ≤ 8, so the candidates of valid survivors
+always compare correctly.
+
+Best state
+~~~~~~~~~~
+
+After each step, the best state is the first valid destination in the order (metric,
+then lower state number). When no destination is valid, the best state is 0.
+
+Survivor update
+~~~~~~~~~~~~~~~
+
+Destination d copies the state of its winning predecessor s = p_win and updates it with
+the winning symbol a (label l) and error e:
+
+- tail(d) = (tail(s) << 4) | l, keeping seven labels (three in the small build)
+- LMS estimator: for i = 0 .. L, with â_0 = a,
+  ``f_i(d) = sat_16(f_i(s) + rnd(μ·(e·conj(â_i)), 14))`` per component. Taps above L are
+  copied. With the estimator set to fixed, every tap is copied.
+- ŝ = y'(s) - e, φ = sat_16(rnd(y'.im·ŝ.re - y'.re·ŝ.im, 6))
+- θ(d) = (θ(s) + ω(s) + rnd(γ1·φ, 2)) mod 2^24
+- ω(d) = sat_24(ω(s) + rnd(γ2·φ, 10))
+
+A tap update that saturates any component counts one saturation event for the context.
+Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``, so 0.01 is
+583. The phase gains follow from a detector slope of 576·Δθ: γ1 ≈ γ1_n·74168 and
+γ2 ≈ γ2_n·18986000 for normalized loop gains in radians, so γ1_n = 0.1 gives 7417.
+
+INIT values
+~~~~~~~~~~~
+
+The INIT step writes every slot of the context. Metrics are 0. With a trained start only
+``init_state`` is valid, and with a blind start every state is valid. Tails are label 0.
+Taps, θ and ω come from the saved state when ``from_saved`` is set and a saved state
+exists for the context, and otherwise from ``INIT_TAPS``, ``INIT_PHASE`` and
+``INIT_FREQ``.
+
+Bursts
+------
+
+A burst is every sample of one context up to and including the beat with TLAST. The
+number of symbols is N = floor(samples / 2). The burst runs one step per symbol after an
+INIT step and ends with a FINAL step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - symbols
+     - what it does
+   * - INIT
+     - none
+     - writes every survivor slot as above
+   * - TRAIN
+     - 0 .. pre_len - 1
+     - forces the known preamble symbol
+   * - DATA
+     - pre_len .. N - tail_len - 1
+     - ordinary step, the only symbols that are output
+   * - TAIL
+     - N - tail_len .. N - 1
+     - forces the known tail label
+   * - FINAL
+     - none
+     - reads the best survivor for the status beats and the saved state
+
+A step is issued only when the queue holds the samples of the symbol and of the next
+tail_len symbols, or the burst's last sample has arrived. The type of every step is
+therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. It
+sends no data beats, its remaining samples are dropped, and its status beats carry the
+short flag. A burst with an odd sample count drops its last sample and carries the odd
+flag. Neither case hangs the context.
+
+INIT of a burst waits until every traceback block of the previous burst of the same
+context has started, and a frozen configuration becomes active exactly at INIT. A burst
+is therefore decoded and output entirely with the configuration that was active at its
+INIT.
+
+Output
+------
+
+Data beats
+~~~~~~~~~~
+
+Every DATA symbol produces one data beat with ``tuser = 0`` and ``tlast = 0``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - symbol label (unused high bits are 0)
+   * - 9:4
+     - LLR of label bit 0
+   * - 15:10
+     - LLR of label bit 1
+   * - 21:16
+     - LLR of label bit 2
+   * - 27:22
+     - LLR of label bit 3
+   * - 31:28
+     - 0
+
+An LLR is positive when the bit is more likely 0. LLRs of bits beyond log2 M are 0. With
+``sova_win = 0`` every LLR has magnitude 31 and the sign of the decided bit.
+
+Traceback
+~~~~~~~~~
+
+The decided symbols come from block traceback. The DATA symbols of a burst are split into
+blocks of 32 (the last one may be shorter). Symbols are counted from 0 at the first TRAIN
+step. The traceback of a block starts at step e = min(j_last + tb_depth, N - 1), where
+j_last is the block's last symbol, from the best state after step e. At every step j on
+the way back, the path's state d_j gives the stored winner of that step: the symbol
+label of the winning candidate is the decided symbol of step j, and d_(j-1) is the
+winning predecessor p_y. Blocks of a context leave in order, and each block is sent in
+symbol order.
+
+Status beats
+~~~~~~~~~~~~
+
+After the last data beat of a burst the block sends 3 + T status beats, where T is the
+build's tap count (8 large, 4 small). They carry ``tuser = 1``, and the last has
+``tlast = 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - beat
+     - content
+   * - 0
+     - bits 17:0 final best metric, bit 24 lock, bit 25 short, bit 26 odd count, bit 27
+       aborted, bit 28 saturation seen in the burst
+   * - 1
+     - bits 23:0 θ of the best survivor after the last step
+   * - 2
+     - ω of the best survivor, sign-extended to 32 bits
+   * - 3 + i
+     - tap f_i of the best survivor, re in bits 15:0, im in bits 31:16
+
+Lock is asserted when tail_len > 0 and the signed 18-bit difference between the final
+best metric and the best metric after the last non-TAIL step is at most
+``lock_thr·tail_len``. A short burst reports the INIT values and lock 0.
+
+Order
+~~~~~
+
+Beats of one context leave in symbol order, and the status beats of a burst follow its
+last data beat. Beats of different contexts interleave in whole traceback blocks and
+whole status records, and the order between contexts is free.
+
+Ingress flow control
+--------------------
+
+Each context owns a sample queue. ``s_axis_tready`` is low only in reset or when the
+skid register holds a beat whose context's queue is full. ``s_axis_room[c]`` is high
+when the queue of context c can take two more beats beyond every beat already accepted.
+A sender that starts a beat for context c only while ``s_axis_room[c]`` is high never
+sees ``s_axis_tready`` low outside reset, so one slow context never blocks the others.
+A sender that ignores ``s_axis_room`` is still served correctly but can be held.
+
+Beats for a disabled or nonexistent context are accepted, dropped and counted. When a
+context is disabled or reset in mid-burst, or enabled while its input is in mid-burst,
+its queued and arriving samples up to and including that burst's TLAST are dropped and
+counted, and every later sample is kept.
+
+Scheduling
+----------
+
+Ready contexts are served round-robin, one step at a time, with no idle cycle between
+steps of different contexts. A context is ready when its next step's samples are queued
+(see Bursts), it has no step in flight, its decision ring has a free row and its output
+space is granted. A ready context waits for at most contexts - 1 steps of other contexts.
+A step takes 2^(n - g + r) issue cycles, where g and r come from the build's lane count
+(see the architecture document). A context's next step issues after its previous step's
+last survivor write, which is at most 22 cycles after its last issue cycle.
+
+Registers
+---------
+
+Global registers sit at the bottom of the address space, and context c has a 1 KiB block
+at ``0x1000 + c·0x400``. Every register is 32 bits wide and honours ``wstrb`` bytewise.
+Reads of unused addresses inside a block return 0 with OKAY. Accesses to a context that
+the build does not have, or above the last block, return SLVERR, and writes there have no
+effect.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x464D4C01
+   * - 0x004
+     - BUILD0
+     - RO
+     - 15:0 states, 23:16 contexts, 31:24 lanes
+   * - 0x008
+     - BUILD1
+     - RO
+     - 3:0 taps, 8:4 filter taps, 20:16 M_max, 24 RLS
+   * - 0x00C
+     - GLB_ERR
+     - W1C
+     - 0 commit refused, 1 beat dropped, 2 burst error, 3 abort, 4 saturation, 5 frozen
+       write refused
+   * - 0x010
+     - GLB_IRQ_EN
+     - RW
+     - same bits as GLB_ERR
+   * - 0x014
+     - DROP_COUNT
+     - RO
+     - beats dropped for disabled or nonexistent contexts, saturating
+
+.. list-table:: Context registers (offset inside the context block)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - CTRL
+     - RW / W
+     - 0 enable, 1 reset (self-clearing), 2 commit (self-clearing)
+   * - 0x004
+     - STATUS
+     - RO
+     - 0 frozen, 1 active configuration present, 2 in burst, 3 check busy, 15:8 reasons
+       of the last refused commit or enable
+   * - 0x008
+     - ERR
+     - W1C
+     - 0 commit or enable refused, 1 frozen write refused, 2 short burst, 3 odd count,
+       4 aborted, 5 saturation, 6 dropped samples
+   * - 0x010
+     - TRELLIS
+     - pending
+     - 2:0 log2 M, 7:4 n, 10:8 k, 14:12 Z, 19:16 ν, 22:20 L, 31:24 init_state
+   * - 0x014
+     - EST
+     - pending
+     - 1:0 estimator (0 fixed, 1 LMS, 2 RLS), 7:4 bm_shift, 8 blind, 9 from_saved,
+       31:16 forgetting factor
+   * - 0x018
+     - MU
+     - pending
+     - 15:0 μ, 31:16 front-filter μ
+   * - 0x01C
+     - PHASE
+     - pending
+     - 15:0 γ1, 31:16 γ2
+   * - 0x020
+     - FF
+     - pending
+     - 1:0 mode (0 bypass, 1 per survivor, 2 shared), 8:4 taps, 21:16 base
+   * - 0x024
+     - BURST
+     - pending
+     - 6:0 pre_len, 12:8 tail_len, 22:16 tb_depth, 30:24 sova_win
+   * - 0x028
+     - OUTPUT
+     - pending
+     - 11:0 lock_thr
+   * - 0x02C
+     - POOL
+     - pending
+     - 8:0 slot base (rows), 23:16 RLS base
+   * - 0x030
+     - INIT_PHASE
+     - pending
+     - 23:0 θ
+   * - 0x034
+     - INIT_FREQ
+     - pending
+     - 23:0 ω
+   * - 0x040 .. 0x05C
+     - INIT_TAPS
+     - pending
+     - tap i at 0x040 + 4i, re 15:0, im 31:16
+   * - 0x080 .. 0x0A4
+     - KNOWN
+     - pending
+     - eight 4-bit labels per word, entry j in bits 4(j mod 8)+3 : 4(j mod 8). Entries
+       0 .. 63 are preamble symbols and 64 .. 79 are tail labels
+   * - 0x100 .. 0x17C
+     - SUBSET
+     - pending
+     - entries c·U + x, eight 4-bit subset labels per word as for KNOWN
+   * - 0x200
+     - BURSTS
+     - RO
+     - bursts completed
+   * - 0x204
+     - SYMBOLS
+     - RO
+     - data beats sent
+   * - 0x208
+     - DROPPED
+     - RO
+     - samples dropped for this context
+   * - 0x20C
+     - SATURATION
+     - RO
+     - saturation events
+   * - 0x210
+     - LAST_METRIC
+     - RO
+     - final metric of the last burst
+   * - 0x214
+     - LAST_FLAGS
+     - RO
+     - bits 31:24 of the last status beat 0
+   * - 0x280
+     - SAVED_PHASE
+     - RO
+     - θ of the saved state
+   * - 0x284
+     - SAVED_FREQ
+     - RO
+     - ω of the saved state
+   * - 0x288 .. 0x2A4
+     - SAVED_TAPS
+     - RO
+     - saved taps, as INIT_TAPS
+
+Counters are 32 bits and saturate. Every register resets to 0.
+
+Configuration life cycle
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Registers marked pending form the pending copy. Writing CTRL.commit runs the build check
+on the pending copy. When it passes, the copy is frozen (STATUS.frozen) and every write
+to a pending register of that context is refused with SLVERR and sets ERR bit 1, until
+the frozen copy is taken. It is taken at the context's next INIT and becomes the active
+configuration. When the check fails, ERR bit 0 and GLB_ERR bit 0 are set, STATUS 15:8
+gives the reasons and nothing else changes. A write whose response is formed in the same
+cycle as the take is refused. The check takes at most 80 cycles, during which STATUS bit 3
+is set and a second commit is ignored.
+
+CTRL.enable is live and is not part of the pending copy. Setting it runs the pool check
+again against every other context that is enabled, frozen or still owns rows, and a
+failure leaves enable clear with ERR bit 0. A context enabled with no frozen or active
+configuration drops its samples as a disabled context does.
+
+.. list-table:: Build check reasons (STATUS 15:8)
+   :header-rows: 1
+
+   * - bit
+     - refused when
+   * - 8
+     - log2 M is 0 or above the build, n above the build, k is 0 or above min(n, 4),
+       Z above log2 M or below k, ν above n, or ν = 0 with Z ≠ k
+   * - 9
+     - L + 1 above the build's taps
+   * - 10
+     - estimator 3, or RLS with no RLS in the build, more than 4 taps or more than 64
+       states
+   * - 11
+     - front-filter mode 3, more taps than the build, or per-survivor mode with S > 16
+   * - 12
+     - pre_len > 64, tail_len > 16, tb_depth of 0 or above 64, sova_win > 64
+   * - 13
+     - C·U above the build's table size
+   * - 14
+     - a pool range passes the end of its pool or overlaps a range owned by another
+       context that is enabled, frozen or still has work in flight
+   * - 15
+     - a feature that this release does not contain is selected (see Features)
+
+A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
+survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
+128 in the small build. A disabled context keeps its rows until its last survivor write
+and its last traceback block have finished.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - configuration beyond the build
+     - commit refused, ERR bit 0, GLB_ERR bit 0, active configuration unchanged
+   * - sample for a disabled or nonexistent context
+     - beat accepted and dropped, DROP_COUNT and DROPPED, GLB_ERR bit 1
+   * - short burst or odd sample count
+     - status flag, ERR bit 2 or 3, GLB_ERR bit 2, no hang
+   * - disable or reset during a burst
+     - burst aborted at the next step boundary, a FINAL step runs, status beats with the
+       aborted flag, samples dropped up to that burst's TLAST, ERR bit 4, GLB_ERR bit 3
+   * - write to a frozen configuration
+     - SLVERR, ERR bit 1, GLB_ERR bit 5, configuration unchanged
+   * - arithmetic saturation
+     - saturates, SATURATION counter, ERR bit 5, GLB_ERR bit 4
+
+An aborted burst sends no data beat for a block whose traceback has not started.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - register write and take of the frozen copy in one cycle
+     - write refused with SLVERR
+   * - commit while the check of an earlier commit runs
+     - ignored
+   * - software write of GLB_ERR or ERR and a hardware event on the same bit
+     - the event wins, the bit stays set
+   * - CTRL.enable cleared while a step of the context is in flight
+     - the step completes, the burst aborts at the next step boundary
+   * - samples of two contexts
+     - served in stream order, each context's queue in its own order
+   * - read of a counter while it changes
+     - either value
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature
+     - this release
+   * - uncoded DFSE and RSSE, LMS estimator, per-survivor phase
+     - contained
+   * - coded contexts (ν > 0)
+     - contained
+   * - RLS estimator
+     - refused with reason 15
+   * - front filter modes 1 and 2
+     - refused with reason 15
+   * - SOVA (sova_win > 0)
+     - refused with reason 15
+
+Planned behaviour
+-----------------
+
+These rules hold for the features that a later release adds, so the model can carry
+them already.
+
+- Front filter: while the filter adapts, f_0 is held at 1.0 and excluded from the LMS and
+  RLS updates, and every channel tap adapts only when the filter is bypassed or fixed.
+  The filter gradient uses the derotated winner error ε = e·e^(jθ).
+- SOVA: every label bit of every symbol on the path keeps the smallest metric
+  difference of a competitor that differs in that bit. For each label bit, the decision
+  ring stores the best losing candidate that differs in that bit with its metric
+  difference, and a competitor starts from each. Bits resolved inside a subset take the
+  parallel metric difference of the best parallel symbol that differs in that bit. The
+  LLR is min(31, reliability >> llr_shift) with the sign of the decided bit.
+- RLS: per-survivor P matrix with forgetting factor w, gain computed with a table seed
+  and Newton steps.

@@ -1,0 +1,538 @@
+// Shared definitions of the Fennimore-MLSE engine
+package fm_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    logic [8:0]  states;       // largest trellis
+    logic [4:0]  m_max;        // largest constellation
+    logic [3:0]  taps;         // channel taps f_0 .. f_(taps-1)
+    logic [4:0]  ff_taps;      // T/2 front-filter taps
+    logic [6:0]  contexts;
+    logic [5:0]  lanes;        // branch candidates per issue cycle
+    logic [3:0]  g_max;        // survivors per issue cycle, also column memories
+    logic        rls;
+    logic [12:0] slots;        // survivor slots per bank
+    logic [10:0] rls_slots;
+    logic [8:0]  ff_slots;
+    logic [7:0]  ring_rows;    // decision ring rows per context
+    logic [6:0]  queue_depth;  // ingress samples per context
+  } fm_cfg_t;
+
+  localparam fm_cfg_t FM_CFG_LARGE = '{
+      states: 9'd256,
+      m_max: 5'd16,
+      taps: 4'd8,
+      ff_taps: 5'd16,
+      contexts: 7'd64,
+      lanes: 6'd32,
+      g_max: 4'd8,
+      rls: 1'b1,
+      slots: 13'd4096,
+      rls_slots: 11'd1024,
+      ff_slots: 9'd256,
+      ring_rows: 8'd128,
+      queue_depth: 7'd64
+  };
+
+  localparam fm_cfg_t FM_CFG_SMALL = '{
+      states: 9'd16,
+      m_max: 5'd8,
+      taps: 4'd4,
+      ff_taps: 5'd8,
+      contexts: 7'd8,
+      lanes: 6'd4,
+      g_max: 4'd1,
+      rls: 1'b0,
+      slots: 13'd128,
+      rls_slots: 11'd0,
+      ff_slots: 9'd128,
+      ring_rows: 8'd128,
+      queue_depth: 7'd32
+  };
+
+  // Widths shared by every build
+  localparam int unsigned CtxW = 6;
+  localparam int unsigned StateW = 8;
+  localparam int unsigned LabelW = 4;
+  localparam int unsigned RowW = 9;
+  localparam int unsigned ColW = 3;
+  localparam int unsigned GMaxAll = 8;
+  localparam int unsigned LanesAll = 32;
+  localparam int unsigned TapsAll = 8;
+  localparam int unsigned UAll = 16;
+  localparam int unsigned CycleW = 11;
+
+  // Fixed-point formats
+  localparam int unsigned SampleW = 12;  // input sample, integer units
+  localparam int unsigned YW = 16;  // rotated sample and error, two fraction bits
+  localparam int unsigned YFrac = 2;
+  localparam int unsigned TapW = 16;  // channel tap, 13 fraction bits
+  localparam int unsigned TapFrac = 13;
+  localparam int unsigned IsiW = 26;  // tap sum, 13 fraction bits
+  localparam int unsigned PointW = 6;  // constellation component
+  localparam int unsigned BmW = 12;
+  localparam int unsigned MetW = 18;
+  localparam int unsigned DeltaW = 12;
+  localparam int unsigned PhaseW = 24;  // fraction of a turn
+  localparam int unsigned FreqW = 24;
+  localparam int unsigned TrigW = 16;  // sine table, 14 fraction bits
+  localparam int unsigned TrigFrac = 14;
+  localparam int unsigned TrigIdxW = 10;
+  localparam int unsigned PhiW = 16;  // phase detector output
+  localparam int unsigned GainW = 16;
+  localparam int unsigned LlrW = 6;
+  localparam int unsigned BlockLen = 32;  // traceback block B
+  localparam int unsigned TableAll = 32;  // code table entries carried per step
+  localparam int unsigned TailW = 28;  // seven labels, newest in the low nibble
+  localparam int unsigned RingRowW = 7;
+  localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
+
+  localparam logic [BmW-1:0] BmMax = '1;
+  localparam logic [DeltaW-1:0] DeltaMax = '1;
+
+  typedef struct packed {
+    logic signed [SampleW-1:0] im;
+    logic signed [SampleW-1:0] re;
+  } fm_sample_t;
+
+  typedef struct packed {
+    logic signed [YW-1:0] im;
+    logic signed [YW-1:0] re;
+  } fm_cy_t;
+
+  typedef struct packed {
+    logic signed [TapW-1:0] im;
+    logic signed [TapW-1:0] re;
+  } fm_tap_t;
+
+  typedef struct packed {
+    logic signed [IsiW-1:0] im;
+    logic signed [IsiW-1:0] re;
+  } fm_isi_t;
+
+  typedef struct packed {
+    logic signed [PointW-1:0] im;
+    logic signed [PointW-1:0] re;
+  } fm_point_t;
+
+  typedef fm_tap_t [TapsAll-1:0] fm_taps_t;
+
+  // Step types
+  typedef enum logic [2:0] {
+    StepInit  = 3'd0,
+    StepTrain = 3'd1,
+    StepData  = 3'd2,
+    StepTail  = 3'd3,
+    StepFinal = 3'd4
+  } fm_step_e;
+
+  // Estimator kinds
+  typedef enum logic [1:0] {
+    EstFixed = 2'd0,
+    EstLms   = 2'd1,
+    EstRls   = 2'd2
+  } fm_est_e;
+
+  // Front-filter modes
+  typedef enum logic [1:0] {
+    FfBypass   = 2'd0,
+    FfSurvivor = 2'd1,
+    FfShared   = 2'd2
+  } fm_ff_e;
+
+  // Per-context configuration record
+  typedef struct packed {
+    logic [2:0]        m_log;       // 1 BPSK, 2 QPSK, 3 8-PSK, 4 16-QAM
+    logic [3:0]        n;           // log2 S
+    logic [2:0]        k;           // log2 U
+    logic [2:0]        z;           // partition depth
+    logic [3:0]        nu;          // log2 C, 0 when uncoded
+    logic [2:0]        l;           // channel memory, taps f_0 .. f_l
+    fm_est_e           est;
+    logic [GainW-1:0]  mu;
+    logic [GainW-1:0]  forget;      // RLS forgetting factor
+    logic [GainW-1:0]  g1;
+    logic [GainW-1:0]  g2;
+    logic [3:0]        bm_shift;
+    fm_ff_e            ff_mode;
+    logic [4:0]        ff_len;
+    logic [GainW-1:0]  ff_mu;
+    logic              blind;
+    logic              from_saved;
+    logic [StateW-1:0] init_state;
+    logic [6:0]        pre_len;     // 0 .. 64 preamble symbols
+    logic [4:0]        tail_len;    // 0 .. 16 tail labels
+    logic [6:0]        tb_depth;    // 1 .. 64
+    logic [6:0]        sova_win;    // 0 .. 64, 0 gives hard LLRs
+    logic [RowW-1:0]   slot_base;
+    logic [7:0]        rls_base;
+    logic [5:0]        ff_base;
+    logic [BmW-1:0]    lock_thr;
+  } fm_ctx_cfg_t;
+
+  // Step geometry, derived from the record and the build
+  typedef struct packed {
+    logic [2:0] g_log;    // survivors per issue cycle
+    logic [2:0] r_log;    // issue cycles per survivor
+    logic [2:0] xc_log;   // branch labels per survivor per cycle
+    logic [2:0] p_log;    // parallel symbols per subset
+    logic [3:0] m_log;    // butterflies per cycle when G exceeds U
+    logic [3:0] grp_log;  // issue cycles per butterfly group
+    logic [4:0] out_log;  // select cycles per butterfly group
+    logic [7:0] cyc_log;  // issue cycles per step (log2)
+  } fm_geom_t;
+
+  // Initial values carried by INIT steps
+  typedef struct packed {
+    fm_taps_t                taps;
+    logic [PhaseW-1:0]       phase;
+    logic signed [FreqW-1:0] freq;
+  } fm_init_t;
+
+  // One source survivor of an issue cycle, placed in its column
+  typedef struct packed {
+    logic              valid;
+    logic [StateW-1:0] state;
+    logic [RowW-1:0]   row;
+  } fm_src_t;
+
+  // Issue bus, one issue cycle
+  typedef struct packed {
+    logic                            valid;
+    logic [CtxW-1:0]                 ctx;
+    fm_step_e                        step;
+    logic                            step_first;
+    logic                            step_last;
+    logic                            grp_first;
+    logic                            grp_last;
+    logic [CycleW-1:0]               cycle;
+    logic                            bank;        // bank read by this step
+    logic [RingRowW-1:0]             ring_row;    // decision ring row of the step
+    fm_ctx_cfg_t                     cfg;
+    fm_geom_t                        geom;
+    fm_sample_t sample;
+    logic [LabelW-1:0]               known;       // TRAIN symbol or TAIL label
+    logic [LabelW-1:0]               x_base;      // first branch label of the cycle
+    logic [TableAll-1:0][LabelW-1:0] code_table;  // SUBSET entries c*U + x
+    fm_init_t                        init;
+    fm_src_t [GMaxAll-1:0]           src;         // indexed by column
+  } fm_issue_t;
+
+  // Source tails from the survivor memory, per column
+  typedef logic [TailW-1:0] fm_tail_t;
+
+  // Forward bus into the branch lanes, per column
+  typedef struct packed {
+    fm_cy_t  y_rot;
+    fm_isi_t isi;
+    fm_tap_t f0;
+  } fm_fwd_t;
+
+  // Branch result, one per (source, branch label) of an issue cycle
+  typedef struct packed {
+    logic              allowed;
+    logic [BmW-1:0]    bm;
+    logic [BmW-1:0]    bm2;      // second-smallest in the subset
+    logic [LabelW-1:0] p;
+    logic [LabelW-1:0] label;    // symbol label of the subset minimum
+    fm_cy_t            e;
+  } fm_bm_t;
+
+  // Select bus, one destination per column
+  typedef struct packed {
+    logic              valid;
+    logic [StateW-1:0] state;
+    logic [RowW-1:0]   row;
+    logic [LabelW-1:0] win_pos;  // winner's place in the butterfly buffer
+    logic [LabelW-1:0] y;
+    logic [LabelW-1:0] p;
+    logic [LabelW-1:0] y_ru;
+    logic [LabelW-1:0] p_ru;
+    logic [LabelW-1:0] label;
+    fm_cy_t            e;
+    logic [MetW-1:0]   metric;
+    logic              sv;       // survivor valid flag
+    logic [DeltaW-1:0] delta;
+    logic [DeltaW-1:0] delta_p;
+  } fm_sel_lane_t;
+
+  typedef struct packed {
+    logic                       valid;
+    logic [CtxW-1:0]            ctx;
+    fm_step_e                   step;
+    logic                       step_last;  // last select cycle of the step
+    logic                       bank;       // bank written
+    logic [RingRowW-1:0]        ring_row;
+    fm_ctx_cfg_t                cfg;
+    fm_init_t                   init;
+    fm_sel_lane_t [GMaxAll-1:0] lane;       // indexed by column
+  } fm_sel_t;
+
+  // End of step, from the ACS
+  typedef struct packed {
+    logic                valid;
+    logic [CtxW-1:0]     ctx;
+    fm_step_e            step;
+    logic [RingRowW-1:0] ring_row;
+    logic [StateW-1:0]   best_state;
+    logic [MetW-1:0]     best_metric;
+    logic                best_valid;
+  } fm_done_t;
+
+  // Terminal survivor read by a FINAL step
+  typedef struct packed {
+    logic                    valid;
+    logic [CtxW-1:0]         ctx;
+    fm_taps_t                taps;
+    logic [PhaseW-1:0]       phase;
+    logic signed [FreqW-1:0] freq;
+    logic [MetW-1:0]         metric;
+  } fm_final_t;
+
+  // Traceback job from burst control
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [3:0]          n;
+    logic [2:0]          k;
+    logic [2:0]          g_log;
+    logic [2:0]          m_log;
+    logic [RowW-1:0]     slot_base;
+    logic [RingRowW-1:0] start_row;    // ring row of the first step walked
+    logic [StateW-1:0]   start_state;
+    logic [6:0]          skip;         // steps walked before the first output symbol
+    logic [5:0]          count;        // symbols sent, 0 .. 32
+    logic                last;         // last block of the burst
+  } fm_tb_req_t;
+
+  // Decoded symbol or end-of-burst marker towards egress
+  typedef struct packed {
+    logic                 marker;
+    logic [CtxW-1:0]      ctx;
+    logic [LabelW-1:0]    label;
+    logic [3:0][LlrW-1:0] llr;
+  } fm_sym_t;
+
+  // Burst status record, one per context
+  typedef struct packed {
+    logic [MetW-1:0]         metric;
+    logic                    lock;
+    logic                    short_burst;
+    logic                    odd;
+    logic                    aborted;
+    logic                    saturated;
+    logic [PhaseW-1:0]       phase;
+    logic signed [FreqW-1:0] freq;
+    fm_taps_t                taps;
+  } fm_status_t;
+
+  // Pipeline stages, counted from the issue cycle
+  localparam int unsigned StIssue = 0;
+  localparam int unsigned StRead = 1;
+  localparam int unsigned StFwd = 6;
+  localparam int unsigned StBm = 11;
+  localparam int unsigned StSel = 14;
+  localparam int unsigned StWrite = 19;
+  localparam int unsigned StFinal = StFwd;
+
+  // Register map, byte addresses
+  localparam logic [19:0] RegId = 20'h0_0000;
+  localparam logic [19:0] RegBuild0 = 20'h0_0004;
+  localparam logic [19:0] RegBuild1 = 20'h0_0008;
+  localparam logic [19:0] RegCtrl = 20'h0_000C;
+  localparam logic [19:0] RegErr = 20'h0_0010;
+  localparam logic [19:0] RegIrqEn = 20'h0_0014;
+  localparam logic [19:0] RegDropCount = 20'h0_0018;
+  localparam logic [19:0] CtxBase = 20'h0_1000;
+  localparam int unsigned CtxShift = 10;  // 1 KiB per context
+
+  localparam logic [9:0] CtxCtrl = 10'h000;
+  localparam logic [9:0] CtxStatus = 10'h004;
+  localparam logic [9:0] CtxErr = 10'h008;
+  localparam logic [9:0] CtxTrellis = 10'h010;
+  localparam logic [9:0] CtxEst = 10'h014;
+  localparam logic [9:0] CtxMu = 10'h018;
+  localparam logic [9:0] CtxPhase = 10'h01C;
+  localparam logic [9:0] CtxFf = 10'h020;
+  localparam logic [9:0] CtxBurst = 10'h024;
+  localparam logic [9:0] CtxOutput = 10'h028;
+  localparam logic [9:0] CtxPool = 10'h02C;
+  localparam logic [9:0] CtxInitPhase = 10'h030;
+  localparam logic [9:0] CtxInitFreq = 10'h034;
+  localparam logic [9:0] CtxInitTaps = 10'h040;  // 8 words
+  localparam logic [9:0] CtxKnown = 10'h080;  // 64 preamble then 16 tail, 8 per word
+  localparam logic [9:0] CtxSubset = 10'h100;  // 256 entries, 8 per word
+  localparam logic [9:0] CtxStats = 10'h200;
+  localparam logic [9:0] CtxSaved = 10'h280;
+
+  // Constellation point of a symbol label, Ungerboeck set-partition labels
+  function automatic fm_point_t fm_point(input logic [2:0] m_log, input logic [LabelW-1:0] label);
+    fm_point_t pt;
+    logic [1:0] i_idx;
+    logic [1:0] q_idx;
+    pt = '0;
+    case (m_log)
+      3'd1: begin
+        pt.re = label[0] ? -6'sd24 : 6'sd24;
+        pt.im = '0;
+      end
+      3'd2: begin
+        pt.re = (label[1:0] == 2'd0 || label[1:0] == 2'd3) ? 6'sd17 : -6'sd17;
+        pt.im = label[1] ? -6'sd17 : 6'sd17;
+      end
+      3'd3: begin
+        case (label[2:0])
+          3'd0: begin
+            pt.re = 6'sd24;
+            pt.im = 6'sd0;
+          end
+          3'd1: begin
+            pt.re = 6'sd17;
+            pt.im = 6'sd17;
+          end
+          3'd2: begin
+            pt.re = 6'sd0;
+            pt.im = 6'sd24;
+          end
+          3'd3: begin
+            pt.re = -6'sd17;
+            pt.im = 6'sd17;
+          end
+          3'd4: begin
+            pt.re = -6'sd24;
+            pt.im = 6'sd0;
+          end
+          3'd5: begin
+            pt.re = -6'sd17;
+            pt.im = -6'sd17;
+          end
+          3'd6: begin
+            pt.re = 6'sd0;
+            pt.im = -6'sd24;
+          end
+          default: begin
+            pt.re = 6'sd17;
+            pt.im = -6'sd17;
+          end
+        endcase
+      end
+      default: begin
+        i_idx = {label[3], label[1]};
+        q_idx = {label[2] ^ label[3], label[0] ^ label[1]};
+        pt.re = 6'(signed'({3'b000, i_idx, 1'b0}) - 6'sd3) <<< 3;
+        pt.im = 6'(signed'({3'b000, q_idx, 1'b0}) - 6'sd3) <<< 3;
+      end
+    endcase
+    return pt;
+  endfunction
+
+  // Step geometry for a record in a build with 2**lanes_log lanes and 2**gmax_log columns
+  function automatic fm_geom_t fm_geometry(input fm_ctx_cfg_t cfg, input int unsigned lanes_log,
+                                           input int unsigned gmax_log);
+    fm_geom_t geom;
+    int unsigned n;
+    int unsigned k;
+    int unsigned p_log;
+    int unsigned up_log;
+    int unsigned g_log;
+    int unsigned r_log;
+    int unsigned m_log;
+    n = int'(cfg.n);
+    k = int'(cfg.k);
+    p_log = int'(cfg.m_log) - int'(cfg.z);
+    up_log = k + p_log;
+    if (up_log > lanes_log) begin
+      g_log = 0;
+      r_log = up_log - lanes_log;
+    end else begin
+      r_log = 0;
+      g_log = lanes_log - up_log;
+      if (g_log > gmax_log) g_log = gmax_log;
+      if (g_log > n) g_log = n;
+      // Butterflies only pair when the middle digits leave room
+      if (g_log > k && g_log < n && n < 2 * k + (g_log - k)) g_log = k;
+    end
+    m_log = (g_log > k) ? g_log - k : 0;
+    geom = '0;
+    geom.g_log = 3'(g_log);
+    geom.r_log = 3'(r_log);
+    geom.xc_log = 3'(k - r_log);
+    geom.p_log = 3'(p_log);
+    geom.m_log = 4'(m_log);
+    geom.grp_log = (g_log >= k) ? 4'(r_log) : 4'(k - g_log + r_log);
+    geom.out_log = (g_log >= k) ? 5'd0 : 5'(k - g_log);
+    geom.cyc_log = 8'(n - g_log + r_log);
+    return geom;
+  endfunction
+
+  // Column memory of a state, conflict-free for sources and destinations
+  function automatic logic [ColW-1:0] fm_column(input logic [StateW-1:0] state, input logic [3:0] n,
+                                                input logic [2:0] k, input logic [2:0] g_log);
+    logic [StateW-1:0] top;
+    logic [StateW-1:0] mix;
+    logic [StateW-1:0] mid;
+    logic [StateW-1:0] g_mask;
+    logic [StateW-1:0] u_mask;
+    g_mask = (StateW'(1) << g_log) - StateW'(1);
+    u_mask = (StateW'(1) << k) - StateW'(1);
+    top = state >> (n - 4'(k));
+    mix = top ^ state;
+    if (g_log == 3'd0) return '0;
+    if ({1'b0, g_log} >= n) return ColW'(state);
+    if (n == {1'b0, k}) return ColW'(state & g_mask);
+    if (g_log <= k) return ColW'(mix & g_mask);
+    mid = (state >> k) & ((StateW'(1) << (g_log - k)) - StateW'(1));
+    return ColW'((mix & u_mask) | (mid << k));
+  endfunction
+
+  // Row of a state inside its context's slot range
+  function automatic logic [RowW-1:0] fm_row(
+      input logic [StateW-1:0] state, input logic [RowW-1:0] slot_base, input logic [2:0] g_log);
+    return slot_base + RowW'(state >> g_log);
+  endfunction
+
+  // Source state at position pos of issue cycle cyc; pos counts 0 .. G-1
+  function automatic logic [StateW-1:0] fm_source(input fm_ctx_cfg_t cfg, input fm_geom_t geom,
+                                                  input logic [CycleW-1:0] cyc,
+                                                  input logic [3:0] pos);
+    int unsigned n;
+    int unsigned k;
+    int unsigned g_log;
+    int unsigned m_log;
+    int unsigned cyc_int;
+    int unsigned t;
+    int unsigned y;
+    int unsigned b;
+    int unsigned base;
+    int unsigned seq;
+    n = int'(cfg.n);
+    k = int'(cfg.k);
+    g_log = int'(geom.g_log);
+    m_log = int'(geom.m_log);
+    cyc_int = int'(cyc);
+    if (geom.r_log != 0) begin
+      // One survivor spans several cycles
+      seq = cyc_int >> geom.r_log;
+      t   = seq >> k;
+      y   = seq & ((1 << k) - 1);
+    end else if (g_log >= n) begin
+      return StateW'(pos);
+    end else if (g_log <= k) begin
+      t = cyc_int >> (k - g_log);
+      y = ((cyc_int & ((1 << (k - g_log)) - 1)) << g_log) | int'(pos);
+    end else begin
+      // Butterfly group: base has zeros in bits k .. k+m-1
+      b = int'(pos) >> k;
+      y = int'(pos) & ((1 << k) - 1);
+      base = ((cyc_int >> k) << (k + m_log)) | (cyc_int & ((1 << k) - 1));
+      t = base ^ b ^ (b << k);
+    end
+    return StateW'((y << (n - k)) | t);
+  endfunction
+
+  // Predecessor of destination d on digit y
+  function automatic logic [StateW-1:0] fm_pred(input logic [StateW-1:0] dest, input logic [3:0] n,
+                                                input logic [2:0] k, input logic [LabelW-1:0] y);
+    return StateW'((dest >> k) | (StateW'(y) << (n - 4'(k))));
+  endfunction
+
+endpackage

@@ -1,0 +1,366 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv and run each against its catching test."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+TEST_MAP = ROOT / "dv" / "mutant_tests.map"
+TESTS_LIST = ROOT / "dv" / "tests.list"
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+
+HEADER = """\
+# Mutant table. Every row is a deliberate bug planted in a copy of the RTL under build/mutants/,
+# never in the product, to show that its test catches it.
+# Rows are added only by scripts/mutants.py draw. A row leaves only when it does not build or its
+# line is gone. The status column is empty, "removed: <why>" or "waived: <reason>".
+"""
+
+# Lines that carry no logic to mutate
+SKIP = re.compile(
+    r"^\s*(`|(end|begin|else|endcase|endmodule|endfunction|endgenerate|endpackage|default)\b\s*"
+    r"(:\s*\w+)?\s*;?\s*$|(module|package|import|parameter|localparam|typedef|input|output|inout|"
+    r"logic|wire|reg|bit|int|integer|genvar|function|task|return\s*;|always_ff|always_comb|"
+    r"always_latch|initial|generate|assert|assume|cover|property|a_\w+\s*:)\b|\)\s*;?\s*$|\$|\.|"
+    r"\w+\s*[:=][^=;]*,?\s*$)")
+CONTROL = re.compile(r"\b(if|case|unique|priority)\b|state|valid|ready|count|enable|_en\b|_en_",
+                     re.IGNORECASE)
+
+
+def paren_end(text, start):
+    depth = 0
+    for pos in range(start, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[pos], 0)
+        if depth == 0:
+            return pos
+    return -1
+
+
+def invert_if(code):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    open_pos = match.end() - 1
+    close_pos = paren_end(code, open_pos)
+    if close_pos < 0:
+        return None
+    return code[:open_pos + 1] + "!(" + code[open_pos + 1:close_pos] + ")" + code[close_pos:]
+
+
+def plus_one(code):
+    match = re.search(r"(\d+)'([dh])([0-9a-fA-F]+)\b|(?<![\w'.])(\d+)(?![\w'.])", code)
+    if not match:
+        return None
+    if match.group(1):
+        base = 10 if match.group(2) == "d" else 16
+        value = int(match.group(3), base) + 1
+        text = f"{match.group(1)}'{match.group(2)}{value if base == 10 else format(value, 'x')}"
+    else:
+        text = str(int(match.group(4)) + 1)
+    return code[:match.start()] + text + code[match.end():]
+
+
+def swap(pattern, new):
+    regex = re.compile(pattern)
+
+    def apply(code):
+        match = regex.search(code)
+        return None if not match else code[:match.start()] + new + code[match.end():]
+
+    return apply
+
+
+# Fixed operator list, tried in this order from a seeded offset
+OPERATORS = [
+    ("eq-ne", swap(r"==", "!=")),
+    ("ne-eq", swap(r"!=", "==")),
+    ("lt-le", swap(r"(?<![<])<(?![<=])", "<=")),
+    ("gt-ge", swap(r"(?<![>\-])>(?![>=])", ">=")),
+    ("and-or", swap(r"&&", "||")),
+    ("or-and", swap(r"\|\|", "&&")),
+    ("add-sub", swap(r"(?<![+])\+(?![+:=])", "-")),
+    ("sub-add", swap(r"(?<![\-])-(?![\-:>=])", "+")),
+    ("one-zero", swap(r"1'b1", "1'b0")),
+    ("zero-one", swap(r"1'b0", "1'b1")),
+    ("shl-shr", swap(r"(?<![<])<<(?![<=])", ">>")),
+    ("shr-shl", swap(r"(?<![>])>>(?![>=])", "<<")),
+    ("invert-if", invert_if),
+    ("bitand-bitor", swap(r"(?<![&])&(?![&])", "|")),
+    ("bitor-bitand", swap(r"(?<![|])\|(?![|])", "&")),
+    ("drop-not", swap(r"[!~](?!=)", "")),
+    ("const-plus-one", plus_one),
+]
+
+
+def split_comment(line):
+    pos = line.find("//")
+    return (line, "") if pos < 0 else (line[:pos], line[pos:])
+
+
+def read_table(path):
+    rows = []
+    if not path.exists():
+        return rows
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#") or line.split("\t")[0] == "id":
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(COLUMNS):
+            sys.exit(f"{path}:{number}: expected {len(COLUMNS)} tab-separated fields")
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(path, rows):
+    lines = [HEADER.rstrip("\n"), "\t".join(COLUMNS)]
+    lines += ["\t".join(row[c] for c in COLUMNS) for row in rows]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def candidate_lines(path, rel):
+    lines = path.read_text().splitlines()
+    in_assertions = False
+    found = []
+    for number, line in enumerate(lines, 1):
+        code, _ = split_comment(line)
+        if re.match(r"\s*`ifndef\s+SYNTHESIS", code):
+            in_assertions = True
+        elif in_assertions and re.match(r"\s*`endif", code):
+            in_assertions = False
+            continue
+        if in_assertions or not code.strip() or SKIP.match(code):
+            continue
+        found.append((rel, number, code.strip()))
+    return found
+
+
+def random_source(seed_name, path, size=1 << 20):
+    """Deterministic byte stream for shuf, from SHA-256 of the seed name and a counter."""
+    with open(path, "wb") as stream:
+        for counter in range(size // 32):
+            stream.write(hashlib.sha256(f"{seed_name}:{counter}".encode()).digest())
+
+
+def shuffled(items, seed_file, scratch):
+    scratch.write_text("".join(f"{i}\n" for i in range(len(items))))
+    out = subprocess.run(["shuf", f"--random-source={seed_file}", str(scratch)], check=True,
+                         capture_output=True, text=True).stdout.split()
+    return [items[int(i)] for i in out]
+
+
+def choose_fault(code, seed_name, rel, number):
+    offset = int(hashlib.sha256(f"{seed_name}:{rel}:{number}".encode()).hexdigest(), 16)
+    for step in range(len(OPERATORS)):
+        _, apply = OPERATORS[(offset + step) % len(OPERATORS)]
+        new = apply(code)
+        if new is not None and new != code:
+            return new
+    return None
+
+
+def load_test_map(path, overrides):
+    tests = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("#")[0].split()
+            if len(fields) == 2:
+                tests[fields[0]] = fields[1]
+    for item in overrides.split(",") if overrides else []:
+        unit, test = item.split("=")
+        tests[unit] = test
+    return tests
+
+
+def draw(args):
+    global WORK
+    root = Path(args.root).resolve()
+    WORK = root / "build" / "mutants"
+    table = Path(args.table).resolve()
+    rows = read_table(table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    tests = load_test_map(root / "dv" / "mutant_tests.map", args.tests)
+
+    control, datapath = [], []
+    for unit in args.units.split(","):
+        test = tests.get(unit)
+        if not test:
+            sys.exit(f"no catching test for {unit}: add it to dv/mutant_tests.map or --tests")
+        files = sorted((root / "rtl").glob(f"{unit}.sv")) + sorted((root / "rtl").glob(f"{unit}_*.sv"))
+        if not files:
+            sys.exit(f"no RTL file for unit {unit} under {root / 'rtl'}")
+        for path in files:
+            rel = str(path.relative_to(root))
+            for rel, number, code in candidate_lines(path, rel):
+                if (rel, str(number)) in taken or choose_fault(code, args.seed_name, rel, number) is None:
+                    continue
+                (control if CONTROL.search(code) else datapath).append((rel, number, code, test))
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    seed_file = WORK / "random_source.bin"
+    random_source(args.seed_name, seed_file)
+    control = shuffled(control, seed_file, WORK / "control.idx")
+    datapath = shuffled(datapath, seed_file, WORK / "datapath.idx")
+    want_control = min(len(control), (args.count + 1) // 2)
+    want_datapath = min(len(datapath), args.count - want_control)
+    want_control = min(len(control), args.count - want_datapath)
+    picked = control[:want_control] + datapath[:want_datapath]
+    print(f"candidates: {len(control)} control, {len(datapath)} datapath; "
+          f"drawn: {want_control} control, {want_datapath} datapath")
+    if len(picked) < args.count:
+        print(f"only {len(picked)} of {args.count} rows could be drawn")
+
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    new_rows = []
+    for rel, number, code, test in picked:
+        new = choose_fault(code, args.seed_name, rel, number)
+        new_rows.append({"id": f"M{next_id:03d}", "file": rel, "line": str(number), "old": code,
+                         "new": new, "test": test, "status": ""})
+        next_id += 1
+    for row in new_rows:
+        print("\t".join(row[c] for c in COLUMNS))
+    if args.dry_run:
+        print("dry run: table not written")
+    else:
+        write_table(table, rows + new_rows)
+        print(f"{len(new_rows)} rows added to {table}")
+    return 0
+
+
+def test_entry(root, name):
+    for line in (root / "dv" / "tests.list").read_text().splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#") and fields[0] == name:
+            return [f for f in fields if f != "-"]
+    return None
+
+
+def run_test(copy, entry, timeout):
+    env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS="1")
+    subprocess.run(["scripts/run_test.sh", *entry], cwd=copy, env=env, check=False,
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    result = copy / "build" / "test" / entry[0] / "result"
+    return result.read_text().strip() if result.exists() else "fail (no result)"
+
+
+def fresh_copy(root, copy):
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(root / folder, copy / folder)
+
+
+def run_row(root, row, timeout):
+    copy = WORK / row["id"]
+    fresh_copy(root, copy)
+    entry = test_entry(root, row["test"])
+    if entry is None:
+        return "no test"
+    target = copy / row["file"]
+    if not target.exists():
+        return "line gone"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or split_comment(lines[number - 1])[0].strip() != row["old"]:
+        return "line gone"
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    result = run_test(copy, entry, timeout)
+    if result == "pass":
+        return "survived"
+    if result.startswith("fail (build"):
+        return "no-build"
+    if result.startswith("fail (timeout"):
+        return "timeout"
+    return "killed"
+
+
+def run(args):
+    global WORK
+    root = Path(args.root).resolve()
+    WORK = root / "build" / "mutants"
+    table = Path(args.table).resolve()
+    rows = [r for r in read_table(table) if not r["status"].startswith("removed")]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    if not rows:
+        print(f"0 rows in {os.path.relpath(table)}: no mutant was run, so this passes nothing")
+        return 0
+
+    # Every catching test must pass on the unchanged RTL first
+    failing_baseline = set()
+    for test in sorted({r["test"] for r in rows}):
+        entry = test_entry(root, test)
+        copy = WORK / f"baseline_{test}"
+        fresh_copy(root, copy)
+        if entry is None or run_test(copy, entry, args.timeout) != "pass":
+            failing_baseline.add(test)
+            print(f"baseline: {test} does not pass on the unchanged RTL")
+
+    runnable = [r for r in rows if r["test"] not in failing_baseline]
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = dict(zip([r["id"] for r in runnable],
+                           pool.map(lambda r: run_row(root, r, args.timeout), runnable)))
+    for row in rows:
+        results.setdefault(row["id"], "baseline fails")
+
+    bad = 0
+    print(f"{'id':6} {'result':14} {'test':24} file:line")
+    for row in rows:
+        result = results[row["id"]]
+        waived = row["status"].startswith("waived")
+        marked = args.mark and result in ("no-build", "line gone")
+        if result != "killed" and not waived and not marked:
+            bad += 1
+        note = f"  {row['status']}" if row["status"] else ""
+        print(f"{row['id']:6} {result:14} {row['test']:24} {row['file']}:{row['line']}{note}")
+        if args.mark and result in ("no-build", "line gone"):
+            row["status"] = f"removed: {'does not build' if result == 'no-build' else 'line gone'}"
+    if args.mark:
+        all_rows = {r["id"]: r for r in read_table(table)}
+        all_rows.update({r["id"]: r for r in rows})
+        write_table(table, list(all_rows.values()))
+
+    counts = {}
+    for result in results.values():
+        counts[result] = counts.get(result, 0) + 1
+    print(", ".join(f"{n} {k}" for k, n in sorted(counts.items())) + f" of {len(rows)} rows")
+    if bad:
+        print(f"{bad} rows neither killed nor waived")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = commands.add_parser("draw", help="add rows drawn with shuf")
+    draw_cmd.add_argument("--units", required=True, help="comma-separated units, e.g. fm_acs,fm_est")
+    draw_cmd.add_argument("--count", type=int, required=True)
+    draw_cmd.add_argument("--seed-name", required=True)
+    draw_cmd.add_argument("--tests", help="unit=test,... ahead of dv/mutant_tests.map")
+    draw_cmd.add_argument("--table", default=str(TABLE))
+    draw_cmd.add_argument("--root", default=str(ROOT), help="tree holding rtl/")
+    draw_cmd.add_argument("--dry-run", action="store_true")
+    run_cmd = commands.add_parser("run", help="apply each row to a copy and run its test")
+    run_cmd.add_argument("--ids", help="comma-separated ids")
+    run_cmd.add_argument("--root", default=str(ROOT), help="tree holding rtl/, dv/ and scripts/")
+    run_cmd.add_argument("--table", default=str(TABLE))
+    run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_cmd.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
+    run_cmd.add_argument("--mark", action="store_true",
+                         help="mark rows that do not build or whose line is gone as removed")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# Build and run one test of dv/tests.list, leaving its verdict in build/test/<name>/result
+set -uo pipefail
+
+name=$1
+kind=$2
+top=$3
+sources=$4
+shift 4
+plusargs=("$@")
+
+dir=build/test/$name
+rm -rf "$dir"
+mkdir -p "$dir"
+build_timeout=${BUILD_TIMEOUT:-600}
+run_timeout=${TEST_TIMEOUT:-600}
+
+verdict() {
+  echo "$1" >"$dir/result"
+  exit 0
+}
+
+# Sources column: .f lists, +define+ options and files, comma-separated
+filelists=()
+files=()
+defines=()
+IFS=',' read -ra items <<<"$sources"
+for item in "${items[@]}"; do
+  case $item in
+    +define+*) defines+=("$item") ;;
+    *.f) filelists+=("$item") ;;
+    *) files+=("$item") ;;
+  esac
+  [[ $item == +define+* || -e $item ]] || verdict "fail (missing $item)"
+done
+
+# Seed fixed per test so that a failure reproduces
+seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
+
+case $kind in
+  verilator)
+    vl_args=()
+    for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
+    timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
+      --x-assign unique --x-initial unique -j "${VL_JOBS:-2}" \
+      --top-module "$top" --Mdir "$dir/obj" -o sim "${defines[@]}" \
+      rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$dir/build.log" 2>&1 ||
+      verdict "fail (build, see $dir/build.log)"
+    timeout --kill-after=10 "$run_timeout" "$dir/obj/sim" +verilator+rand+reset+2 \
+      "+verilator+seed+$((seed % 1000000 + 1))" "${plusargs[@]}" >"$dir/run.log" 2>&1
+    rc=$?
+    ;;
+  icarus)
+    iv_args=()
+    for list in "${filelists[@]}"; do iv_args+=(-c "$list"); done
+    for define in "${defines[@]}"; do iv_args+=("-D${define#+define+}"); done
+    timeout "$build_timeout" iverilog -g2012 -s "$top" -o "$dir/sim.vvp" "${iv_args[@]}" \
+      "${files[@]}" >"$dir/build.log" 2>&1 || verdict "fail (build, see $dir/build.log)"
+    timeout --kill-after=10 "$run_timeout" vvp -n "$dir/sim.vvp" "${plusargs[@]}" \
+      >"$dir/run.log" 2>&1
+    rc=$?
+    ;;
+  pytest)
+    timeout --kill-after=10 "$run_timeout" python3 -m pytest -q -p no:cacheprovider \
+      "${files[@]}" >"$dir/run.log" 2>&1
+    rc=$?
+    [[ $rc -eq 124 || $rc -eq 137 ]] && verdict "fail (timeout after ${run_timeout} s)"
+    [[ $rc -eq 0 ]] || verdict "fail (pytest exit $rc)"
+    verdict pass
+    ;;
+  *)
+    verdict "fail (unknown kind $kind)"
+    ;;
+esac
+
+# Simulation verdict from exit code and log
+[[ $rc -eq 124 || $rc -eq 137 ]] && verdict "fail (timeout after ${run_timeout} s)"
+[[ $rc -eq 0 ]] || verdict "fail (exit $rc, see $dir/run.log)"
+[[ -s $dir/run.log ]] || verdict "fail (no log)"
+if grep -qE 'FAIL|Error|Assertion failed' "$dir/run.log"; then
+  verdict "fail (error in $dir/run.log)"
+fi
+grep -q '^TEST PASSED' "$dir/run.log" || verdict "fail (no TEST PASSED line)"
+verdict pass

@@ -1,0 +1,18 @@
+# One clock at 320 MHz, ASAP7 units in picoseconds
+
+set clock_period 3125
+set input_max 1000
+set input_min 50
+set output_max 1000
+set output_min 50
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -clock clk -max $input_max $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
+set_output_delay -clock clk -max $output_max [all_outputs]
+set_output_delay -clock clk -min $output_min [all_outputs]
+
+# rst_n only reaches the asynchronous inputs of the reset synchronizer, whose output is timed.
+set_false_path -from [get_ports rst_n]
