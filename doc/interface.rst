@@ -340,8 +340,9 @@ the winning symbol a (label l) and error e:
 
 A tap update that saturates any component counts one saturation event for the context.
 Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``, so 0.01 is
-583. The phase gains follow from a detector slope of 576·Δθ: γ1 ≈ γ1_n·74168 and
-γ2 ≈ γ2_n·18986000 for normalized loop gains in radians, so γ1_n = 0.1 gives 7417.
+583. With points of magnitude 24 the detector gives φ ≈ 144·Δθ for a phase error Δθ in
+radians, so the gains are γ1 ≈ γ1_n·74168 and γ2 ≈ γ2_n·18986000 for normalized loop
+gains, and γ1_n = 0.1 gives 7417.
 
 INIT values
 ~~~~~~~~~~~
@@ -383,9 +384,11 @@ INIT step and ends with a FINAL step.
 
 A step is issued only when the queue holds the samples of the symbol and of the next
 tail_len symbols, or the burst's last sample has arrived. The type of every step is
-therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. It
-sends no data beats, its remaining samples are dropped, and its status beats carry the
-short flag. A burst with an odd sample count drops its last sample and carries the odd
+therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
+its TLAST is queued no further step issues, its remaining samples are dropped, FINAL runs,
+and it sends no data beats. Because a short burst may have run some TRAIN steps before
+its end was known, its status beats carry 0 in the metric, phase, frequency and tap
+fields, lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
 flag. Neither case hangs the context.
 
 INIT of a burst waits until every traceback block of the previous burst of the same
@@ -456,9 +459,11 @@ build's tap count (8 large, 4 small). They carry ``tuser = 1``, and the last has
    * - 3 + i
      - tap f_i of the best survivor, re in bits 15:0, im in bits 31:16
 
-Lock is asserted when tail_len > 0 and the signed 18-bit difference between the final
-best metric and the best metric after the last non-TAIL step is at most
-``lock_thr·tail_len``. A short burst reports the INIT values and lock 0.
+Lock is asserted when tail_len > 0, every TAIL step ran, and the signed 18-bit difference
+between the final best metric and the best metric after the last non-TAIL step is at most
+``lock_thr·tail_len``. Short and aborted bursts report lock 0. An aborted burst reports
+the best survivor after the last step that ran and updates the saved state like any
+other burst.
 
 Order
 ~~~~~
@@ -641,7 +646,7 @@ effect.
    * - 0x284
      - SAVED_FREQ
      - RO
-     - ω of the saved state
+     - ω of the saved state, sign-extended
    * - 0x288 .. 0x2A4
      - SAVED_TAPS
      - RO
@@ -663,7 +668,11 @@ is set and a second commit is ignored.
 
 CTRL.enable is live and is not part of the pending copy. Setting it runs the pool check
 again against every other context that is enabled, frozen or still owns rows, and a
-failure leaves enable clear with ERR bit 0. A context enabled with no frozen or active
+failure leaves enable clear with ERR bit 0 and GLB_ERR bit 0. The check uses the frozen
+range of a context when it has one and its active range otherwise. CTRL.reset aborts the
+burst in progress and drops its input up to TLAST like a disable, and keeps the enable
+bit, every configuration copy and the saved state. Every reason that applies is set in
+STATUS 15:8. A context enabled with no frozen or active
 configuration drops its samples as a disabled context does.
 
 .. list-table:: Build check reasons (STATUS 15:8)

@@ -2,3 +2,8 @@ rtl/fm_pkg.sv
 rtl/fm_reset_sync.sv
 rtl/fm_ram_1r1w.sv
 rtl/fm_ram_1p.sv
+rtl/fm_survivor_buf.sv
+rtl/fm_est_isi.sv
+rtl/fm_est_lms.sv
+rtl/fm_est.sv
+rtl/fm_branch.sv

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fm_pkg.sv" -match "*function variable*"
 
 // The release assertion samples rst_ni with $past. The logic uses it only as an asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*rtl/fm_reset_sync.sv" -match "*'rst_ni'*"
+
+// Assertions sample the synchronized reset on the clock. The logic uses it only as an asynchronous reset.
+lint_off -rule SYNCASYNCNET

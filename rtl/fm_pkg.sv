@@ -338,10 +338,9 @@ package fm_pkg;
   localparam logic [19:0] RegId = 20'h0_0000;
   localparam logic [19:0] RegBuild0 = 20'h0_0004;
   localparam logic [19:0] RegBuild1 = 20'h0_0008;
-  localparam logic [19:0] RegCtrl = 20'h0_000C;
-  localparam logic [19:0] RegErr = 20'h0_0010;
-  localparam logic [19:0] RegIrqEn = 20'h0_0014;
-  localparam logic [19:0] RegDropCount = 20'h0_0018;
+  localparam logic [19:0] RegGlbErr = 20'h0_000C;
+  localparam logic [19:0] RegIrqEn = 20'h0_0010;
+  localparam logic [19:0] RegDropCount = 20'h0_0014;
   localparam logic [19:0] CtxBase = 20'h0_1000;
   localparam int unsigned CtxShift = 10;  // 1 KiB per context
 

@@ -12,7 +12,7 @@ plusargs=("$@")
 dir=build/test/$name
 rm -rf "$dir"
 mkdir -p "$dir"
-build_timeout=${BUILD_TIMEOUT:-600}
+build_timeout=${BUILD_TIMEOUT:-1200}
 run_timeout=${TEST_TIMEOUT:-600}
 
 verdict() {
@@ -39,14 +39,26 @@ seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
 
 case $kind in
   verilator)
-    vl_args=()
-    for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
-    timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
-      --x-assign unique --x-initial unique -j "${VL_JOBS:-2}" \
-      --top-module "$top" --Mdir "$dir/obj" -o sim "${defines[@]}" \
-      rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$dir/build.log" 2>&1 ||
-      verdict "fail (build, see $dir/build.log)"
-    timeout --kill-after=10 "$run_timeout" "$dir/obj/sim" +verilator+rand+reset+2 \
+    # Tests with the same top and sources share one build, made by whichever runs first
+    key=$(printf '%s %s %s' "$top" "$sources" "${VL_OPT:-}" | cksum | cut -d' ' -f1)
+    bindir=build/test/_sim/$top-$key
+    mkdir -p "$bindir"
+    exec 9>"$bindir/lock"
+    flock 9
+    if [[ ! -x $bindir/obj/sim && ! -e $bindir/failed ]]; then
+      vl_args=()
+      for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
+      timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
+        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" \
+        -MAKEFLAGS "OPT_FAST=${VL_OPT:--O1} OPT_SLOW=-O0" \
+        --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
+        rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1 ||
+        touch "$bindir/failed"
+    fi
+    flock -u 9
+    cp "$bindir/build.log" "$dir/build.log" 2>/dev/null || true
+    [[ -e $bindir/failed ]] && verdict "fail (build, see $bindir/build.log)"
+    timeout --kill-after=10 "$run_timeout" "$bindir/obj/sim" +verilator+rand+reset+2 \
       "+verilator+seed+$((seed % 1000000 + 1))" "${plusargs[@]}" >"$dir/run.log" 2>&1
     rc=$?
     ;;

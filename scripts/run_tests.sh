@@ -6,6 +6,7 @@ list=${TESTS_LIST:-dv/tests.list}
 known=${KNOWN_ISSUES:-dv/known_issues.list}
 jobs=${JOBS:-$(nproc)}
 mkdir -p build/test
+rm -rf build/test/_sim
 
 # Registry lines: name kind top sources plusargs...
 entries=$(grep -vE '^[[:space:]]*($|#)' "$list" || true)

@@ -1,0 +1,366 @@
+// Branch lane test against a reference model of the error, metric and subset minimum
+module fm_branch_tb;
+  import fm_pkg::*;
+
+`ifdef FM_BRANCH_TB_SMALL
+  localparam fm_cfg_t CFG = FM_CFG_SMALL;
+`else
+  localparam fm_cfg_t CFG = FM_CFG_LARGE;
+`endif
+
+  localparam int unsigned Lanes = int'(CFG.lanes);
+  localparam int unsigned LanesLog = $clog2(Lanes);
+  localparam int unsigned Columns = int'(CFG.g_max);
+  localparam int unsigned ColumnLog = $clog2(Columns);
+  localparam int unsigned Cycles = 20000;
+  localparam int unsigned Depth = 32;
+  localparam int unsigned ReportLimit = 40;
+
+  logic clk;
+  logic rst_n;
+  fm_issue_t issue;
+  fm_fwd_t [GMaxAll-1:0] fwd;
+  fm_bm_t [LanesAll-1:0] bm;
+
+  fm_branch #(
+      .CFG(CFG)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .issue(issue),
+      .fwd  (fwd),
+      .bm   (bm)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  longint now;
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned saturations;
+  int unsigned clamps;
+  int unsigned allowed_count;
+
+  always @(posedge clk) now <= now + 1;
+
+  function automatic void expect_equal(longint actual, longint expected, string what);
+    checks++;
+    if (actual != expected) begin
+      failures++;
+      if (failures <= ReportLimit) begin
+        $display("FAIL @%0d: %s: got %0d, expected %0d", now, what, actual, expected);
+      end
+    end
+  endfunction
+
+  // Shapes of the build
+  typedef struct {
+    int unsigned m_log;
+    int unsigned n;
+    int unsigned k;
+    int unsigned z;
+    int unsigned nu;
+  } shape_t;
+
+  shape_t shapes[$];
+
+  // Issue cycles waiting for their forward bus and results
+  fm_issue_t issue_line[Depth];
+  bit issue_live[Depth];
+  fm_fwd_t [GMaxAll-1:0] fwd_line[Depth];
+
+  function automatic longint rnd11(longint value);
+    return (value + 1024) >>> 11;
+  endfunction
+
+  function automatic longint sat16(longint value);
+    if (value > 32767) begin
+      saturations++;
+      return 32767;
+    end
+    if (value < -32768) begin
+      saturations++;
+      return -32768;
+    end
+    return value;
+  endfunction
+
+  // Second allowed metric of a subset
+  function automatic int unsigned second_allowed(fm_issue_t cycle, fm_fwd_t source,
+                                                 int unsigned state, int unsigned x);
+    int unsigned values[$];
+    int unsigned parallel;
+    int unsigned subset;
+    parallel = 1 << cycle.geom.p_log;
+    subset = (cycle.cfg.nu == 0) ? x :
+        cycle.code_table[((state & ((1 << cycle.cfg.nu) - 1)) << cycle.cfg.k) | x];
+    for (int unsigned p = 0; p < parallel; p++) begin
+      int unsigned label;
+      fm_point_t point;
+      longint re;
+      longint im;
+      longint d2;
+      bit allowed;
+      label = (subset | (p << cycle.cfg.z)) & 4'hf;
+      point = fm_point(cycle.cfg.m_log, LabelW'(label));
+      re = sat16(
+          rnd11(
+              longint'(source.y_rot.re) * 2048 - longint'(source.isi.re) -
+                       longint'(source.f0.re) * longint'(point.re) +
+                       longint'(source.f0.im) * longint'(point.im))
+      );
+      im = sat16(
+          rnd11(
+              longint'(source.y_rot.im) * 2048 - longint'(source.isi.im) -
+                       longint'(source.f0.re) * longint'(point.im) -
+                       longint'(source.f0.im) * longint'(point.re))
+      );
+      d2 = (re * re + im * im) >> cycle.cfg.bm_shift;
+      allowed = (cycle.step == StepTrain) ? (label == cycle.known) :
+          (cycle.step == StepTail) ? (x == cycle.known) : 1'b1;
+      if (allowed) values.push_back((d2 > 4095) ? 4095 : int'(d2));
+    end
+    values.sort();
+    return (values.size() >= 2) ? values[1] : 4095;
+  endfunction
+
+  // Reference result of one source and branch label
+  function automatic fm_bm_t expected_result(fm_issue_t cycle, fm_fwd_t source, int unsigned state,
+                                             int unsigned x);
+    int unsigned parallel;
+    int unsigned subset;
+    fm_bm_t best;
+    bit have;
+    parallel = 1 << cycle.geom.p_log;
+    if (cycle.cfg.nu == 0) begin
+      subset = x;
+    end else begin
+      subset = cycle.code_table[((state&((1<<cycle.cfg.nu)-1))<<cycle.cfg.k)|x];
+    end
+    best = '0;
+    have = 0;
+    // Candidates in p order, the first minimum by (allowed, bm) wins
+    for (int unsigned p = 0; p < parallel; p++) begin
+      int unsigned label;
+      fm_point_t point;
+      longint re;
+      longint im;
+      longint d2;
+      int unsigned metric;
+      bit allowed;
+      label = (subset | (p << cycle.cfg.z)) & 4'hf;
+      point = fm_point(cycle.cfg.m_log, LabelW'(label));
+      re = longint'(source.y_rot.re) * 2048 - longint'(source.isi.re) -
+          (longint'(source.f0.re) * longint'(point.re) - longint'(source.f0.im) * longint'(point.im));
+      im = longint'(source.y_rot.im) * 2048 - longint'(source.isi.im) -
+          (longint'(source.f0.re) * longint'(point.im) + longint'(source.f0.im) * longint'(point.re));
+      re = sat16(rnd11(re));
+      im = sat16(rnd11(im));
+      d2 = (re * re + im * im) >> cycle.cfg.bm_shift;
+      if (d2 > 4095) clamps++;
+      metric = (d2 > 4095) ? 4095 : int'(d2);
+      case (cycle.step)
+        StepTrain: allowed = (label == cycle.known);
+        StepTail:  allowed = (x == cycle.known);
+        default:   allowed = 1'b1;
+      endcase
+      if (!have || (allowed && !best.allowed) || (allowed == best.allowed && metric < best.bm))
+      begin
+        best.allowed = allowed;
+        best.bm = BmW'(metric);
+        best.p = LabelW'(p);
+        best.label = LabelW'(label);
+        best.e.re = YW'(re);
+        best.e.im = YW'(im);
+        have = 1;
+      end
+    end
+    best.bm2 = BmW'(second_allowed(cycle, source, state, x));
+    return best;
+  endfunction
+
+  function automatic logic [31:0] random_word();
+    return $urandom;
+  endfunction
+
+  function automatic fm_issue_t random_issue();
+    logic [$bits(fm_issue_t)-1:0] bits;
+    for (int unsigned index = 0; index < $bits(fm_issue_t); index++) bits[index] = $urandom % 2;
+    return fm_issue_t'(bits);
+  endfunction
+
+  // Sample magnitudes from small to saturating
+  function automatic logic signed [31:0] random_value(int unsigned width);
+    int unsigned scale;
+    logic signed [31:0] value;
+    scale = $urandom % 4;
+    value = $signed(random_word());
+    case (scale)
+      0: value = value >>> (32 - 4);
+      1: value = value >>> (32 - width + 6);
+      2: value = value >>> (32 - width + 2);
+      default: value = value >>> (32 - width);
+    endcase
+    return value;
+  endfunction
+
+  function automatic fm_issue_t make_issue();
+    fm_issue_t value;
+    shape_t shape;
+    fm_ctx_cfg_t cfg;
+    fm_geom_t geom;
+    int unsigned kinds;
+    value = random_issue();
+    shape = shapes[$urandom%shapes.size()];
+    cfg = value.cfg;
+    cfg.m_log = 3'(shape.m_log);
+    cfg.n = 4'(shape.n);
+    cfg.k = 3'(shape.k);
+    cfg.z = 3'(shape.z);
+    cfg.nu = 4'(shape.nu);
+    cfg.bm_shift = ($urandom % 2) ? 4'($urandom % 16) : 4'(4 + $urandom % 6);
+    geom = fm_geometry(cfg, LanesLog, ColumnLog);
+    value.cfg = cfg;
+    value.geom = geom;
+    value.valid = ($urandom % 8) != 0;
+    kinds = $urandom % 10;
+    value.step = (kinds < 5) ? StepData : (kinds < 7) ? StepTrain : (kinds < 9) ? StepTail : StepInit;
+    value.known = (value.step == StepTrain) ? LabelW'($urandom % (1 << shape.m_log)) :
+        LabelW'($urandom % (1 << shape.k));
+    value.x_base = (geom.r_log > 0) ? LabelW'(($urandom % (1 << geom.r_log)) << geom.xc_log) : '0;
+    for (int unsigned entry = 0; entry < TableAll; entry++) begin
+      value.code_table[entry] = LabelW'($urandom % (1 << shape.z));
+    end
+    for (int unsigned column = 0; column < GMaxAll; column++) begin
+      value.src[column].valid = (column < (1 << geom.g_log)) && ($urandom % 8 != 0);
+      value.src[column].state = StateW'($urandom % (1 << shape.n));
+    end
+    return value;
+  endfunction
+
+  function automatic fm_fwd_t [GMaxAll-1:0] make_fwd();
+    fm_fwd_t [GMaxAll-1:0] value;
+    for (int unsigned column = 0; column < GMaxAll; column++) begin
+      value[column].y_rot.re = YW'(random_value(YW));
+      value[column].y_rot.im = YW'(random_value(YW));
+      value[column].isi.re = IsiW'(random_value(IsiW));
+      value[column].isi.im = IsiW'(random_value(IsiW));
+      value[column].f0.re = TapW'(random_value(TapW));
+      value[column].f0.im = TapW'(random_value(TapW));
+    end
+    return value;
+  endfunction
+
+  // Results of the issue cycle StBm cycles back
+  always @(negedge clk) begin
+    int unsigned slot;
+    fm_issue_t   cycle;
+    slot = int'((now - StBm) % Depth);
+    if (rst_n && now >= StBm && issue_live[slot]) begin
+      cycle = issue_line[slot];
+      issue_live[slot] = 0;
+      for (int unsigned column = 0; column < (1 << cycle.geom.g_log); column++) begin
+        for (int unsigned j = 0; j < (1 << cycle.geom.xc_log); j++) begin
+          int unsigned index;
+          fm_bm_t expected;
+          string where;
+          index = (column << cycle.geom.xc_log) + j;
+          where = $sformatf(
+              "result %0d (step %0d M=%0d k=%0d z=%0d P=%0d)",
+              index,
+              cycle.step,
+              1 << cycle.cfg.m_log,
+              cycle.cfg.k,
+              cycle.cfg.z,
+              1 << cycle.geom.p_log
+          );
+          if (!cycle.src[column].valid) begin
+            expect_equal(bm[index].allowed, 0, {where, " allowed without a source"});
+            continue;
+          end
+          expected = expected_result(cycle, fwd_line[(slot+StFwd)%Depth][column],
+                                     cycle.src[column].state, cycle.x_base + j);
+          if (expected.allowed) allowed_count++;
+          expect_equal(bm[index].allowed, expected.allowed, {where, " allowed"});
+          expect_equal(bm[index].bm, expected.bm, {where, " bm"});
+          expect_equal(bm[index].bm2, expected.bm2, {where, " bm2"});
+          expect_equal(bm[index].p, expected.p, {where, " p"});
+          expect_equal(bm[index].label, expected.label, {where, " label"});
+          expect_equal(bm[index].e.re, expected.e.re, {where, " e.re"});
+          expect_equal(bm[index].e.im, expected.e.im, {where, " e.im"});
+        end
+      end
+      for (int unsigned index = Lanes; index < LanesAll; index++) begin
+        expect_equal(bm[index], 0, $sformatf("result %0d beyond the build", index));
+      end
+    end
+  end
+
+  initial begin
+    wait (now > Cycles + 1000);
+    $display("FAIL watchdog");
+    $finish;
+  end
+
+  initial begin
+    now = 0;
+    checks = 0;
+    failures = 0;
+    saturations = 0;
+    clamps = 0;
+    allowed_count = 0;
+    issue_live = '{default: 0};
+`ifdef FM_BRANCH_TB_SMALL
+    shapes.push_back('{m_log: 2, n: 4, k: 2, z: 2, nu: 0});
+    shapes.push_back('{m_log: 3, n: 2, k: 1, z: 2, nu: 2});
+    shapes.push_back('{m_log: 3, n: 3, k: 3, z: 3, nu: 0});
+    shapes.push_back('{m_log: 3, n: 4, k: 1, z: 1, nu: 0});
+    shapes.push_back('{m_log: 1, n: 4, k: 1, z: 1, nu: 0});
+`else
+    shapes.push_back('{m_log: 2, n: 6, k: 2, z: 2, nu: 0});
+    shapes.push_back('{m_log: 3, n: 2, k: 1, z: 2, nu: 2});
+    shapes.push_back('{m_log: 4, n: 8, k: 4, z: 4, nu: 0});
+    shapes.push_back('{m_log: 4, n: 4, k: 1, z: 1, nu: 0});
+    shapes.push_back('{m_log: 4, n: 2, k: 2, z: 0, nu: 1});
+    shapes.push_back('{m_log: 4, n: 3, k: 1, z: 2, nu: 2});
+    shapes.push_back('{m_log: 1, n: 8, k: 1, z: 1, nu: 0});
+`endif
+    issue = random_issue();
+    issue.valid = 1'b0;
+    fwd = make_fwd();
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
+      fm_issue_t value;
+      value = make_issue();
+      issue = value;
+      issue_line[now%Depth] = value;
+      issue_live[now%Depth] = value.valid && value.step != StepFinal && value.step != StepInit;
+      fwd = make_fwd();
+      fwd_line[now%Depth] = fwd;
+      @(posedge clk);
+      #1;
+    end
+    issue.valid = 1'b0;
+    repeat (StBm + 2) begin
+      fwd = make_fwd();
+      fwd_line[now%Depth] = fwd;
+      @(posedge clk);
+      #1;
+    end
+    $display("%0d checks, %0d allowed results, %0d saturated errors, %0d clamped metrics", checks,
+             allowed_count, saturations, clamps);
+    if (failures == 0 && checks > 0 && saturations > 0 && clamps > 0 && allowed_count > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("FAIL: %0d failures", failures);
+    end
+    $finish;
+  end
+
+endmodule

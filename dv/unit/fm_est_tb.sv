@@ -1,0 +1,927 @@
+// Random step sequences through fm_est against a per-survivor reference model
+module fm_est_tb;
+  import fm_pkg::*;
+
+`ifdef FM_TB_SMALL
+  localparam fm_cfg_t CFG = FM_CFG_SMALL;
+`else
+  localparam fm_cfg_t CFG = FM_CFG_LARGE;
+`endif
+
+  localparam int Taps = int'(CFG.taps);
+  localparam int Columns = int'(CFG.g_max);
+  localparam int LanesLog = $clog2(int'(CFG.lanes));
+  localparam int GMaxLog = $clog2(int'(CFG.g_max));
+  localparam int Rows = int'(CFG.slots) / Columns;
+  localparam int RowsW = $clog2(Rows);
+  localparam int TailLabels = Taps - 1;
+  localparam int MaxStates = 1 << StateW;
+  localparam int Contexts = 3;
+  localparam int BurstsPerContext = 12;
+  localparam longint Watchdog = 400000;
+  localparam int ReportLimit = 40;
+  localparam int WriteDeadline = StWrite - StSel - 1;
+  localparam int SatDelay = 4;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #5 clk = !clk;
+
+  // Reset starts with an edge, before the first clock
+  initial #1 rst_n = 1'b0;
+
+  // Design under test
+  fm_issue_t                         issue;
+  fm_tail_t  [          GMaxAll-1:0] tail;
+  fm_sel_t                           sel;
+  fm_isi_t   [          GMaxAll-1:0] fwd_isi;
+  fm_tap_t   [          GMaxAll-1:0] fwd_f0;
+  fm_taps_t                          final_taps;
+  logic                              sat_valid;
+  logic      [             CtxW-1:0] sat_ctx;
+  logic      [$clog2(GMaxAll+1)-1:0] sat_count;
+
+  fm_est #(
+      .CFG(CFG)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .issue     (issue),
+      .tail      (tail),
+      .sel       (sel),
+      .fwd_isi   (fwd_isi),
+      .fwd_f0    (fwd_f0),
+      .final_taps(final_taps),
+      .sat_valid (sat_valid),
+      .sat_ctx   (sat_ctx),
+      .sat_count (sat_count)
+  );
+
+  // Bookkeeping
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned write_checks;
+  int unsigned saturations_seen;
+  int unsigned steps_run[int];
+  longint now;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      if (failures <= ReportLimit) begin
+        $display("FAIL cycle %0d: %s", now, what);
+      end
+    end
+  endfunction
+
+  // Reference arithmetic, written from the interface specification
+  typedef struct {
+    int re;
+    int im;
+  } cpx_t;
+
+  typedef struct {
+    longint re;
+    longint im;
+  } wide_t;
+
+  typedef cpx_t taps_model_t[TapsAll];
+
+  function automatic cpx_t point_of(int m_log, int label);
+    cpx_t pt;
+    int   i_idx;
+    int   q_idx;
+    int l0, l1, l2, l3;
+    l0 = label & 1;
+    l1 = (label >> 1) & 1;
+    l2 = (label >> 2) & 1;
+    l3 = (label >> 3) & 1;
+    case (m_log)
+      1: pt = '{re: (l0 != 0) ? -24 : 24, im: 0};
+      2: begin
+        case (label & 3)
+          0: pt = '{re: 17, im: 17};
+          1: pt = '{re: -17, im: 17};
+          2: pt = '{re: -17, im: -17};
+          default: pt = '{re: 17, im: -17};
+        endcase
+      end
+      3: begin
+        case (label & 7)
+          0: pt = '{re: 24, im: 0};
+          1: pt = '{re: 17, im: 17};
+          2: pt = '{re: 0, im: 24};
+          3: pt = '{re: -17, im: 17};
+          4: pt = '{re: -24, im: 0};
+          5: pt = '{re: -17, im: -17};
+          6: pt = '{re: 0, im: -24};
+          default: pt = '{re: 17, im: -17};
+        endcase
+      end
+      default: begin
+        i_idx = 2 * l3 + l1;
+        q_idx = 2 * (l2 ^ l3) + (l0 ^ l1);
+        pt = '{re: 8 * (2 * i_idx - 3), im: 8 * (2 * q_idx - 3)};
+      end
+    endcase
+    return pt;
+  endfunction
+
+  function automatic longint rnd(longint x, int s);
+    return (x + (longint'(1) <<< (s - 1))) >>> s;
+  endfunction
+
+  function automatic int sat16(longint x, ref bit saturated);
+    if (x > 32767) begin
+      saturated = 1'b1;
+      return 32767;
+    end
+    if (x < -32768) begin
+      saturated = 1'b1;
+      return -32768;
+    end
+    return int'(x);
+  endfunction
+
+  function automatic int tail_label(logic [TailW-1:0] t, int i);
+    return int'((t >> (LabelW * (i - 1))) & 4'hf);
+  endfunction
+
+  function automatic wide_t isi_of(taps_model_t f, logic [TailW-1:0] t, int l, int m_log);
+    wide_t sum;
+    cpx_t  a;
+    sum = '{re: 0, im: 0};
+    for (int i = 1; i <= l; i++) begin
+      a = point_of(m_log, tail_label(t, i));
+      sum.re += longint'(f[i].re) * a.re - longint'(f[i].im) * a.im;
+      sum.im += longint'(f[i].re) * a.im + longint'(f[i].im) * a.re;
+    end
+    return sum;
+  endfunction
+
+  // LMS update of one survivor; returns whether any component saturated
+  function automatic bit lms_of(ref taps_model_t f, input logic [TailW-1:0] t, input int label,
+                                input cpx_t e, input int l, input int m_log, input int mu);
+    bit saturated;
+    cpx_t a;
+    longint grad_re;
+    longint grad_im;
+    saturated = 1'b0;
+    for (int i = 0; i <= l; i++) begin
+      a = (i == 0) ? point_of(m_log, label) : point_of(m_log, tail_label(t, i));
+      grad_re = longint'(e.re) * a.re + longint'(e.im) * a.im;
+      grad_im = longint'(e.im) * a.re - longint'(e.re) * a.im;
+      f[i].re = sat16(longint'(f[i].re) + rnd(longint'(mu) * grad_re, 14), saturated);
+      f[i].im = sat16(longint'(f[i].im) + rnd(longint'(mu) * grad_im, 14), saturated);
+    end
+    return saturated;
+  endfunction
+
+  // Per-context model: taps and tail of every state in both banks
+  taps_model_t model_taps[Contexts][2][MaxStates];
+  logic [TailW-1:0] model_tail[Contexts][2][MaxStates];
+  bit model_known[Contexts][2][MaxStates];
+
+  // Trellis settings under test: m_log, n, k, z, nu
+  typedef struct {
+    int m_log;
+    int n;
+    int k;
+    int z;
+    int nu;
+  } setting_t;
+
+  setting_t settings[$];
+
+  initial begin
+`ifdef FM_TB_SMALL
+    settings.push_back('{2, 4, 2, 2, 0});  // 16-state QPSK, G = 1
+    settings.push_back('{1, 3, 1, 1, 0});  // 8-state BPSK
+    settings.push_back('{3, 3, 3, 3, 0});  // 8-state 8-PSK, a survivor spans two cycles
+    settings.push_back('{3, 2, 1, 2, 2});  // 4-state TCM 8-PSK
+    settings.push_back('{3, 4, 3, 3, 0});  // 16-state 8-PSK
+    settings.push_back('{2, 2, 2, 2, 0});  // 4-state QPSK
+`else
+    settings.push_back('{4, 8, 4, 4, 0});  // 256-state 16-QAM, G = 2
+    settings.push_back('{2, 6, 2, 2, 0});  // 64-state QPSK, two butterflies per cycle
+    settings.push_back('{3, 2, 1, 2, 2});  // 4-state TCM 8-PSK
+    settings.push_back('{4, 4, 4, 2, 4});  // 16-state coded 16-QAM, a survivor spans two cycles
+    settings.push_back('{2, 4, 2, 2, 0});  // 16-state QPSK
+    settings.push_back('{1, 3, 1, 1, 0});  // 8-state BPSK
+    settings.push_back('{3, 6, 3, 3, 0});  // 64-state 8-PSK, G = 4
+    settings.push_back('{1, 7, 1, 1, 0});  // 128-state BPSK, four butterflies per cycle
+`endif
+  end
+
+  // Context slots of the testbench
+  int ctx_id[Contexts];
+  int ctx_base[Contexts];
+  fm_ctx_cfg_t ctx_cfg[Contexts];
+  int ctx_bank[Contexts];
+  int ctx_bursts[Contexts];
+  int ctx_steps_left[Contexts];
+  fm_step_e ctx_next[Contexts];
+  longint ctx_ready_at[Contexts];
+  fm_taps_t ctx_init_taps[Contexts];
+
+  initial begin
+`ifdef FM_TB_SMALL
+    ctx_id   = '{1, 4, 7};
+    ctx_base = '{3, 50, 100};
+`else
+    ctx_id   = '{5, 33, 62};
+    ctx_base = '{0, 160, 320};
+`endif
+  end
+
+  // Cycle schedule
+  typedef fm_tail_t [GMaxAll-1:0] tails_t;
+
+  typedef struct packed {
+    logic [GMaxAll-1:0] valid;
+    fm_isi_t [GMaxAll-1:0] isi;
+    fm_tap_t [GMaxAll-1:0] f0;
+  } fwd_expect_t;
+
+  typedef struct {
+    longint deadline;
+    int ctx;
+    int state;
+    logic [RowsW:0] addr;
+    bit data_known;
+    taps_model_t taps;
+  } write_expect_t;
+
+  typedef struct {
+    bit known;
+    int count;
+    int ctx;
+  } sat_expect_t;
+
+  fm_issue_t issue_at[longint];
+  tails_t tail_at[longint];
+  fm_sel_t sel_at[longint];
+  fwd_expect_t fwd_at[longint];
+  taps_model_t final_at[longint];
+  sat_expect_t sat_at[longint];
+  write_expect_t write_queue[GMaxAll][$];
+
+  function automatic logic [31:0] random_word();
+    return $urandom;
+  endfunction
+
+  function automatic cpx_t random_error();
+    cpx_t e;
+    case ($urandom_range(
+        9
+    ))
+      0, 1: e = '{re: $urandom_range(65535) - 32768, im: $urandom_range(65535) - 32768};
+      2:
+      e = '{re: ($urandom_range(1)) ? 32767 : -32768, im: ($urandom_range(1)) ? 32767 : -32768};
+      default: e = '{re: $urandom_range(800) - 400, im: $urandom_range(800) - 400};
+    endcase
+    return e;
+  endfunction
+
+  function automatic fm_tap_t to_tap(cpx_t c);
+    fm_tap_t t;
+    t.re = TapW'(c.re);
+    t.im = TapW'(c.im);
+    return t;
+  endfunction
+
+  // Butterfly group layout of one step
+  function automatic fm_geom_t geometry_of(fm_ctx_cfg_t cfg);
+    return fm_geometry(cfg, LanesLog, GMaxLog);
+  endfunction
+
+  // New burst of context m: trellis, estimator and INIT values
+  function automatic void start_burst(int m);
+    setting_t set;
+    fm_ctx_cfg_t cfg;
+    set = settings[(m+ctx_bursts[m]*Contexts)%settings.size()];
+    cfg = fm_ctx_cfg_t'({
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word(),
+      random_word()
+    });
+    cfg.m_log = 3'(set.m_log);
+    cfg.n = 4'(set.n);
+    cfg.k = 3'(set.k);
+    cfg.z = 3'(set.z);
+    cfg.nu = 4'(set.nu);
+    cfg.l = 3'($urandom_range(Taps - 1));
+    if (ctx_bursts[m] == 0) begin
+      cfg.l = 3'(Taps - 1);
+    end
+    cfg.est = ($urandom_range(5) == 0) ? EstFixed : EstLms;
+    case ($urandom_range(
+        7
+    ))
+      0: cfg.mu = 16'hffff;
+      1: cfg.mu = 16'($urandom);
+      2: cfg.mu = 16'd0;
+      default: cfg.mu = 16'($urandom_range(2000));
+    endcase
+    cfg.slot_base = RowW'(ctx_base[m]);
+    ctx_cfg[m] = cfg;
+    for (int i = 0; i < TapsAll; i++) begin
+      ctx_init_taps[m][i] = (i < Taps) ? fm_tap_t'(random_word()) : fm_tap_t'(0);
+    end
+    for (int b = 0; b < 2; b++) begin
+      for (int s = 0; s < MaxStates; s++) begin
+        model_known[m][b][s] = 1'b0;
+      end
+    end
+    ctx_steps_left[m] = (set.n >= 8) ? 3 : $urandom_range(9, 4);
+    ctx_next[m] = StepInit;
+    $display("ctx %0d burst %0d: M %0d, %0d states, U %0d, L %0d, %s mu %0d, G %0d, R %0d",
+             ctx_id[m], ctx_bursts[m], 1 << set.m_log, 1 << set.n, 1 << set.k, cfg.l,
+             cfg.est.name(), cfg.mu, 1 << geometry_of(cfg).g_log, 1 << geometry_of(cfg).r_log);
+  endfunction
+
+  // Plan every issue, tail, select and check of one step of context m starting at c0.
+  // Returns 0, touching nothing, when one of its select cycles is already taken.
+  function automatic bit plan_step(int m, longint c0);
+    fm_ctx_cfg_t cfg;
+    fm_geom_t geom;
+    fm_step_e step;
+    int n, k, g_log, groups, group_len, outs, cycles, size_g, size_u, states, p;
+    bit column_mode;
+    fm_issue_t iss;
+    tails_t tails;
+    fwd_expect_t fwd;
+    fm_sel_t sl;
+    fm_sel_lane_t lane;
+    int dest_list[$];
+    bit src_in_group[MaxStates];
+    int best;
+    longint last;
+    longint sel_cycle;
+    taps_model_t f;
+    wide_t isi;
+    int col;
+    bit used_col[GMaxAll];
+    int sat_in_cycle;
+    bit sat_known;
+    int lane_states[GMaxAll];
+    bit saturated;
+
+    cfg = ctx_cfg[m];
+    geom = geometry_of(cfg);
+    step = ctx_next[m];
+    n = cfg.n;
+    k = cfg.k;
+    g_log = geom.g_log;
+    size_g = 1 << g_log;
+    size_u = 1 << k;
+    states = 1 << n;
+    column_mode = g_log >= k && geom.r_log == 0;
+    p = ctx_bank[m];
+    if (step == StepFinal) begin
+      cycles = 1;
+      group_len = 1;
+      outs = 0;
+    end else begin
+      cycles = 1 << geom.cyc_log;
+      group_len = 1 << geom.grp_log;
+      outs = 1 << geom.out_log;
+    end
+    groups = cycles / group_len;
+
+    // Select cycles must be free
+    for (int gi = 0; gi < groups; gi++) begin
+      for (int j = 0; j < outs; j++) begin
+        if (sel_at.exists(c0 + gi * group_len + group_len - 1 + StSel + j)) return 1'b0;
+      end
+    end
+
+    // FINAL reads one known state
+    best = 0;
+    if (step == StepFinal) begin
+      int known_states[$];
+      for (int s = 0; s < states; s++) begin
+        if (model_known[m][p][s]) known_states.push_back(s);
+      end
+      best = (known_states.size() > 0) ? known_states[$urandom_range(known_states.size()-1)] :
+          $urandom_range(states - 1);
+    end
+
+    for (int gi = 0; gi < groups; gi++) begin
+      for (int s = 0; s < MaxStates; s++) src_in_group[s] = 1'b0;
+      dest_list.delete();
+
+      // Issue cycles of the group
+      for (int cg = 0; cg < group_len; cg++) begin
+        int cyc;
+        cyc = gi * group_len + cg;
+        iss = fm_issue_t'({
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word()
+        });
+        iss.valid = 1'b1;
+        iss.ctx = CtxW'(ctx_id[m]);
+        iss.step = step;
+        iss.step_first = cyc == 0;
+        iss.step_last = cyc == cycles - 1;
+        iss.grp_first = cg == 0;
+        iss.grp_last = cg == group_len - 1;
+        iss.cycle = CycleW'(cyc);
+        iss.bank = p[0];
+        iss.cfg = cfg;
+        iss.geom = geom;
+        iss.init.taps = ctx_init_taps[m];
+        for (int c = 0; c < GMaxAll; c++) begin
+          iss.src[c].valid = 1'b0;
+          used_col[c] = 1'b0;
+          tails[c] = fm_tail_t'(random_word());
+        end
+        fwd = '0;
+        for (int pos = 0; pos < ((step == StepFinal) ? 1 : size_g); pos++) begin
+          int s;
+          s   = (step == StepFinal) ? best : int'(fm_source(cfg, geom, CycleW'(cyc), 4'(pos)));
+          col = int'(fm_column(StateW'(s), cfg.n, cfg.k, geom.g_log));
+          check(col < Columns && !used_col[col], $sformatf(
+                "testbench geometry: source %0d of ctx %0d lands on a used column %0d",
+                s,
+                ctx_id[m],
+                col
+                ));
+          used_col[col] = 1'b1;
+          src_in_group[s] = 1'b1;
+          iss.src[col].valid = 1'b1;
+          iss.src[col].state = StateW'(s);
+          iss.src[col].row = fm_row(StateW'(s), cfg.slot_base, geom.g_log);
+          tails[col] = model_tail[m][p][s];
+          if (TailLabels < 7) tails[col] &= (fm_tail_t'(1) << (LabelW * TailLabels)) - 1;
+          if (step != StepInit && model_known[m][p][s]) begin
+            f = model_taps[m][p][s];
+            isi = isi_of(f, model_tail[m][p][s], cfg.l, cfg.m_log);
+            fwd.valid[col] = 1'b1;
+            fwd.isi[col].re = IsiW'(isi.re);
+            fwd.isi[col].im = IsiW'(isi.im);
+            fwd.f0[col] = to_tap(f[0]);
+          end
+        end
+        issue_at[c0+cyc] = iss;
+        tail_at[c0+cyc+2] = tails;
+        fwd_at[c0+cyc+StFwd] = fwd;
+        if (step == StepFinal && model_known[m][p][best]) begin
+          final_at[c0+cyc+StFinal] = model_taps[m][p][best];
+        end
+      end
+
+      // Destinations of the group's butterflies
+      if (step != StepFinal) begin
+        for (int s = 0; s < states; s++) begin
+          if (src_in_group[s] && (s >> (n - k)) == 0) begin
+            for (int x = 0; x < size_u; x++) dest_list.push_back((s << k) | x);
+          end
+        end
+        check(dest_list.size() == outs * size_g, $sformatf(
+              "testbench geometry: group %0d of ctx %0d has %0d destinations",
+              gi,
+              ctx_id[m],
+              dest_list.size()
+              ));
+      end
+
+      // Select cycles of the group
+      last = c0 + gi * group_len + group_len - 1;
+      for (int j = 0; j < outs; j++) begin
+        sel_cycle = last + StSel + j;
+        sl = fm_sel_t'({
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word(),
+          random_word()
+        });
+        sl.valid = 1'b1;
+        sl.ctx = CtxW'(ctx_id[m]);
+        sl.step = step;
+        sl.step_last = gi == groups - 1 && j == outs - 1;
+        sl.bank = !p[0];
+        sl.cfg = cfg;
+        sl.init.taps = ctx_init_taps[m];
+        sat_in_cycle = 0;
+        sat_known = 1'b1;
+        for (int c = 0; c < GMaxAll; c++) begin
+          sl.lane[c].valid = 1'b0;
+          used_col[c] = 1'b0;
+        end
+        for (int i = 0; i < size_g; i++) begin
+          int d, y, label, src;
+          cpx_t e;
+          write_expect_t wr;
+          d   = dest_list[j*size_g+i];
+          col = int'(fm_column(StateW'(d), cfg.n, cfg.k, geom.g_log));
+          check(col < Columns && !used_col[col], $sformatf(
+                "testbench geometry: destination %0d of ctx %0d lands on a used column %0d",
+                d,
+                ctx_id[m],
+                col
+                ));
+          used_col[col] = 1'b1;
+          y = $urandom_range(size_u - 1);
+          label = $urandom_range((1 << cfg.m_log) - 1);
+          e = random_error();
+          src = int'(fm_pred(StateW'(d), cfg.n, cfg.k, LabelW'(y)));
+          check(src_in_group[src], $sformatf(
+                "testbench geometry: winner %0d of destination %0d is outside its group", src, d));
+          lane = fm_sel_lane_t'({random_word(), random_word(), random_word(), random_word()});
+          lane.valid = (step == StepInit) || ($urandom_range(19) != 0);
+          lane.state = StateW'(d);
+          lane.row = fm_row(StateW'(d), cfg.slot_base, geom.g_log);
+          lane.y = LabelW'(y);
+          lane.win_pos = column_mode ? LabelW'(fm_column(StateW'(src), cfg.n, cfg.k, geom.g_log)) :
+              LabelW'(y);
+          lane.label = LabelW'(label);
+          lane.e.re = YW'(e.re);
+          lane.e.im = YW'(e.im);
+          sl.lane[col] = lane;
+          lane_states[col] = d;
+          if (!lane.valid) continue;
+
+          // Reference copy-on-select
+          wr.deadline = sel_cycle + WriteDeadline;
+          wr.ctx = m;
+          wr.state = d;
+          wr.addr = {!p[0], RowsW'(lane.row)};
+          if (step == StepInit) begin
+            for (int t = 0; t < TapsAll; t++) begin
+              f[t] = '{re: int'(ctx_init_taps[m][t].re), im: int'(ctx_init_taps[m][t].im)};
+            end
+            model_tail[m][!p[0]][d]  = fm_tail_t'(random_word());
+            model_known[m][!p[0]][d] = 1'b1;
+          end else begin
+            f = model_taps[m][p][src];
+            saturated = 1'b0;
+            if (cfg.est == EstLms) begin
+              saturated = lms_of(f, model_tail[m][p][src], label, e, cfg.l, cfg.m_log, cfg.mu);
+            end
+            if (!model_known[m][p][src]) sat_known = 1'b0;
+            else if (saturated) sat_in_cycle++;
+            model_tail[m][!p[0]][d]  = (model_tail[m][p][src] << LabelW) | fm_tail_t'(label);
+            model_known[m][!p[0]][d] = model_known[m][p][src];
+          end
+          if (TailLabels < 7) begin
+            model_tail[m][!p[0]][d] &= (fm_tail_t'(1) << (LabelW * TailLabels)) - 1;
+          end
+          model_taps[m][!p[0]][d] = f;
+          wr.data_known = model_known[m][!p[0]][d];
+          wr.taps = f;
+          write_queue[col].push_back(wr);
+        end
+        sel_at[sel_cycle] = sl;
+        sat_at[sel_cycle+SatDelay] = '{known: sat_known, count: sat_in_cycle, ctx: ctx_id[m]};
+      end
+    end
+
+    // Context timing and next step
+    ctx_bank[m] = (step == StepFinal) ? p : 1 - p;
+    ctx_ready_at[m] = c0 + cycles + StWrite + outs;
+    if ($test$plusargs("trace"))
+      $display(
+          "plan ctx %0d step %0d at %0d cycles %0d outs %0d ready %0d",
+          ctx_id[m],
+          step,
+          c0,
+          cycles,
+          outs,
+          ctx_ready_at[m]
+      );
+    steps_run[int'(step)] = steps_run.exists(int'(step)) ? steps_run[int'(step)] + 1 : 1;
+    if (step == StepInit) begin
+      ctx_next[m] = StepData;
+    end else if (step == StepFinal) begin
+      ctx_bursts[m]++;
+      if (ctx_bursts[m] < BurstsPerContext) start_burst(m);
+    end else begin
+      ctx_steps_left[m]--;
+      if (ctx_steps_left[m] == 0) ctx_next[m] = StepFinal;
+      else ctx_next[m] = fm_step_e'($urandom_range(3, 1));
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string tap_text(fm_tap_t t);
+    return $sformatf("(%0d, %0d)", t.re, t.im);
+  endfunction
+
+  function automatic string isi_text(fm_isi_t t);
+    return $sformatf("(%0d, %0d)", t.re, t.im);
+  endfunction
+
+  // Output checks of the current cycle
+  function automatic void check_outputs();
+    fm_tap_t expected;
+    fm_tap_t stored;
+    logic [RowsW:0] address;
+    write_expect_t wr;
+
+    if (fwd_at.exists(now)) begin
+      for (int c = 0; c < Columns; c++) begin
+        if (fwd_at[now].valid[c]) begin
+          check(fwd_isi[c] == fwd_at[now].isi[c], $sformatf(
+                "column %0d isi %s, expected %s",
+                c,
+                isi_text(
+                    fwd_isi[c]
+                ),
+                isi_text(
+                    fwd_at[now].isi[c]
+                )
+                ));
+          check(fwd_f0[c] == fwd_at[now].f0[c], $sformatf(
+                "column %0d f0 %s, expected %s", c, tap_text(fwd_f0[c]), tap_text(fwd_at[now].f0[c])
+                ));
+        end
+      end
+      fwd_at.delete(now);
+    end
+
+    if (final_at.exists(now)) begin
+      for (int i = 0; i < TapsAll; i++) begin
+        expected = (i < Taps) ? to_tap(final_at[now][i]) : fm_tap_t'(0);
+        check(final_taps[i] == expected, $sformatf(
+              "final tap %0d is %s, expected %s", i, tap_text(final_taps[i]), tap_text(expected)));
+      end
+      final_at.delete(now);
+    end
+
+    // Every tap write is the winner's taps updated with its branch, in order per column
+    for (int c = 0; c < GMaxAll; c++) begin
+      if (dut.lms_wr_en[c]) begin
+        if (c >= Columns || write_queue[c].size() == 0) begin
+          check(1'b0, $sformatf("unexpected tap write in column %0d", c));
+        end else begin
+          wr = write_queue[c].pop_front();
+          write_checks++;
+          address = {dut.lms_wr_bank, dut.lms_wr_row[c]};
+          check(address == wr.addr, $sformatf(
+                "column %0d wrote address %0h for state %0d, expected %0h",
+                c,
+                address,
+                wr.state,
+                wr.addr
+                ));
+          if (wr.data_known) begin
+            for (int i = 0; i < Taps; i++) begin
+              stored   = dut.lms_wr_taps[c][i];
+              expected = to_tap(wr.taps[i]);
+              check(stored == expected, $sformatf(
+                    "column %0d state %0d of ctx %0d: stored tap %0d is %s, expected %s",
+                    c,
+                    wr.state,
+                    ctx_id[wr.ctx],
+                    i,
+                    tap_text(
+                        stored
+                    ),
+                    tap_text(
+                        expected
+                    )
+                    ));
+            end
+          end
+        end
+      end
+      while (write_queue[c].size() > 0 && write_queue[c][0].deadline < now) begin
+        check(1'b0, $sformatf("column %0d missed the write of state %0d", c, write_queue[c][0].state
+              ));
+        void'(write_queue[c].pop_front());
+      end
+    end
+
+    // Saturation events
+    if (sat_at.exists(now)) begin
+      if (sat_at[now].known) begin
+        check(sat_valid == (sat_at[now].count != 0) && int'(sat_count) == sat_at[now].count,
+              $sformatf(
+              "saturation count %0d (valid %0b), expected %0d",
+              sat_count,
+              sat_valid,
+              sat_at[now].count
+              ));
+        if (sat_at[now].count != 0) begin
+          saturations_seen++;
+          check(int'(sat_ctx) == sat_at[now].ctx, $sformatf(
+                "saturation context %0d, expected %0d", sat_ctx, sat_at[now].ctx));
+        end
+      end
+      sat_at.delete(now);
+    end else begin
+      check(!sat_valid, "saturation reported without a select cycle");
+    end
+  endfunction
+
+  // Inputs of the current cycle
+  function automatic void drive_inputs();
+    if (issue_at.exists(now)) begin
+      issue = issue_at[now];
+      issue_at.delete(now);
+    end else begin
+      issue = '0;
+    end
+    if (tail_at.exists(now)) begin
+      tail = tail_at[now];
+      tail_at.delete(now);
+    end else begin
+      tail = '0;
+    end
+    if (sel_at.exists(now)) begin
+      sel = sel_at[now];
+      sel_at.delete(now);
+    end else begin
+      sel = '0;
+    end
+  endfunction
+
+  function automatic bit schedule_empty();
+    bit empty;
+    empty = issue_at.size() == 0 && tail_at.size() == 0 && sel_at.size() == 0 &&
+        fwd_at.size() == 0 && final_at.size() == 0 && sat_at.size() == 0;
+    for (int c = 0; c < GMaxAll; c++) begin
+      if (write_queue[c].size() != 0) empty = 1'b0;
+    end
+    return empty;
+  endfunction
+
+  // Reset in mid-traffic: everything in flight is lost and every context starts a new burst
+  function automatic void reset_schedule();
+    issue_at.delete();
+    tail_at.delete();
+    sel_at.delete();
+    fwd_at.delete();
+    final_at.delete();
+    sat_at.delete();
+    for (int c = 0; c < GMaxAll; c++) write_queue[c].delete();
+    for (int m = 0; m < Contexts; m++) begin
+      if (ctx_bursts[m] < BurstsPerContext) start_burst(m);
+      ctx_ready_at[m] = now;
+    end
+  endfunction
+
+  // Main loop
+  longint issue_free;
+  longint reset_at;
+  int reset_cycles;
+  bit all_done;
+
+  initial begin
+    issue = '0;
+    tail = '0;
+    sel = '0;
+    now = 0;
+    issue_free = 0;
+    for (int m = 0; m < Contexts; m++) begin
+      ctx_bank[m] = $urandom_range(1);
+      ctx_bursts[m] = 0;
+      ctx_ready_at[m] = 0;
+      start_burst(m);
+    end
+    reset_at = -1;
+    reset_cycles = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    forever begin
+      @(negedge clk);
+      now++;
+
+      if (rst_n) check_outputs();
+
+      // One reset in mid-traffic, after the first bursts
+      if (reset_at < 0 && ctx_bursts[0] == 1 && ctx_next[0] == StepData) begin
+        reset_at = now + $urandom_range(40);
+      end
+      if (now == reset_at) begin
+        rst_n = 1'b0;
+        reset_cycles = 3;
+        reset_schedule();
+        issue_free = now + reset_cycles;
+        $display("cycle %0d: reset in mid-traffic", now);
+      end else if (reset_cycles > 0) begin
+        reset_cycles--;
+        if (reset_cycles == 0) rst_n = 1'b1;
+        for (int m = 0; m < Contexts; m++) ctx_ready_at[m] = now + 1;
+      end
+
+      // Scheduler: one step at a time, random order, occasional idle cycles
+      if (rst_n && reset_cycles == 0 && now >= issue_free && $urandom_range(9) != 0) begin
+        int ready[$];
+        ready.delete();
+        for (int m = 0; m < Contexts; m++) begin
+          if (ctx_bursts[m] < BurstsPerContext && ctx_ready_at[m] <= now) ready.push_back(m);
+        end
+        if (ready.size() > 0) begin
+          int m;
+          longint length;
+          m = ready[$urandom_range(ready.size()-1)];
+          length = (ctx_next[m] == StepFinal) ? 1 : (1 << geometry_of(ctx_cfg[m]).cyc_log);
+          if (plan_step(m, now)) issue_free = now + length;
+        end
+      end
+
+      drive_inputs();
+      if ($test$plusargs("trace")) begin
+        $display(
+            "%0d issue v%0b ctx %0d bank %0d step %0d grp %0b%0b | sel v%0b ctx %0d bank %0d | wr %b bank %0d",
+            now, issue.valid, issue.ctx, issue.bank, issue.step, issue.grp_first, issue.grp_last,
+            sel.valid, sel.ctx, sel.bank, dut.lms_wr_en, dut.lms_wr_bank);
+        $fflush();
+      end
+
+      all_done = 1'b1;
+      for (int m = 0; m < Contexts; m++) begin
+        if (ctx_bursts[m] < BurstsPerContext) all_done = 1'b0;
+      end
+      if (all_done && schedule_empty()) break;
+
+      if (now > Watchdog) begin
+        check(1'b0, "watchdog: the step sequence did not finish");
+        break;
+      end
+    end
+
+    repeat (8) @(negedge clk);
+    $display("checks %0d, tap writes %0d, saturating select cycles %0d, INIT %0d, FINAL %0d",
+             checks, write_checks, saturations_seen, steps_run[int'(StepInit)],
+             steps_run[int'(StepFinal)]);
+    check(write_checks > 0 && saturations_seen > 0 && reset_at >= 0,
+          "the run did not reach writes, saturation and the mid-traffic reset");
+    if (failures == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d failures", failures);
+    end
+    $finish;
+  end
+
+endmodule

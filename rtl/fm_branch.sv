@@ -1,0 +1,404 @@
+// Branch lanes: candidate errors, branch metrics and subset minimum
+//
+// Every lane takes one candidate (source column c, branch label x_base + j, parallel index p)
+// of an issue cycle, forms its error against the forward bus of column c and the squared
+// distance, and a compare tree keeps the best candidate of each subset. The issue fields are
+// delayed so that the lane labels are ready when the forward bus arrives at StFwd, and the
+// results leave at StBm indexed by c * 2^xc + j.
+module fm_branch
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  fm_issue_t                issue,
+    input  fm_fwd_t   [ GMaxAll-1:0] fwd,
+    output fm_bm_t    [LanesAll-1:0] bm
+);
+
+  localparam int unsigned Lanes = int'(CFG.lanes);
+  localparam int unsigned LanesLog = $clog2(Lanes);
+  localparam int unsigned Columns = int'(CFG.g_max);
+  localparam int unsigned MLogMax = $clog2(int'(CFG.m_max));
+  localparam int unsigned PLogMax = (MLogMax < LanesLog) ? MLogMax : LanesLog;
+  localparam int unsigned EarlyLevels = (PLogMax < 2) ? PLogMax : 2;
+  localparam int unsigned LateLevels = PLogMax - EarlyLevels;
+  localparam int unsigned EarlyW = $clog2(EarlyLevels + 1);
+  localparam int unsigned LateW = (LateLevels > 0) ? $clog2(LateLevels + 1) : 1;
+  localparam int unsigned ControlDelay = StFwd - 1;
+  localparam int unsigned TableW = $clog2(TableAll);
+  localparam int unsigned SumW = 29;
+  localparam int unsigned ErrorShift = 11;
+  localparam int unsigned SquareW = 2 * YW;
+
+  localparam logic signed [YW-1:0] ErrorMax = {1'b0, {(YW - 1) {1'b1}}};
+  localparam logic signed [YW-1:0] ErrorMin = {1'b1, {(YW - 1) {1'b0}}};
+
+  // Point component as shift-and-add selects (magnitudes 0, 8, 17 and 24 only)
+  typedef struct packed {
+    logic negative;
+    logic sixteen;
+    logic eight;
+    logic one;
+  } factor_t;
+
+  typedef struct packed {
+    fm_step_e                        step;
+    logic [LabelW-1:0]               known;
+    logic [LabelW-1:0]               x_base;
+    logic [2:0]                      m_log;
+    logic [3:0]                      nu;
+    logic [2:0]                      k;
+    logic [2:0]                      z;
+    logic [3:0]                      bm_shift;
+    logic [2:0]                      g_log;
+    logic [2:0]                      xc_log;
+    logic [2:0]                      p_log;
+    logic [TableAll-1:0][LabelW-1:0] code_table;
+    logic [GMaxAll-1:0]              src_valid;
+    logic [GMaxAll-1:0][StateW-1:0]  src_state;
+  } control_t;
+
+  typedef struct packed {
+    logic [3:0] bm_shift;
+    logic [2:0] p_log;
+  } late_t;
+
+  typedef struct packed {
+    logic              allowed;
+    logic [ColW-1:0]   column;
+    logic [LabelW-1:0] p;
+    logic [LabelW-1:0] label;
+    factor_t           re_factor;
+    factor_t           im_factor;
+  } lane_t;
+
+  typedef struct packed {
+    logic              allowed;
+    logic [LabelW-1:0] p;
+    logic [LabelW-1:0] label;
+    fm_cy_t            e;
+  } error_t;
+
+  typedef struct packed {
+    error_t             error;
+    logic [SquareW-1:0] re_square;
+    logic [SquareW-1:0] im_square;
+  } square_t;
+
+  typedef fm_bm_t node_t;
+
+  function automatic factor_t point_factor(input logic signed [PointW-1:0] component);
+    case (component)
+      6'sd8:   return '{negative: 1'b0, sixteen: 1'b0, eight: 1'b1, one: 1'b0};
+      6'sd17:  return '{negative: 1'b0, sixteen: 1'b1, eight: 1'b0, one: 1'b1};
+      6'sd24:  return '{negative: 1'b0, sixteen: 1'b1, eight: 1'b1, one: 1'b0};
+      -6'sd8:  return '{negative: 1'b1, sixteen: 1'b0, eight: 1'b1, one: 1'b0};
+      -6'sd17: return '{negative: 1'b1, sixteen: 1'b1, eight: 1'b0, one: 1'b1};
+      -6'sd24: return '{negative: 1'b1, sixteen: 1'b1, eight: 1'b1, one: 1'b0};
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic signed [SumW-1:0] scaled(input logic signed [TapW-1:0] tap,
+                                                    input factor_t factor);
+    logic signed [SumW-1:0] wide;
+    logic signed [SumW-1:0] high;
+    logic signed [SumW-1:0] low;
+    wide = SumW'(tap);
+    high = factor.sixteen ? wide <<< 4 : '0;
+    low  = factor.eight ? wide <<< 3 : (factor.one ? wide : '0);
+    return factor.negative ? -(high + low) : high + low;
+  endfunction
+
+  function automatic logic signed [YW-1:0] saturate(input logic signed [SumW-1:0] value);
+    logic signed [SumW-1:0] shifted;
+    shifted = value >>> ErrorShift;
+    if (shifted > SumW'(ErrorMax)) return ErrorMax;
+    if (shifted < SumW'(ErrorMin)) return ErrorMin;
+    return YW'(shifted);
+  endfunction
+
+  // Order (allowed first, bm, p) with the lower p on the left
+  function automatic node_t subset_merge(input node_t lower, input node_t upper);
+    logic upper_first;
+    logic [BmW-1:0] second_lower;
+    logic [BmW-1:0] second_upper;
+    node_t result;
+    upper_first = (upper.allowed && !lower.allowed) ||
+        (upper.allowed == lower.allowed && upper.bm < lower.bm);
+    second_lower = (upper.allowed && upper.bm < lower.bm2) ? upper.bm : lower.bm2;
+    second_upper = (lower.allowed && lower.bm < upper.bm2) ? lower.bm : upper.bm2;
+    result = upper_first ? upper : lower;
+    result.bm2 = upper_first ? second_upper : second_lower;
+    return result;
+  endfunction
+
+  // Issue fields delayed to one stage ahead of the forward bus
+  control_t control_in;
+  control_t control_q[ControlDelay];
+  logic [ControlDelay-1:0] valid_q;
+
+  always_comb begin
+    control_in = '0;
+    control_in.step = issue.step;
+    control_in.known = issue.known;
+    control_in.x_base = issue.x_base;
+    control_in.m_log = issue.cfg.m_log;
+    control_in.nu = issue.cfg.nu;
+    control_in.k = issue.cfg.k;
+    control_in.z = issue.cfg.z;
+    control_in.bm_shift = issue.cfg.bm_shift;
+    control_in.g_log = issue.geom.g_log;
+    control_in.xc_log = issue.geom.xc_log;
+    control_in.p_log = issue.geom.p_log;
+    control_in.code_table = issue.code_table;
+    for (int unsigned column = 0; column < Columns; column++) begin
+      control_in.src_valid[column] = issue.src[column].valid;
+      control_in.src_state[column] = issue.src[column].state;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[ControlDelay-2:0], issue.valid && issue.step != StepFinal};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    control_q[0] <= control_in;
+    for (int unsigned stage = 1; stage < ControlDelay; stage++) begin
+      control_q[stage] <= control_q[stage-1];
+    end
+  end
+
+  // Lane labels and step rule
+  control_t control;
+  lane_t lane_d[Lanes];
+  lane_t lane_q[Lanes];
+  late_t late_q[5];
+
+  assign control = control_q[ControlDelay-1];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [LabelW-1:0] p;
+      logic [LabelW-1:0] j;
+      logic [7:0] column;
+      logic present;
+      logic [LabelW-1:0] x;
+      logic [StateW-1:0] code_state;
+      logic [TableW-1:0] code_index;
+      logic [LabelW-1:0] subset;
+      logic [LabelW-1:0] label;
+      logic rule;
+      fm_point_t point;
+
+      p = LabelW'(lane) & ((LabelW'(1) << control.p_log) - LabelW'(1));
+      j = LabelW'(lane >> control.p_log) & ((LabelW'(1) << control.xc_log) - LabelW'(1));
+      column = 8'(lane >> (control.p_log + control.xc_log));
+      present = column < (8'(1) << control.g_log) && column < 8'(Columns) &&
+          control.src_valid[column[ColW-1:0]];
+      x = control.x_base + j;
+
+      code_state = control.src_state[column[ColW-1:0]] & ((StateW'(1) << control.nu) - StateW'(1));
+      code_index = TableW'((code_state << control.k) | StateW'(x));
+      subset = (control.nu == '0) ? x : control.code_table[code_index];
+      label = subset | LabelW'(p << control.z);
+
+      case (control.step)
+        StepTrain: rule = (label == control.known);
+        StepTail:  rule = (x == control.known);
+        default:   rule = 1'b1;
+      endcase
+
+      point = fm_point(control.m_log, label);
+      lane_d[lane].allowed = valid_q[ControlDelay-1] && present && rule;
+      lane_d[lane].column = column[ColW-1:0];
+      lane_d[lane].p = p;
+      lane_d[lane].label = label;
+      lane_d[lane].re_factor = point_factor(point.re);
+      lane_d[lane].im_factor = point_factor(point.im);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_q <= lane_d;
+    late_q[0] <= '{bm_shift: control.bm_shift, p_log: control.p_log};
+    for (int unsigned stage = 1; stage < 5; stage++) begin
+      late_q[stage] <= late_q[stage-1];
+    end
+  end
+
+  // Candidate error
+  // The y' term, the ISI and the four shift-and-add partial products form one carry-save sum.
+  // Adding half an LSB is an OR because the low bits of y' * 2^11 are zero.
+  error_t error_q[Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      fm_fwd_t source;
+      logic signed [SumW-1:0] re_sum;
+      logic signed [SumW-1:0] im_sum;
+      source = fwd[lane_q[lane].column];
+      re_sum = SumW'($signed({source.y_rot.re, 1'b1, (ErrorShift - 1)'(0)})) -
+          SumW'(source.isi.re) - scaled(source.f0.re, lane_q[lane].re_factor) +
+          scaled(source.f0.im, lane_q[lane].im_factor);
+      im_sum = SumW'($signed({source.y_rot.im, 1'b1, (ErrorShift - 1)'(0)})) -
+          SumW'(source.isi.im) - scaled(source.f0.re, lane_q[lane].im_factor) -
+          scaled(source.f0.im, lane_q[lane].re_factor);
+      error_q[lane].allowed <= lane_q[lane].allowed;
+      error_q[lane].p <= lane_q[lane].p;
+      error_q[lane].label <= lane_q[lane].label;
+      error_q[lane].e.re <= saturate(re_sum);
+      error_q[lane].e.im <= saturate(im_sum);
+    end
+  end
+
+  // Squares
+  square_t square_q[Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      square_q[lane].error <= error_q[lane];
+      square_q[lane].re_square <= SquareW'(error_q[lane].e.re * error_q[lane].e.re);
+      square_q[lane].im_square <= SquareW'(error_q[lane].e.im * error_q[lane].e.im);
+    end
+  end
+
+  // Branch metric
+  node_t leaf_q[Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      logic [SquareW-1:0] distance;
+      distance = (square_q[lane].re_square + square_q[lane].im_square) >> late_q[2].bm_shift;
+      leaf_q[lane].allowed <= square_q[lane].error.allowed;
+      leaf_q[lane].bm <= (|distance[SquareW-1:BmW]) ? BmMax : distance[BmW-1:0];
+      leaf_q[lane].bm2 <= BmMax;
+      leaf_q[lane].p <= square_q[lane].error.p;
+      leaf_q[lane].label <= square_q[lane].error.label;
+      leaf_q[lane].e <= square_q[lane].error.e;
+    end
+  end
+
+  // Subset minimum, first levels
+  node_t early_level[EarlyLevels+1][Lanes];
+  node_t early_q[Lanes];
+  logic [EarlyW-1:0] early_select;
+
+  assign early_select = (late_q[3].p_log > 3'(EarlyLevels)) ? EarlyW'(EarlyLevels) :
+      EarlyW'(late_q[3].p_log);
+
+  always_comb begin
+    early_level[0] = leaf_q;
+    for (int unsigned level = 1; level <= EarlyLevels; level++) begin
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        if (index < (Lanes >> level)) begin
+          early_level[level][index] =
+              subset_merge(early_level[level-1][2*index], early_level[level-1][2*index+1]);
+        end else begin
+          early_level[level][index] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      early_q[index] <= early_level[early_select][index];
+    end
+  end
+
+  // Subset minimum, last levels and result
+  node_t result[Lanes];
+
+  if (LateLevels == 0) begin : g_no_late
+    assign result = early_q;
+  end else begin : g_late
+    node_t late_level[LateLevels+1][Lanes];
+
+    always_comb begin
+      late_level[0] = early_q;
+      for (int unsigned level = 1; level <= LateLevels; level++) begin
+        for (int unsigned index = 0; index < Lanes; index++) begin
+          if (index < (Lanes >> (EarlyLevels + level))) begin
+            late_level[level][index] =
+                subset_merge(late_level[level-1][2*index], late_level[level-1][2*index+1]);
+          end else begin
+            late_level[level][index] = '0;
+          end
+        end
+      end
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        if (late_q[4].p_log > 3'(EarlyLevels)) begin
+          result[index] = late_level[LateW'(late_q[4].p_log-3'(EarlyLevels))][index];
+        end else begin
+          result[index] = early_q[index];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < LanesAll; index++) begin
+      bm[index] <= (index < Lanes) ? result[index] : '0;
+    end
+  end
+
+  // Unused issue fields
+  logic unused_issue;
+  assign unused_issue = ^{issue.ctx, issue.step_first, issue.step_last, issue.grp_first,
+                          issue.grp_last, issue.cycle, issue.bank, issue.ring_row, issue.cfg,
+                          issue.geom, issue.sample, issue.init, issue.src, fwd, late_q[4]};
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Assertions are armed one cycle after reset, so rst_n stays a pure asynchronous reset.
+  logic sva_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_armed <= 1'b0;
+    end else begin
+      sva_armed <= 1'b1;
+    end
+  end
+
+  // Shift-and-add products cover exactly these magnitudes
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_check
+    a_point_magnitude :
+    assert property (@(posedge clk) disable iff (!sva_armed) lane_d[lane].allowed |->
+        (lane_d[lane].re_factor != '0 || fm_point(
+        control.m_log, lane_d[lane].label
+    ).re == '0) && (lane_d[lane].im_factor != '0 || fm_point(
+        control.m_log, lane_d[lane].label
+    ).im == '0));
+  end
+
+  a_issue_known :
+  assert property (@(posedge clk) disable iff (!sva_armed) issue.valid |-> !$isunknown(
+      {issue.step, issue.geom, issue.cfg.m_log, issue.cfg.k, issue.cfg.z, issue.cfg.nu}
+  ));
+
+  a_lanes_fit :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      issue.valid && issue.step != StepFinal |->
+      (32'(1) << (issue.geom.g_log + issue.geom.xc_log + issue.geom.p_log)) <= Lanes &&
+      issue.geom.p_log <= 3'(PLogMax) && (issue.geom.g_log == 0 || issue.geom.r_log == 0));
+
+  a_code_index :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      issue.valid && issue.step != StepFinal && issue.cfg.nu != 0 |->
+      (32'(1) << (issue.cfg.nu + 4'(issue.cfg.k))) <= TableAll);
+
+  a_x_range :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      issue.valid && issue.step != StepFinal |->
+      32'(issue.x_base) + (32'(1) << issue.geom.xc_log) <= (32'(1) << issue.cfg.k));
+`endif
+
+endmodule

@@ -1,0 +1,289 @@
+// Source delay line and butterfly buffer for copy-on-select
+//
+// Source states arrive at InStage and travel through a small RAM per column to the cycle
+// before the select stage, where they fill one of two butterfly buffers in flops at the
+// winner position (the column when a group is one issue cycle, otherwise the predecessor
+// digit y). A group's buffer is read by its select cycles while the next group fills the
+// other one, and each select lane returns its winner's state one cycle later.
+module fm_survivor_buf
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    parameter type state_t = logic [31:0],
+    parameter int unsigned InStage = StRead
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  fm_issue_t               issue,
+    input  state_t    [GMaxAll-1:0] src_state,
+    input  fm_sel_t                 sel,
+    output state_t    [GMaxAll-1:0] win_state
+);
+
+  localparam int unsigned Columns = int'(CFG.g_max);
+  localparam int unsigned FillStage = StSel - 1;
+  localparam int unsigned Delay = FillStage - InStage;
+  localparam int unsigned LineDepth = 1 << $clog2(Delay);
+  localparam int unsigned PtrW = $clog2(LineDepth);
+  localparam int unsigned Entries = (Columns > UAll) ? Columns : UAll;
+  localparam int unsigned EntryW = $clog2(Entries);
+
+  typedef logic [LabelW-1:0] pos_t;
+
+  typedef struct packed {
+    pos_t   pos;
+    state_t state;
+  } line_t;
+
+  typedef struct packed {
+    logic [GMaxAll-1:0] valid;
+    logic               grp_last;
+    logic [CtxW-1:0]    ctx;
+    logic [4:0]         out_log;
+  } meta_t;
+
+  // Position in the group
+  logic                column_mode;
+  meta_t               issue_meta;
+  pos_t  [GMaxAll-1:0] issue_pos;
+
+  assign column_mode = issue.geom.g_log >= issue.cfg.k && issue.geom.r_log == '0;
+
+  // FINAL cycles have no select, so they never take a buffer.
+  always_comb begin
+    issue_meta = '0;
+    if (issue.valid && issue.step != StepFinal) begin
+      for (int c = 0; c < GMaxAll; c++) begin
+        issue_meta.valid[c] = issue.src[c].valid;
+      end
+      issue_meta.grp_last = issue.grp_last;
+    end
+    issue_meta.ctx = issue.ctx;
+    issue_meta.out_log = issue.geom.out_log;
+    for (int c = 0; c < GMaxAll; c++) begin
+      if (column_mode) begin
+        issue_pos[c] = pos_t'(c);
+      end else begin
+        issue_pos[c] = pos_t'(issue.src[c].state >> (issue.cfg.n - 4'(issue.cfg.k)));
+      end
+    end
+  end
+
+  // Issue pipeline
+  meta_t               meta_q[FillStage];
+  pos_t  [GMaxAll-1:0] pos_q [  InStage];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < FillStage; s++) begin
+        meta_q[s] <= '0;
+      end
+    end else begin
+      meta_q[0] <= issue_meta;
+      for (int s = 1; s < FillStage; s++) begin
+        meta_q[s] <= meta_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pos_q[0] <= issue_pos;
+    for (int s = 1; s < InStage; s++) begin
+      pos_q[s] <= pos_q[s-1];
+    end
+  end
+
+  // Stage s lives in meta_q[s-1].
+  logic [GMaxAll-1:0] in_valid;
+  logic [GMaxAll-1:0] before_fill_valid;
+  meta_t fill_meta;
+
+  assign in_valid = meta_q[InStage-1].valid;
+  assign before_fill_valid = meta_q[FillStage-2].valid;
+  assign fill_meta = meta_q[FillStage-1];
+
+  // Fixed delay line
+  logic [PtrW-1:0] line_ptr_q;
+  logic [PtrW-1:0] line_rd_addr;
+  line_t [GMaxAll-1:0] line_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_ptr_q <= '0;
+    end else begin
+      line_ptr_q <= line_ptr_q + PtrW'(1);
+    end
+  end
+
+  assign line_rd_addr = line_ptr_q - PtrW'(Delay - 1);
+
+  for (genvar c = 0; c < GMaxAll; c++) begin : g_line
+    if (c < Columns) begin : g_used
+      line_t line_in;
+
+      assign line_in.pos   = pos_q[InStage-1][c];
+      assign line_in.state = src_state[c];
+
+      fm_ram_1r1w #(
+          .Depth (LineDepth),
+          .data_t(line_t)
+      ) u_line (
+          .clk    (clk),
+          .rd_en  (before_fill_valid[c]),
+          .rd_addr(line_rd_addr),
+          .rd_data(line_out[c]),
+          .wr_en  (in_valid[c]),
+          .wr_addr(line_ptr_q),
+          .wr_data(line_in)
+      );
+    end else begin : g_unused
+      assign line_out[c] = '0;
+    end
+  end
+
+  // Butterfly buffers
+  logic                 fill_buf_q;
+  logic                 read_buf_q;
+  logic   [Entries-1:0] captured_q [2];
+  logic   [Entries-1:0] fill_mask;
+  logic                 group_end;
+  state_t [Entries-1:0] buffer_q   [2];
+
+  assign group_end = fill_meta.grp_last;
+
+  always_comb begin
+    fill_mask = '0;
+    for (int c = 0; c < Columns; c++) begin
+      if (fill_meta.valid[c]) begin
+        fill_mask[EntryW'(line_out[c].pos)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < Entries; e++) begin
+      for (int c = 0; c < Columns; c++) begin
+        if (fill_meta.valid[c] && EntryW'(line_out[c].pos) == EntryW'(e)) begin
+          buffer_q[fill_buf_q][e] <= line_out[c].state;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_buf_q <= 1'b0;
+      read_buf_q <= 1'b0;
+      captured_q[0] <= '0;
+      captured_q[1] <= '0;
+    end else begin
+      captured_q[fill_buf_q] <= captured_q[fill_buf_q] | fill_mask;
+      if (group_end) begin
+        read_buf_q <= fill_buf_q;
+        fill_buf_q <= !fill_buf_q;
+        captured_q[!fill_buf_q] <= '0;
+      end
+    end
+  end
+
+  // Winner per select lane
+  for (genvar i = 0; i < GMaxAll; i++) begin : g_win
+    if (i < Columns) begin : g_used
+      always_ff @(posedge clk) begin
+        if (sel.valid && sel.lane[i].valid) begin
+          win_state[i] <= buffer_q[read_buf_q][EntryW'(sel.lane[i].win_pos)];
+        end
+      end
+    end else begin : g_unused
+      assign win_state[i] = '0;
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{issue, sel, src_state, in_valid, before_fill_valid};
+
+  // Assertions
+`ifndef SYNTHESIS
+  initial begin
+    assert (InStage >= 1 && Delay >= 2)
+    else $fatal(1, "fm_survivor_buf: InStage must lie between 1 and StSel - 3");
+  end
+
+  // Group bookkeeping for the checks: selects still owed to the group being read
+  logic [5:0] owed_q;
+  logic [CtxW-1:0] group_ctx_q[2];
+  logic [CtxW-1:0] read_ctx;
+  logic select_cycle;
+
+  assign select_cycle = sel.valid && sel.step != StepFinal;
+  assign read_ctx = group_ctx_q[read_buf_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else if (group_end) begin
+      owed_q <= 6'(1) << fill_meta.out_log;
+    end else if (select_cycle && owed_q != '0) begin
+      owed_q <= owed_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_meta.valid != '0) begin
+      group_ctx_q[fill_buf_q] <= fill_meta.ctx;
+    end
+  end
+
+  for (genvar i = 0; i < GMaxAll; i++) begin : g_check_lane
+    if (i < Columns) begin : g_used
+      a_win_captured :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          select_cycle && sel.step != StepInit && sel.lane[i].valid |->
+          captured_q[read_buf_q][EntryW'(sel.lane[i].win_pos)]);
+
+      a_source_known :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue.valid && issue.src[i].valid |-> !$isunknown(
+          issue.src[i].state
+      ));
+
+      a_win_pos_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          select_cycle && sel.lane[i].valid |-> 32'(sel.lane[i].win_pos) < Entries);
+    end else begin : g_unused
+      a_lane_unused :
+      assert property (@(posedge clk) disable iff (!rst_n) sel.valid |-> !sel.lane[i].valid);
+
+      a_source_unused :
+      assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> !issue.src[i].valid);
+    end
+  end
+
+  for (genvar c = 0; c < GMaxAll; c++) begin : g_check_fill
+    for (genvar d = c + 1; d < GMaxAll; d++) begin : g_pair
+      if (d < Columns) begin : g_used
+        a_distinct_positions :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            fill_meta.valid[c] && fill_meta.valid[d] |-> line_out[c].pos != line_out[d].pos);
+      end
+    end
+  end
+
+  a_select_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n) select_cycle |-> owed_q != '0);
+
+  a_select_context :
+  assert property (@(posedge clk) disable iff (!rst_n) select_cycle |-> sel.ctx == read_ctx);
+
+  a_group_done_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_end |-> owed_q == '0 || (owed_q == 1 && select_cycle));
+
+  a_fill_starts_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_meta.valid != '0 && $past(
+      group_end
+  ) |-> captured_q[fill_buf_q] == '0);
+
+`endif
+
+endmodule
