@@ -116,6 +116,19 @@ source's column when G is at least U, and the predecessor digit y otherwise.
 ``fm_survivor_buf`` keeps the source states of a group from the read stage until the
 last select cycle of the group and returns the winner's state for each select lane.
 
+``fm_acs`` sends the end-of-step record ``fm_done_t`` two cycles after the select cycle
+that carries ``step_last``, because the best-state reduction over eight lanes and the
+running merge take two stages at 320 MHz.
+
+Steps of different contexts share the select bus, so a step whose groups leave over
+several select cycles must not be overtaken by the next step's first group. The
+scheduler therefore issues the next step's first cycle at least
+1 + max(0, 2^out_prev - 2^grp_next) cycles after the previous step's last issue cycle,
+where out_prev is the previous step's ``out_log`` and grp_next the next step's
+``grp_log``. Steps of the same
+geometry follow each other without a gap. ``fm_acs`` asserts that no two groups meet on
+the select bus.
+
 A context's next step may issue StWrite + 2^out cycles after the last issue cycle of
 its previous step (``out`` is ``geom.out_log``), so the read of the new bank always
 follows the last write. For 64-state QPSK that gives 8 + 20 = 28 cycles per step alone,

@@ -334,7 +334,7 @@ the winning symbol a (label l) and error e:
 - LMS estimator: for i = 0 .. L, with â_0 = a,
   ``f_i(d) = sat_16(f_i(s) + rnd(μ·(e·conj(â_i)), 14))`` per component. Taps above L are
   copied. With the estimator set to fixed, every tap is copied.
-- ŝ = y'(s) - e, φ = sat_16(rnd(y'.im·ŝ.re - y'.re·ŝ.im, 6))
+- ŝ = y'(s) - e, formed exactly in 17 bits, and φ = sat_16(rnd(y'.im·ŝ.re - y'.re·ŝ.im, 6))
 - θ(d) = (θ(s) + ω(s) + rnd(γ1·φ, 2)) mod 2^24
 - ω(d) = sat_24(ω(s) + rnd(γ2·φ, 10))
 

@@ -7,3 +7,7 @@ rtl/fm_est_isi.sv
 rtl/fm_est_lms.sv
 rtl/fm_est.sv
 rtl/fm_branch.sv
+rtl/fm_trig_table.sv
+rtl/fm_phase.sv
+rtl/fm_smu_trace.sv
+rtl/fm_smu.sv

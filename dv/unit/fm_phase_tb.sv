@@ -1,0 +1,578 @@
+// Rotation and phase loop of fm_phase against an integer model of the specification
+module fm_phase_tb;
+  import fm_pkg::*;
+
+`ifdef FM_SMALL
+  localparam fm_cfg_t Build = FM_CFG_SMALL;
+  localparam string BuildName = "small";
+`else
+  localparam fm_cfg_t Build = FM_CFG_LARGE;
+  localparam string BuildName = "large";
+`endif
+
+  localparam int unsigned LanesLog = $clog2(int'(Build.lanes));
+  localparam int unsigned GmaxLog = $clog2(int'(Build.g_max));
+  localparam int unsigned Cols = int'(Build.g_max);
+  localparam int unsigned MaxContexts = 8;
+  localparam int unsigned MaxStates = 1 << StateW;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned ReportLimit = 40;
+  localparam int unsigned Bursts = 2;
+  localparam int unsigned StepsPerBurst = 24;
+  localparam int unsigned ProbesPerStep = 2;
+  localparam longint TurnMod = 64'd1 << PhaseW;
+
+  logic clk;
+  logic rst_n;
+  fm_issue_t issue;
+  fm_sel_t sel;
+  fm_cy_t [GMaxAll-1:0] fwd_y;
+  logic [PhaseW-1:0] final_phase;
+  logic signed [FreqW-1:0] final_freq;
+
+  fm_phase #(
+      .CFG(Build)
+  ) dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .issue      (issue),
+      .sel        (sel),
+      .fwd_y      (fwd_y),
+      .final_phase(final_phase),
+      .final_freq (final_freq)
+  );
+
+  // A reset edge at time 1 clears every flop before the first clock edge.
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Bookkeeping
+
+  int unsigned checks;
+  int unsigned failures;
+
+  function automatic void fail(string what);
+    failures++;
+    if (failures <= ReportLimit) begin
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // Model of the specification
+
+  longint cos_table[1024];
+  longint sin_table[1024];
+
+  function automatic longint rnd(longint value, int shift);
+    return (value + (64'sd1 <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint sat(longint value, int width);
+    longint high;
+    high = (64'sd1 <<< (width - 1)) - 1;
+    if (value > high) return high;
+    if (value < -high - 1) return -high - 1;
+    return value;
+  endfunction
+
+  function automatic fm_cy_t rotate(fm_sample_t r, longint theta);
+    longint idx;
+    longint re;
+    longint im;
+    fm_cy_t y;
+    idx  = ((theta + 8192) >> 14) & 1023;
+    re   = longint'(r.re) * cos_table[idx[9:0]] + longint'(r.im) * sin_table[idx[9:0]];
+    im   = longint'(r.im) * cos_table[idx[9:0]] - longint'(r.re) * sin_table[idx[9:0]];
+    y.re = YW'(rnd(re, 12));
+    y.im = YW'(rnd(im, 12));
+    return y;
+  endfunction
+
+  // Coverage of the corner cases, counted in the model
+  int unsigned cross_pi_up;
+  int unsigned cross_pi_down;
+  int unsigned wrap_up;
+  int unsigned wrap_down;
+  int unsigned index_wrap;
+  int unsigned phi_saturated;
+  int unsigned freq_saturated;
+
+  function automatic void loop_update(input longint theta, input longint omega, input fm_cy_t y,
+                                      input fm_cy_t e, input longint g1, input longint g2,
+                                      output longint theta_next, output longint omega_next);
+    longint s_re;
+    longint s_im;
+    longint detector;
+    longint phi;
+    longint theta_sum;
+    longint omega_sum;
+    s_re = longint'(y.re) - longint'(e.re);
+    s_im = longint'(y.im) - longint'(e.im);
+    detector = rnd(longint'(y.im) * s_re - longint'(y.re) * s_im, 6);
+    phi = sat(detector, 16);
+    if (phi != detector) phi_saturated++;
+    theta_sum  = theta + omega + rnd(g1 * phi, 2);
+    theta_next = ((theta_sum % TurnMod) + TurnMod) % TurnMod;
+    omega_sum  = omega + rnd(g2 * phi, 10);
+    omega_next = sat(omega_sum, 24);
+    if (omega_next != omega_sum) freq_saturated++;
+    if (theta < (64'd1 << 23) && theta_next >= (64'd1 << 23) && theta_sum < TurnMod) cross_pi_up++;
+    if (theta >= (64'd1 << 23) && theta_next < (64'd1 << 23) && theta_sum >= 0 &&
+        theta_sum < TurnMod)
+      cross_pi_down++;
+    if (theta_sum >= TurnMod) wrap_up++;
+    if (theta_sum < 0) wrap_down++;
+  endfunction
+
+  // Contexts under test
+  typedef struct {
+    fm_ctx_cfg_t cfg;
+    fm_geom_t    geom;
+    int          ctx;
+    int          n;
+    int          k;
+    int          states;
+    int          labels;
+    int          cycles;
+    int          group_cycles;
+    int          out_cycles;
+    int          bank;
+    int          next_time;
+    int          steps_done;
+    int          bursts_done;
+    int          probes_left;
+    longint      init_phase;
+    longint      init_freq;
+  } context_t;
+
+  context_t contexts[$];
+  longint theta_model[MaxContexts][MaxStates];
+  longint omega_model[MaxContexts][MaxStates];
+
+  // Schedule by cycle
+  typedef struct packed {
+    logic [GMaxAll-1:0]   mask;
+    fm_cy_t [GMaxAll-1:0] y;
+  } fwd_expect_t;
+
+  typedef struct packed {
+    logic [PhaseW-1:0] theta;
+    logic [FreqW-1:0]  omega;
+  } final_expect_t;
+
+  fm_issue_t issue_at[int];
+  fm_sel_t sel_at[int];
+  fwd_expect_t fwd_at[int];
+  final_expect_t final_at[int];
+
+  function automatic fm_issue_t idle_issue();
+    logic [$bits(fm_issue_t)-1:0] bits;
+    fm_issue_t value;
+    for (int i = 0; i < $bits(fm_issue_t); i++) bits[i] = 1'($urandom);
+    value = bits;
+    value.valid = 1'b0;
+    for (int c = 0; c < GMaxAll; c++) value.src[c].valid = 1'b0;
+    return value;
+  endfunction
+
+  function automatic fm_sel_t idle_sel();
+    logic [$bits(fm_sel_t)-1:0] bits;
+    fm_sel_t value;
+    for (int i = 0; i < $bits(fm_sel_t); i++) bits[i] = 1'($urandom);
+    value = bits;
+    value.valid = 1'b0;
+    for (int c = 0; c < GMaxAll; c++) value.lane[c].valid = 1'b0;
+    return value;
+  endfunction
+
+  function automatic fm_cy_t random_error();
+    fm_cy_t e;
+    case ($urandom_range(
+        3
+    ))
+      0: begin
+        e.re = YW'($urandom);
+        e.im = YW'($urandom);
+      end
+      default: begin
+        e.re = YW'($signed($urandom_range(400)) - 200);
+        e.im = YW'($signed($urandom_range(400)) - 200);
+      end
+    endcase
+    return e;
+  endfunction
+
+  function automatic fm_sample_t random_sample();
+    fm_sample_t r;
+    case ($urandom_range(
+        7
+    ))
+      0: begin
+        r.re = 12'sh800;
+        r.im = 12'sh7FF;
+      end
+      1: begin
+        r.re = 12'sh7FF;
+        r.im = 12'sh800;
+      end
+      default: begin
+        r.re = SampleW'($urandom);
+        r.im = SampleW'($urandom);
+      end
+    endcase
+    return r;
+  endfunction
+
+  function automatic int column_of(context_t cx, int state);
+    return int'(fm_column(StateW'(state), 4'(cx.n), 3'(cx.k), cx.geom.g_log));
+  endfunction
+
+  function automatic int row_of(context_t cx, int state);
+    return int'(fm_row(StateW'(state), cx.cfg.slot_base, cx.geom.g_log));
+  endfunction
+
+  // Issue cycles and select cycles of one step, with its expected outputs
+  function automatic int schedule_step(inout context_t cx, input int t0, input fm_step_e step);
+    fm_issue_t base;
+    fm_issue_t one;
+    fm_sel_t sel_one;
+    fm_sample_t sample;
+    fm_cy_t y_src[MaxStates];
+    longint theta_next[MaxStates];
+    longint omega_next[MaxStates];
+    bit group_src[MaxStates];
+    int cycles;
+    int state;
+    int col;
+    int last_issue;
+    int positions;
+    base = idle_issue();
+    base.valid = 1'b1;
+    base.ctx = CtxW'(cx.ctx);
+    base.step = step;
+    base.bank = 1'(cx.bank);
+    base.cfg = cx.cfg;
+    base.geom = cx.geom;
+    base.x_base = '0;
+    sample = random_sample();
+    base.sample = sample;
+    cycles = (step == StepFinal) ? 1 : cx.cycles;
+    positions = (cx.geom.r_log != 0) ? 1 : (1 << cx.geom.g_log);
+
+    if (step == StepFinal) begin
+      state = $urandom_range(cx.states - 1);
+      one = base;
+      one.step_first = 1'b1;
+      one.step_last = 1'b1;
+      one.grp_first = 1'b1;
+      one.grp_last = 1'b1;
+      one.cycle = '0;
+      col = column_of(cx, state);
+      one.src[col].valid = 1'b1;
+      one.src[col].state = StateW'(state);
+      one.src[col].row = RowW'(row_of(cx, state));
+      issue_at[t0] = one;
+      final_at[t0+StFinal] = '{
+          theta: PhaseW'(theta_model[cx.ctx][state]),
+          omega: FreqW'(omega_model[cx.ctx][state])
+      };
+      fwd_at[t0+StFwd] = '0;
+      fwd_at[t0+StFwd].mask[col] = 1'b1;
+      fwd_at[t0+StFwd].y[col] = rotate(sample, theta_model[cx.ctx][state]);
+      cx.next_time = t0 + 1;
+      return 1;
+    end
+
+    for (int s = 0; s < cx.states; s++) begin
+      y_src[s] = rotate(sample, theta_model[cx.ctx][s]);
+    end
+
+    for (int cyc = 0; cyc < cycles; cyc++) begin
+      one = base;
+      one.cycle = CycleW'(cyc);
+      one.step_first = cyc == 0;
+      one.step_last = cyc == cycles - 1;
+      one.grp_first = cyc % cx.group_cycles == 0;
+      one.grp_last = cyc % cx.group_cycles == cx.group_cycles - 1;
+      if (step != StepInit) fwd_at[t0+cyc+StFwd] = '0;
+      for (int pos = 0; pos < positions; pos++) begin
+        state = int'(fm_source(cx.cfg, cx.geom, CycleW'(cyc), 4'(pos)));
+        col = column_of(cx, state);
+        one.src[col].valid = 1'b1;
+        one.src[col].state = StateW'(state);
+        one.src[col].row = RowW'(row_of(cx, state));
+        if (step != StepInit) begin
+          fwd_at[t0+cyc+StFwd].mask[col] = 1'b1;
+          fwd_at[t0+cyc+StFwd].y[col] = y_src[state];
+        end
+      end
+      issue_at[t0+cyc] = one;
+    end
+
+    // Destinations per butterfly group
+    for (int group = 0; group < cycles / cx.group_cycles; group++) begin
+      group_src = '{default: 0};
+      for (int cyc = group * cx.group_cycles; cyc < (group + 1) * cx.group_cycles; cyc++) begin
+        for (int pos = 0; pos < positions; pos++) begin
+          group_src[int'(fm_source(cx.cfg, cx.geom, CycleW'(cyc), 4'(pos)))] = 1;
+        end
+      end
+      last_issue = t0 + (group + 1) * cx.group_cycles - 1;
+      for (int j = 0; j < cx.out_cycles; j++) begin
+        sel_one = idle_sel();
+        sel_one.valid = 1'b1;
+        sel_one.ctx = CtxW'(cx.ctx);
+        sel_one.step = step;
+        sel_one.step_last = (group == cycles / cx.group_cycles - 1) && (j == cx.out_cycles - 1);
+        sel_one.bank = 1'(1 - cx.bank);
+        sel_one.cfg = cx.cfg;
+        sel_one.init.phase = PhaseW'(cx.init_phase);
+        sel_one.init.freq = FreqW'(cx.init_freq);
+        for (int s = 0; s < cx.states; s++) begin
+          if (group_src[s]) begin
+            for (int x = 0; x < cx.labels; x++) begin
+              int dest;
+              int y;
+              int pred;
+              fm_cy_t e;
+              dest = ((s << cx.k) | x) % cx.states;
+              // Each destination once, from its digit-0 predecessor's pass
+              if (int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), '0)) != s) continue;
+              if (cx.geom.g_log < 3'(cx.k) && (x >> cx.geom.g_log) != j) continue;
+              col = column_of(cx, dest);
+              y = $urandom_range(cx.labels - 1);
+              pred = int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), LabelW'(y)));
+              e = random_error();
+              sel_one.lane[col].valid = 1'b1;
+              sel_one.lane[col].state = StateW'(dest);
+              sel_one.lane[col].row = RowW'(row_of(cx, dest));
+              sel_one.lane[col].y = LabelW'(y);
+              sel_one.lane[col].e = e;
+              sel_one.lane[col].sv = 1'b1;
+              if (step == StepInit) begin
+                sel_one.lane[col].win_pos = LabelW'($urandom);
+                theta_next[dest] = cx.init_phase;
+                omega_next[dest] = cx.init_freq;
+              end else begin
+                sel_one.lane[col].win_pos = (cx.geom.g_log >= 3'(cx.k)) ?
+                    LabelW'(column_of(cx, pred)) : LabelW'(y);
+                loop_update(theta_model[cx.ctx][pred], omega_model[cx.ctx][pred], y_src[pred], e,
+                            longint'(cx.cfg.g1), longint'(cx.cfg.g2), theta_next[dest],
+                            omega_next[dest]);
+              end
+            end
+          end
+        end
+        if (sel_at.exists(last_issue + StSel + j)) fail("testbench: two select cycles collide");
+        sel_at[last_issue+StSel+j] = sel_one;
+        last_sel = last_issue + StSel + j;
+      end
+    end
+
+    for (int s = 0; s < cx.states; s++) begin
+      theta_model[cx.ctx][s] = theta_next[s];
+      omega_model[cx.ctx][s] = omega_next[s];
+      if (theta_next[s] >= TurnMod - 8192) index_wrap++;
+    end
+    cx.bank = 1 - cx.bank;
+    cx.next_time = t0 + cycles - 1 + StWrite + cx.out_cycles;
+    return cycles;
+  endfunction
+
+  function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base,
+                                      longint init_phase, longint init_freq, int g1, int g2);
+    context_t cx;
+    cx.cfg = '0;
+    cx.cfg.m_log = 3'(m_log);
+    cx.cfg.n = 4'(n);
+    cx.cfg.k = 3'(k);
+    cx.cfg.z = 3'(z);
+    cx.cfg.nu = 4'(nu);
+    cx.cfg.l = 3'd1;
+    cx.cfg.est = EstLms;
+    cx.cfg.g1 = GainW'(g1);
+    cx.cfg.g2 = GainW'(g2);
+    cx.cfg.slot_base = RowW'(slot_base);
+    cx.geom = fm_geometry(cx.cfg, LanesLog, GmaxLog);
+    cx.ctx = contexts.size();
+    cx.n = n;
+    cx.k = k;
+    cx.states = 1 << n;
+    cx.labels = 1 << k;
+    cx.cycles = 1 << cx.geom.cyc_log;
+    cx.group_cycles = 1 << cx.geom.grp_log;
+    cx.out_cycles = 1 << cx.geom.out_log;
+    cx.bank = $urandom_range(1);
+    cx.next_time = 0;
+    cx.steps_done = 0;
+    cx.bursts_done = 0;
+    cx.probes_left = 0;
+    cx.init_phase = init_phase;
+    cx.init_freq = init_freq;
+    contexts.push_back(cx);
+  endfunction
+
+  // Stimulus, checks and watchdog
+
+  int cycle;
+  int last_sel;
+  int issue_free;
+  int turn;
+  bit all_done;
+
+  initial begin
+    for (int i = 0; i < 1024; i++) begin
+      cos_table[i] =
+          longint'($floor(16384.0 * $cos(2.0 * 3.14159265358979323846 * real'(i) / 1024.0) + 0.5));
+      sin_table[i] =
+          longint'($floor(16384.0 * $sin(2.0 * 3.14159265358979323846 * real'(i) / 1024.0) + 0.5));
+    end
+
+    // Geometries of the build, with phase and frequency starts near the wrap points
+    if (Build.g_max == 1) begin
+      add_context(4, 2, 2, 2, 0, 0, 64'h7FF000, 64'sd3000, 9000, 30000);
+      add_context(2, 1, 3, 2, 2, 16, 64'h000400, -64'sd4000, 7417, 20000);
+      add_context(3, 3, 3, 3, 0, 20, 64'hFFE800, 64'sd500, 30000, 60000);
+      add_context(4, 1, 1, 1, 0, 28, 64'h800200, 64'sh7FFF00, 1000, 65535);
+    end else begin
+      add_context(6, 2, 2, 2, 0, 0, 64'h7FF000, 64'sd3000, 9000, 30000);
+      add_context(2, 1, 3, 2, 2, 8, 64'h000400, -64'sd4000, 7417, 20000);
+      add_context(3, 3, 3, 3, 0, 9, 64'hFFE800, 64'sd500, 30000, 60000);
+      add_context(4, 1, 1, 1, 0, 11, 64'h800200, 64'sh7FFF00, 1000, 65535);
+      add_context(4, 4, 4, 2, 4, 13, 64'h400000, -64'sh7FFFF0, 20000, 65535);
+      add_context(8, 4, 4, 4, 0, 29, 64'hC00000, 64'sd70000, 4000, 8000);
+    end
+
+    checks = 0;
+    failures = 0;
+    issue = idle_issue();
+    sel = idle_sel();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    cycle = 0;
+    last_sel = -1;
+    issue_free = 0;
+    turn = 0;
+    all_done = 0;
+    while (!all_done && cycle < Watchdog) begin
+      // Next step, round robin over ready contexts
+      if (cycle >= issue_free) begin
+        for (int i = 0; i < contexts.size(); i++) begin
+          int c;
+          fm_step_e step;
+          c = (turn + i) % contexts.size();
+          if (contexts[c].bursts_done >= Bursts || contexts[c].next_time > cycle) continue;
+          // A group's select cycles must not overlap the previous group's, so a short group
+          // after a long one waits.
+          if (contexts[c].probes_left == 0 &&
+              cycle + contexts[c].group_cycles - 1 + int'(StSel) <= last_sel)
+            continue;
+          if (contexts[c].probes_left > 0) begin
+            step = StepFinal;
+            contexts[c].probes_left--;
+          end else if (contexts[c].steps_done == 0) begin
+            step = StepInit;
+          end else begin
+            step = (contexts[c].steps_done < 4) ? StepTrain : StepData;
+          end
+          begin
+            context_t cx;
+            cx = contexts[c];
+            issue_free = cycle + schedule_step(cx, cycle, step);
+            contexts[c] = cx;
+          end
+          if (step != StepFinal) begin
+            contexts[c].steps_done++;
+            contexts[c].probes_left = ProbesPerStep;
+            if (contexts[c].steps_done > StepsPerBurst) begin
+              contexts[c].steps_done = 0;
+              contexts[c].bursts_done++;
+              contexts[c].init_phase = (contexts[c].init_phase + 64'h5A5A5A) % TurnMod;
+            end
+          end
+          turn = c + 1;
+          break;
+        end
+      end
+
+      issue = issue_at.exists(cycle) ? issue_at[cycle] : idle_issue();
+      sel   = sel_at.exists(cycle) ? sel_at[cycle] : idle_sel();
+      issue_at.delete(cycle);
+      sel_at.delete(cycle);
+
+      if (fwd_at.exists(cycle)) begin
+        for (int c = 0; c < Cols; c++) begin
+          if (fwd_at[cycle].mask[c]) begin
+            checks++;
+            if (fwd_y[c] !== fwd_at[cycle].y[c]) begin
+              fail($sformatf(
+                   "%s cycle %0d column %0d: y' (%0d, %0d), expected (%0d, %0d)",
+                   BuildName,
+                   cycle,
+                   c,
+                   fwd_y[c].re,
+                   fwd_y[c].im,
+                   fwd_at[cycle].y[c].re,
+                   fwd_at[cycle].y[c].im
+                   ));
+            end
+          end
+        end
+        fwd_at.delete(cycle);
+      end
+      if (final_at.exists(cycle)) begin
+        checks++;
+        if (final_phase !== final_at[cycle].theta || final_freq !== final_at[cycle].omega) begin
+          fail($sformatf(
+               "%s cycle %0d: final theta %06h omega %06h, expected %06h %06h",
+               BuildName,
+               cycle,
+               final_phase,
+               final_freq,
+               final_at[cycle].theta,
+               final_at[cycle].omega
+               ));
+        end
+        final_at.delete(cycle);
+      end
+
+      all_done = 1;
+      foreach (contexts[c]) if (contexts[c].bursts_done < Bursts) all_done = 0;
+      if (issue_at.size() != 0 || sel_at.size() != 0 || fwd_at.size() != 0 || final_at.size() != 0)
+        all_done = 0;
+
+      @(negedge clk);
+      cycle++;
+    end
+
+    if (!all_done) fail($sformatf("watchdog: stimulus not finished after %0d cycles", cycle));
+
+    // Every corner case of the loop must have been reached
+    $display("%s: %0d checks, crossings of pi %0d up %0d down, wraps %0d up %0d down", BuildName,
+             checks, cross_pi_up, cross_pi_down, wrap_up, wrap_down);
+    $display("%s: table index wraps %0d, phi saturated %0d, omega saturated %0d", BuildName,
+             index_wrap, phi_saturated, freq_saturated);
+    if (cross_pi_up == 0 || cross_pi_down == 0) fail("coverage: theta never crossed pi both ways");
+    if (wrap_up == 0 || wrap_down == 0) fail("coverage: theta never wrapped through 0 both ways");
+    if (index_wrap == 0) fail("coverage: table index never wrapped from 1023 to 0");
+    if (phi_saturated == 0) fail("coverage: phase detector never saturated");
+    if (freq_saturated == 0) fail("coverage: frequency never saturated");
+
+    if (failures == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("FAIL: %0d failures in %0d checks", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,725 @@
+// Tails, decision ring and traceback of fm_smu against a trellis model with random winners
+module fm_smu_tb;
+  import fm_pkg::*;
+
+`ifdef FM_SMALL
+  localparam fm_cfg_t Build = FM_CFG_SMALL;
+  localparam string BuildName = "small";
+`else
+  localparam fm_cfg_t Build = FM_CFG_LARGE;
+  localparam string BuildName = "large";
+`endif
+
+  localparam int unsigned LanesLog = $clog2(int'(Build.lanes));
+  localparam int unsigned GmaxLog = $clog2(int'(Build.g_max));
+  localparam int unsigned Cols = int'(Build.g_max);
+  localparam int unsigned TailBits = (int'(Build.taps) - 1) * LabelW;
+  localparam int unsigned MaxContexts = 8;
+  localparam int unsigned MaxStates = 1 << StateW;
+  localparam int unsigned RingRows = 1 << RingRowW;
+  localparam int unsigned Watchdog = 600000;
+  localparam int unsigned ReportLimit = 40;
+  localparam int unsigned Bursts = 2;
+  localparam int unsigned StepsPerBurst = 150;
+  localparam int unsigned MaxSkip = 64;
+  localparam int unsigned MaxBack = 20;
+
+  logic clk;
+  logic rst_n;
+  fm_issue_t issue;
+  fm_tail_t [GMaxAll-1:0] tail;
+  fm_sel_t sel;
+  logic tb_valid;
+  logic tb_ready;
+  fm_tb_req_t tb_req;
+  logic tb_done_valid;
+  logic [CtxW-1:0] tb_done_ctx;
+  logic sym_valid;
+  logic sym_ready;
+  fm_sym_t sym;
+
+  fm_smu #(
+      .CFG(Build)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .tail         (tail),
+      .sel          (sel),
+      .tb_valid     (tb_valid),
+      .tb_ready     (tb_ready),
+      .tb_req       (tb_req),
+      .tb_done_valid(tb_done_valid),
+      .tb_done_ctx  (tb_done_ctx),
+      .sym_valid    (sym_valid),
+      .sym_ready    (sym_ready),
+      .sym          (sym)
+  );
+
+  // A reset edge at time 1 clears every flop before the first clock edge.
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Bookkeeping
+
+  int unsigned checks;
+  int unsigned failures;
+
+  function automatic void fail(string what);
+    failures++;
+    if (failures <= ReportLimit) begin
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // Trellis model: tails per state and decisions per ring row and state
+
+  longint tail_model[MaxContexts][MaxStates];
+  int ring_y_model[MaxContexts][RingRows][MaxStates];
+  int ring_label_model[MaxContexts][RingRows][MaxStates];
+
+  typedef struct {
+    fm_ctx_cfg_t cfg;
+    fm_geom_t    geom;
+    int          ctx;
+    int          n;
+    int          k;
+    int          states;
+    int          labels;
+    int          symbols;
+    int          cycles;
+    int          group_cycles;
+    int          out_cycles;
+    int          bank;
+    int          next_time;
+    int          steps_done;
+    int          bursts_done;
+    int          probes_left;
+    int          decisions;     // decision steps so far, sets the ring row
+    int          burst_first;   // first decision step of the current burst
+  } context_t;
+
+  context_t contexts[$];
+
+  // Traceback jobs and their expected output
+  typedef struct packed {
+    logic              marker;
+    logic [CtxW-1:0]   ctx;
+    logic [LabelW-1:0] label;
+  } beat_t;
+
+  typedef struct {
+    fm_tb_req_t req;
+    int         not_before;
+    int         lowest_step;
+    int         beats;
+    int         id;
+  } job_t;
+
+  job_t        jobs_waiting     [$];  // not yet handed to the unit
+  job_t        jobs_open        [$];  // handed over, done not yet seen
+  beat_t       beats_expected   [$];
+  int          beat_job         [$];
+  int          beats_left       [int];  // per job id
+  int          job_ids;
+
+  // Coverage of the job shapes
+  int unsigned jobs_empty;
+  int unsigned jobs_marker_only;
+  int unsigned jobs_full_block;
+  int unsigned jobs_no_skip;
+  int unsigned markers_seen;
+  int unsigned stalls_seen;
+
+  // Schedule by cycle
+  typedef struct packed {
+    logic [GMaxAll-1:0] mask;
+    fm_tail_t [GMaxAll-1:0] tail;
+  } tail_expect_t;
+
+  fm_issue_t issue_at[int];
+  fm_sel_t sel_at[int];
+  tail_expect_t tail_at[int];
+
+  function automatic fm_issue_t idle_issue();
+    logic [$bits(fm_issue_t)-1:0] bits;
+    fm_issue_t value;
+    for (int i = 0; i < $bits(fm_issue_t); i++) bits[i] = 1'($urandom);
+    value = bits;
+    value.valid = 1'b0;
+    for (int c = 0; c < GMaxAll; c++) value.src[c].valid = 1'b0;
+    return value;
+  endfunction
+
+  function automatic fm_sel_t idle_sel();
+    logic [$bits(fm_sel_t)-1:0] bits;
+    fm_sel_t value;
+    for (int i = 0; i < $bits(fm_sel_t); i++) bits[i] = 1'($urandom);
+    value = bits;
+    value.valid = 1'b0;
+    for (int c = 0; c < GMaxAll; c++) value.lane[c].valid = 1'b0;
+    return value;
+  endfunction
+
+  function automatic fm_tb_req_t random_req();
+    logic [$bits(fm_tb_req_t)-1:0] bits;
+    for (int i = 0; i < $bits(fm_tb_req_t); i++) bits[i] = 1'($urandom);
+    return bits;
+  endfunction
+
+  function automatic int column_of(context_t cx, int state);
+    return int'(fm_column(StateW'(state), 4'(cx.n), 3'(cx.k), cx.geom.g_log));
+  endfunction
+
+  function automatic int row_of(context_t cx, int state);
+    return int'(fm_row(StateW'(state), cx.cfg.slot_base, cx.geom.g_log));
+  endfunction
+
+  // Walk the model ring back from a start state
+  function automatic void expect_job(context_t cx, inout job_t job);
+    int state;
+    int row;
+    int y;
+    int labels[$];
+    beat_t beat;
+    state = int'(job.req.start_state);
+    for (int i = 0; i < int'(job.req.skip) + int'(job.req.count); i++) begin
+      row = (int'(job.req.start_row) - i + RingRows) % RingRows;
+      y   = ring_y_model[cx.ctx][row][state];
+      if (i >= int'(job.req.skip)) labels.push_back(ring_label_model[cx.ctx][row][state]);
+      state = ((state >> cx.k) | (y << (cx.n - cx.k))) % cx.states;
+    end
+    job.beats = 0;
+    for (int i = labels.size() - 1; i >= 0; i--) begin
+      beat.marker = 1'b0;
+      beat.ctx = CtxW'(cx.ctx);
+      beat.label = LabelW'(labels[i]);
+      beats_expected.push_back(beat);
+      beat_job.push_back(job.id);
+      job.beats++;
+    end
+    if (job.req.last) begin
+      beat.marker = 1'b1;
+      beat.ctx = CtxW'(cx.ctx);
+      beat.label = '0;
+      beats_expected.push_back(beat);
+      beat_job.push_back(job.id);
+      job.beats++;
+    end
+    beats_left[job.id] = job.beats;
+  endfunction
+
+  // A traceback job over the last decision steps of the burst
+  function automatic void make_job(context_t cx, int last_sel);
+    job_t job;
+    int   newest;
+    int   avail;
+    int   count;
+    int   skip;
+    newest = cx.decisions - 1 - $urandom_range(MaxBack);
+    if (newest < cx.burst_first) newest = cx.decisions - 1;
+    avail = newest - cx.burst_first + 1;
+    case ($urandom_range(
+        9
+    ))
+      0: count = 0;
+      1: count = BlockLen;
+      default: count = $urandom_range(BlockLen);
+    endcase
+    if (count > avail) count = avail;
+    skip = $urandom_range(MaxSkip);
+    if ($urandom_range(4) == 0) skip = 0;
+    if (skip > avail - count) skip = avail - count;
+    job.req = random_req();
+    job.req.ctx = CtxW'(cx.ctx);
+    job.req.n = 4'(cx.n);
+    job.req.k = 3'(cx.k);
+    job.req.g_log = cx.geom.g_log;
+    job.req.m_log = cx.cfg.m_log;
+    job.req.slot_base = cx.cfg.slot_base;
+    job.req.start_row = RingRowW'(newest % RingRows);
+    job.req.start_state = StateW'($urandom_range(cx.states - 1));
+    job.req.skip = 7'(skip);
+    job.req.count = 6'(count);
+    job.req.last = $urandom_range(3) == 0;
+    job.not_before = last_sel + 3;
+    job.lowest_step = newest - skip - count + 1;
+    job.id = job_ids++;
+    if (count == 0 && !job.req.last) jobs_empty++;
+    if (count == 0 && job.req.last) jobs_marker_only++;
+    if (count == BlockLen) jobs_full_block++;
+    if (skip == 0 && count > 0) jobs_no_skip++;
+    expect_job(cx, job);
+    jobs_waiting.push_back(job);
+  endfunction
+
+  // Issue cycles and select cycles of one step, with its expected outputs
+  function automatic int schedule_step(inout context_t cx, input int t0, input fm_step_e step,
+                                       inout int last_sel);
+    fm_issue_t base;
+    fm_issue_t one;
+    fm_sel_t sel_one;
+    longint tail_next[MaxStates];
+    bit group_src[MaxStates];
+    bit decide;
+    int cycles;
+    int state;
+    int col;
+    int last_issue;
+    int positions;
+    int ring_row;
+    longint tail_mask;
+    tail_mask = (64'd1 << TailBits) - 1;
+    decide = step == StepTrain || step == StepData || step == StepTail;
+    ring_row = decide ? cx.decisions % RingRows : $urandom_range(RingRows - 1);
+    base = idle_issue();
+    base.valid = 1'b1;
+    base.ctx = CtxW'(cx.ctx);
+    base.step = step;
+    base.bank = 1'(cx.bank);
+    base.ring_row = RingRowW'(ring_row);
+    base.cfg = cx.cfg;
+    base.geom = cx.geom;
+    base.x_base = '0;
+    cycles = (step == StepFinal) ? 1 : cx.cycles;
+    positions = (cx.geom.r_log != 0) ? 1 : (1 << cx.geom.g_log);
+
+    if (step == StepFinal) begin
+      state = $urandom_range(cx.states - 1);
+      one = base;
+      one.step_first = 1'b1;
+      one.step_last = 1'b1;
+      one.grp_first = 1'b1;
+      one.grp_last = 1'b1;
+      one.cycle = '0;
+      col = column_of(cx, state);
+      one.src[col].valid = 1'b1;
+      one.src[col].state = StateW'(state);
+      one.src[col].row = RowW'(row_of(cx, state));
+      issue_at[t0] = one;
+      tail_at[t0+2] = '0;
+      tail_at[t0+2].mask[col] = 1'b1;
+      tail_at[t0+2].tail[col] = TailW'(tail_model[cx.ctx][state]);
+      cx.next_time = t0 + 1;
+      return 1;
+    end
+
+    for (int cyc = 0; cyc < cycles; cyc++) begin
+      one = base;
+      one.cycle = CycleW'(cyc);
+      one.step_first = cyc == 0;
+      one.step_last = cyc == cycles - 1;
+      one.grp_first = cyc % cx.group_cycles == 0;
+      one.grp_last = cyc % cx.group_cycles == cx.group_cycles - 1;
+      if (step != StepInit) tail_at[t0+cyc+2] = '0;
+      for (int pos = 0; pos < positions; pos++) begin
+        state = int'(fm_source(cx.cfg, cx.geom, CycleW'(cyc), 4'(pos)));
+        col = column_of(cx, state);
+        one.src[col].valid = 1'b1;
+        one.src[col].state = StateW'(state);
+        one.src[col].row = RowW'(row_of(cx, state));
+        if (step != StepInit) begin
+          tail_at[t0+cyc+2].mask[col] = 1'b1;
+          tail_at[t0+cyc+2].tail[col] = TailW'(tail_model[cx.ctx][state]);
+        end
+      end
+      issue_at[t0+cyc] = one;
+    end
+
+    // Destinations per butterfly group
+    for (int group = 0; group < cycles / cx.group_cycles; group++) begin
+      group_src = '{default: 0};
+      for (int cyc = group * cx.group_cycles; cyc < (group + 1) * cx.group_cycles; cyc++) begin
+        for (int pos = 0; pos < positions; pos++) begin
+          group_src[int'(fm_source(cx.cfg, cx.geom, CycleW'(cyc), 4'(pos)))] = 1;
+        end
+      end
+      last_issue = t0 + (group + 1) * cx.group_cycles - 1;
+      for (int j = 0; j < cx.out_cycles; j++) begin
+        sel_one = idle_sel();
+        sel_one.valid = 1'b1;
+        sel_one.ctx = CtxW'(cx.ctx);
+        sel_one.step = step;
+        sel_one.step_last = (group == cycles / cx.group_cycles - 1) && (j == cx.out_cycles - 1);
+        sel_one.bank = 1'(1 - cx.bank);
+        sel_one.ring_row = RingRowW'(ring_row);
+        sel_one.cfg = cx.cfg;
+        for (int s = 0; s < cx.states; s++) begin
+          if (group_src[s]) begin
+            for (int x = 0; x < cx.labels; x++) begin
+              int dest;
+              int y;
+              int pred;
+              int label;
+              dest = ((s << cx.k) | x) % cx.states;
+              // Each destination once, from its digit-0 predecessor's pass
+              if (int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), '0)) != s) continue;
+              if (cx.geom.g_log < 3'(cx.k) && (x >> cx.geom.g_log) != j) continue;
+              col = column_of(cx, dest);
+              y = $urandom_range(cx.labels - 1);
+              pred = int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), LabelW'(y)));
+              label = $urandom_range(cx.symbols - 1);
+              sel_one.lane[col].valid = 1'b1;
+              sel_one.lane[col].state = StateW'(dest);
+              sel_one.lane[col].row = RowW'(row_of(cx, dest));
+              sel_one.lane[col].y = LabelW'(y);
+              sel_one.lane[col].label = LabelW'(label);
+              sel_one.lane[col].sv = 1'b1;
+              if (step == StepInit) begin
+                sel_one.lane[col].win_pos = LabelW'($urandom);
+                tail_next[dest] = 0;
+              end else begin
+                sel_one.lane[col].win_pos = (cx.geom.g_log >= 3'(cx.k)) ?
+                    LabelW'(column_of(cx, pred)) : LabelW'(y);
+                tail_next[dest] = ((tail_model[cx.ctx][pred] << LabelW) | longint'(label)) &
+                    tail_mask;
+              end
+              if (decide) begin
+                ring_y_model[cx.ctx][ring_row][dest] = y;
+                ring_label_model[cx.ctx][ring_row][dest] = label;
+              end
+            end
+          end
+        end
+        if (sel_at.exists(last_issue + StSel + j)) fail("testbench: two select cycles collide");
+        sel_at[last_issue+StSel+j] = sel_one;
+        last_sel = last_issue + StSel + j;
+      end
+    end
+
+    for (int s = 0; s < cx.states; s++) begin
+      tail_model[cx.ctx][s] = tail_next[s];
+    end
+    cx.bank = 1 - cx.bank;
+    cx.next_time = t0 + cycles - 1 + StWrite + cx.out_cycles;
+    if (step == StepInit) cx.burst_first = cx.decisions;
+    if (decide) cx.decisions++;
+    return cycles;
+  endfunction
+
+  function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base);
+    context_t cx;
+    cx.cfg = '0;
+    cx.cfg.m_log = 3'(m_log);
+    cx.cfg.n = 4'(n);
+    cx.cfg.k = 3'(k);
+    cx.cfg.z = 3'(z);
+    cx.cfg.nu = 4'(nu);
+    cx.cfg.l = 3'd1;
+    cx.cfg.slot_base = RowW'(slot_base);
+    cx.geom = fm_geometry(cx.cfg, LanesLog, GmaxLog);
+    cx.ctx = contexts.size();
+    cx.n = n;
+    cx.k = k;
+    cx.states = 1 << n;
+    cx.labels = 1 << k;
+    cx.symbols = 1 << m_log;
+    cx.cycles = 1 << cx.geom.cyc_log;
+    cx.group_cycles = 1 << cx.geom.grp_log;
+    cx.out_cycles = 1 << cx.geom.out_log;
+    cx.bank = $urandom_range(1);
+    cx.next_time = 0;
+    cx.steps_done = 0;
+    cx.bursts_done = 0;
+    cx.probes_left = 0;
+    cx.decisions = $urandom_range(RingRows - 1);
+    cx.burst_first = cx.decisions;
+    contexts.push_back(cx);
+  endfunction
+
+  // A step may not overwrite a ring row that a waiting or open job still reads.
+  function automatic bit ring_row_free(context_t cx);
+    foreach (jobs_waiting[i]) begin
+      if (int'(jobs_waiting[i].req.ctx) == cx.ctx &&
+          jobs_waiting[i].lowest_step <= cx.decisions - int'(RingRows))
+        return 0;
+    end
+    foreach (jobs_open[i]) begin
+      if (int'(jobs_open[i].req.ctx) == cx.ctx &&
+          jobs_open[i].lowest_step <= cx.decisions - int'(RingRows))
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  // Stimulus
+
+  int cycle;
+  int last_sel;
+  int issue_free;
+  int turn;
+  int ready_percent;
+  bit all_issued;
+  bit all_done;
+  bit stall_seen_q;
+  bit handed;
+  fm_sym_t stalled_sym;
+
+  initial begin
+    if (Build.g_max == 1) begin
+      add_context(4, 2, 2, 2, 0, 0);
+      add_context(2, 1, 3, 2, 2, 16);
+      add_context(3, 3, 3, 3, 0, 20);
+      add_context(4, 1, 1, 1, 0, 28);
+    end else begin
+      add_context(6, 2, 2, 2, 0, 0);
+      add_context(2, 1, 3, 2, 2, 8);
+      add_context(3, 3, 3, 3, 0, 9);
+      add_context(4, 1, 1, 1, 0, 11);
+      add_context(4, 4, 4, 2, 4, 13);
+      add_context(8, 4, 4, 4, 0, 29);
+    end
+
+    checks = 0;
+    failures = 0;
+    job_ids = 0;
+    issue = idle_issue();
+    sel = idle_sel();
+    tb_valid = 1'b0;
+    tb_req = random_req();
+    sym_ready = 1'b0;
+    @(negedge clk);
+    checks++;
+    if (tb_ready !== 1'b0 || sym_valid !== 1'b0 || tb_done_valid !== 1'b0)
+      fail("outputs not idle in reset");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    cycle = 0;
+    last_sel = -1;
+    issue_free = 0;
+    turn = 0;
+    all_done = 0;
+    ready_percent = 100;
+    stall_seen_q = 0;
+    while (!all_done && cycle < Watchdog) begin
+      // Next step, round robin over ready contexts
+      if (cycle >= issue_free) begin
+        for (int i = 0; i < contexts.size(); i++) begin
+          int c;
+          fm_step_e step;
+          context_t cx;
+          c  = (turn + i) % contexts.size();
+          cx = contexts[c];
+          if (cx.bursts_done >= Bursts || cx.next_time > cycle) continue;
+          if (cx.probes_left == 0 && cx.steps_done > 0 && !ring_row_free(cx)) continue;
+          if (cx.probes_left == 0 && cycle + cx.group_cycles - 1 + int'(StSel) <= last_sel)
+            continue;
+          if (cx.probes_left > 0) begin
+            step = StepFinal;
+            cx.probes_left--;
+          end else if (cx.steps_done == 0) begin
+            step = StepInit;
+          end else if (cx.steps_done <= 5) begin
+            step = StepTrain;
+          end else if (cx.steps_done > StepsPerBurst - 4) begin
+            step = StepTail;
+          end else begin
+            step = StepData;
+          end
+          issue_free = cycle + schedule_step(cx, cycle, step, last_sel);
+          if (step != StepFinal) begin
+            cx.steps_done++;
+            cx.probes_left = $urandom_range(1);
+            if (step != StepInit && $urandom_range(2) == 0) make_job(cx, last_sel);
+            if (cx.steps_done > StepsPerBurst) begin
+              make_job(cx, last_sel);
+              cx.steps_done = 0;
+              cx.bursts_done++;
+            end
+          end
+          contexts[c] = cx;
+          turn = c + 1;
+          break;
+        end
+      end
+
+      issue = issue_at.exists(cycle) ? issue_at[cycle] : idle_issue();
+      sel   = sel_at.exists(cycle) ? sel_at[cycle] : idle_sel();
+      issue_at.delete(cycle);
+      sel_at.delete(cycle);
+
+      // Traceback jobs, held until taken
+      if (!tb_valid) begin
+        if (jobs_waiting.size() != 0 && jobs_waiting[0].not_before <= cycle && $urandom_range(
+                2
+            ) != 0) begin
+          tb_valid = 1'b1;
+          tb_req   = jobs_waiting[0].req;
+        end else begin
+          tb_req = random_req();
+        end
+      end
+      handed = tb_valid && tb_ready;
+      if (handed) begin
+        jobs_open.push_back(jobs_waiting.pop_front());
+      end
+
+      // Output backpressure in phases
+      if (cycle % 700 == 0) begin
+        case ($urandom_range(
+            4
+        ))
+          0: ready_percent = 100;
+          1: ready_percent = 70;
+          2: ready_percent = 30;
+          3: ready_percent = 5;
+          default: ready_percent = 0;
+        endcase
+      end
+      sym_ready = $urandom_range(99) < ready_percent;
+
+      // Beats and their stability under backpressure
+      if (stall_seen_q) begin
+        checks++;
+        if (!sym_valid || sym !== stalled_sym)
+          fail($sformatf("cycle %0d: beat changed while stalled", cycle));
+      end
+      stall_seen_q = sym_valid && !sym_ready;
+      stalled_sym  = sym;
+      if (stall_seen_q) stalls_seen++;
+      if (sym_valid && sym_ready) begin
+        checks++;
+        if (beats_expected.size() == 0) begin
+          fail($sformatf(
+               "cycle %0d: unexpected beat marker %0b ctx %0d label %0d",
+               cycle,
+               sym.marker,
+               sym.ctx,
+               sym.label
+               ));
+        end else begin
+          beat_t expected;
+          logic [3:0][LlrW-1:0] llr;
+          int id;
+          expected = beats_expected.pop_front();
+          id = beat_job.pop_front();
+          beats_left[id]--;
+          llr = '0;
+          if (!expected.marker) begin
+            for (int b = 0; b < int'(contexts[expected.ctx].cfg.m_log); b++) begin
+              llr[b] = expected.label[b] ? -6'sd31 : 6'sd31;
+            end
+          end
+          if (expected.marker) markers_seen++;
+          if (sym.marker !== expected.marker || sym.ctx !== expected.ctx ||
+              sym.label !== expected.label || sym.llr !== llr) begin
+            fail($sformatf(
+                 "cycle %0d job %0d: beat marker %0b ctx %0d label %0d llr %h, expected %0b %0d %0d %h",
+                 cycle,
+                 id,
+                 sym.marker,
+                 sym.ctx,
+                 sym.label,
+                 sym.llr,
+                 expected.marker,
+                 expected.ctx,
+                 expected.label,
+                 llr
+                 ));
+          end
+        end
+      end
+
+      // Done pulses in job order, after every beat of the job
+      if (tb_done_valid) begin
+        checks++;
+        if (jobs_open.size() == 0) begin
+          fail($sformatf("cycle %0d: done for context %0d with no open job", cycle, tb_done_ctx));
+        end else begin
+          job_t job;
+          job = jobs_open.pop_front();
+          if (tb_done_ctx !== job.req.ctx) begin
+            fail($sformatf(
+                 "cycle %0d: done for context %0d, expected job %0d of context %0d",
+                 cycle,
+                 tb_done_ctx,
+                 job.id,
+                 job.req.ctx
+                 ));
+          end
+          if (beats_left[job.id] != 0) begin
+            fail($sformatf(
+                 "cycle %0d: done for job %0d with %0d beats still to come",
+                 cycle,
+                 job.id,
+                 beats_left[job.id]
+                 ));
+          end
+        end
+      end
+
+      // Tails of the sources
+      if (tail_at.exists(cycle)) begin
+        for (int c = 0; c < Cols; c++) begin
+          if (tail_at[cycle].mask[c]) begin
+            checks++;
+            if (tail[c] !== tail_at[cycle].tail[c]) begin
+              fail($sformatf(
+                   "%s cycle %0d column %0d: tail %07h, expected %07h",
+                   BuildName,
+                   cycle,
+                   c,
+                   tail[c],
+                   tail_at[cycle].tail[c]
+                   ));
+            end
+          end
+        end
+        tail_at.delete(cycle);
+      end
+
+      all_issued = 1;
+      foreach (contexts[c]) if (contexts[c].bursts_done < Bursts) all_issued = 0;
+      all_done = all_issued && issue_at.size() == 0 && sel_at.size() == 0 &&
+          tail_at.size() == 0 && jobs_waiting.size() == 0 && jobs_open.size() == 0 &&
+          beats_expected.size() == 0;
+
+      @(negedge clk);
+      if (handed) tb_valid = 1'b0;
+      cycle++;
+    end
+
+    if (!all_done) begin
+      fail($sformatf(
+           "watchdog: %0d jobs waiting, %0d open, %0d beats missing after %0d cycles",
+           jobs_waiting.size(),
+           jobs_open.size(),
+           beats_expected.size(),
+           cycle
+           ));
+    end
+
+    // Quiet afterwards
+    sym_ready = 1'b1;
+    repeat (50) begin
+      @(negedge clk);
+      checks++;
+      if (sym_valid || tb_done_valid) fail("output after the last job");
+    end
+
+    $display("%s: %0d checks, %0d jobs (%0d empty, %0d marker only, %0d full, %0d unskipped)",
+             BuildName, checks, job_ids, jobs_empty, jobs_marker_only, jobs_full_block,
+             jobs_no_skip);
+    $display("%s: %0d markers, %0d stalled cycles", BuildName, markers_seen, stalls_seen);
+    if (jobs_empty == 0 || jobs_marker_only == 0 || jobs_full_block == 0 || jobs_no_skip == 0)
+      fail("coverage: a job shape was never drawn");
+    if (markers_seen == 0 || stalls_seen == 0) fail("coverage: no marker or no stall");
+
+    if (failures == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("FAIL: %0d failures in %0d checks", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

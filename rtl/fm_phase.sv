@@ -1,0 +1,431 @@
+// Per-survivor phase and frequency with the sample rotator.
+// Every survivor slot holds theta and omega in its column memory. Sources are read at issue,
+// the step's sample is rotated by -theta for the branch lanes, and the source values travel
+// with y' to the select stage. There each destination takes its winner's values, runs one
+// step of the second-order loop on the winning error and writes the result to the other bank.
+module fm_phase
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  fm_issue_t                 issue,
+    input  fm_sel_t                   sel,
+    output fm_cy_t      [GMaxAll-1:0] fwd_y,
+    output logic        [ PhaseW-1:0] final_phase,
+    output logic signed [  FreqW-1:0] final_freq
+);
+
+  localparam int unsigned Cols = int'(CFG.g_max);
+  localparam int unsigned RowsPerBank = int'(CFG.slots) / Cols;
+  localparam int unsigned RowBits = $clog2(RowsPerBank);
+  localparam int unsigned Depth = 2 * RowsPerBank;
+  localparam int unsigned AddrW = RowBits + 1;
+  localparam int unsigned ProdW = SampleW + TrigW;
+  localparam int unsigned RotShift = 12;
+  localparam int unsigned PhiProdW = 2 * YW;
+  localparam int unsigned PhiShift = 6;
+  localparam int unsigned GainProdW = GainW + 1 + PhiW;
+  localparam int unsigned ThetaShift = 2;
+  localparam int unsigned OmegaShift = 10;
+  localparam int unsigned IdxLow = PhaseW - TrigIdxW;
+
+  typedef struct packed {
+    logic [PhaseW-1:0]       theta;
+    logic signed [FreqW-1:0] omega;
+  } phase_t;
+
+  // Source values kept with the survivor until the select stage
+  typedef struct packed {
+    fm_cy_t y_rot;
+    phase_t loop;
+  } source_t;
+
+  typedef logic [AddrW-1:0] addr_t;
+
+  function automatic logic signed [PhiW-1:0] sat_phi(input logic signed [PhiProdW:0] value);
+    logic signed [PhiProdW:0] high;
+    logic signed [PhiProdW:0] low;
+    high = (PhiProdW + 1)'(2 ** (PhiW - 1) - 1);
+    low  = -high - 1;
+    if (value > high) return PhiW'(high);
+    if (value < low) return PhiW'(low);
+    return PhiW'(value);
+  endfunction
+
+  function automatic logic signed [FreqW-1:0] sat_freq(input logic signed [FreqW:0] value);
+    logic signed [FreqW:0] high;
+    logic signed [FreqW:0] low;
+    high = (FreqW + 1)'(2 ** (FreqW - 1) - 1);
+    low  = -high - 1;
+    if (value > high) return FreqW'(high);
+    if (value < low) return FreqW'(low);
+    return FreqW'(value);
+  endfunction
+
+  // Issue side
+
+  logic       [Cols-1:0] rd_en;
+  addr_t      [Cols-1:0] rd_addr;
+  phase_t     [Cols-1:0] rd_data;
+
+  logic       [Cols-1:0] valid_s1;
+  logic       [Cols-1:0] valid_s2;
+  logic       [Cols-1:0] valid_s3;
+  logic       [Cols-1:0] valid_s4;
+  logic       [Cols-1:0] valid_s5;
+  fm_sample_t            sample_s1;
+  fm_sample_t            sample_s2;
+  fm_sample_t            sample_s3;
+
+  always_comb begin
+    for (int c = 0; c < Cols; c++) begin
+      rd_en[c]   = issue.valid && issue.src[c].valid;
+      rd_addr[c] = {issue.bank, issue.src[c].row[RowBits-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= '0;
+      valid_s2 <= '0;
+      valid_s3 <= '0;
+      valid_s4 <= '0;
+      valid_s5 <= '0;
+    end else begin
+      valid_s1 <= rd_en;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sample_s1 <= issue.sample;
+    sample_s2 <= sample_s1;
+    sample_s3 <= sample_s2;
+  end
+
+  // Column memories, rotation and source delay line
+
+  source_t [Cols-1:0] source_s6;
+  phase_t  [Cols-1:0] state_s5;
+
+  // Update side, carried per select lane
+  typedef struct packed {
+    logic               valid;
+    logic               init;
+    logic               bank;
+    logic [RowBits-1:0] row;
+  } lane_ctl_t;
+
+  typedef struct packed {
+    logic [GainW-1:0] g1;
+    logic [GainW-1:0] g2;
+  } gains_t;
+
+  gains_t                  gains_s15;
+  gains_t                  gains_s16;
+  gains_t                  gains_s17;
+  phase_t                  init_s15;
+  phase_t                  init_s16;
+  phase_t                  init_s17;
+  phase_t                  init_s18;
+  lane_ctl_t [   Cols-1:0] lane_s15;
+  lane_ctl_t [   Cols-1:0] lane_s16;
+  lane_ctl_t [   Cols-1:0] lane_s17;
+  lane_ctl_t [   Cols-1:0] lane_s18;
+  fm_cy_t    [   Cols-1:0] error_s15;
+  source_t   [GMaxAll-1:0] win_state;
+  logic      [   Cols-1:0] wr_en;
+  addr_t     [   Cols-1:0] wr_addr;
+  phase_t    [   Cols-1:0] wr_data;
+
+  for (genvar c = 0; c < Cols; c++) begin : g_col
+    phase_t                     state_s2;
+    phase_t                     state_s3;
+    phase_t                     state_s4;
+    logic        [TrigIdxW-1:0] idx_s2;
+    logic signed [   TrigW-1:0] cos_s2;
+    logic signed [   TrigW-1:0] sin_s2;
+    logic signed [   TrigW-1:0] cos_s3;
+    logic signed [   TrigW-1:0] sin_s3;
+    logic signed [   ProdW-1:0] re_cos_s4;
+    logic signed [   ProdW-1:0] im_sin_s4;
+    logic signed [   ProdW-1:0] im_cos_s4;
+    logic signed [   ProdW-1:0] re_sin_s4;
+    logic signed [     ProdW:0] rot_re;
+    logic signed [     ProdW:0] rot_im;
+    fm_cy_t                     y_s5;
+
+    fm_ram_1r1w #(
+        .Depth (Depth),
+        .data_t(phase_t)
+    ) u_mem (
+        .clk    (clk),
+        .rd_en  (rd_en[c]),
+        .rd_addr(rd_addr[c]),
+        .rd_data(rd_data[c]),
+        .wr_en  (wr_en[c]),
+        .wr_addr(wr_addr[c]),
+        .wr_data(wr_data[c])
+    );
+
+    // Table index, rounded to the nearest entry
+    always_ff @(posedge clk) begin
+      idx_s2   <= rd_data[c].theta[PhaseW-1:IdxLow] + TrigIdxW'(rd_data[c].theta[IdxLow-1]);
+      state_s2 <= rd_data[c];
+    end
+
+    fm_trig_table u_trig (
+        .idx      (idx_s2),
+        .cos_value(cos_s2),
+        .sin_value(sin_s2)
+    );
+
+    always_ff @(posedge clk) begin
+      cos_s3   <= cos_s2;
+      sin_s3   <= sin_s2;
+      state_s3 <= state_s2;
+    end
+
+    // Products
+    always_ff @(posedge clk) begin
+      re_cos_s4 <= sample_s3.re * cos_s3;
+      im_sin_s4 <= sample_s3.im * sin_s3;
+      im_cos_s4 <= sample_s3.im * cos_s3;
+      re_sin_s4 <= sample_s3.re * sin_s3;
+      state_s4  <= state_s3;
+    end
+
+    // Sums, rounded by 12 bits
+    assign rot_re = re_cos_s4 + im_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
+    assign rot_im = im_cos_s4 - re_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
+
+    always_ff @(posedge clk) begin
+      y_s5.re     <= YW'(rot_re >>> RotShift);
+      y_s5.im     <= YW'(rot_im >>> RotShift);
+      state_s5[c] <= state_s4;
+    end
+
+    always_ff @(posedge clk) begin
+      source_s6[c].y_rot <= y_s5;
+      source_s6[c].loop  <= state_s5[c];
+    end
+
+    assign fwd_y[c] = source_s6[c].y_rot;
+  end
+
+  for (genvar c = Cols; c < GMaxAll; c++) begin : g_unused_col
+    assign fwd_y[c] = '0;
+  end
+
+  // Terminal survivor of a FINAL cycle
+  phase_t final_select;
+  phase_t final_value;
+
+  always_comb begin
+    final_select = '0;
+    for (int c = 0; c < Cols; c++) begin
+      final_select = final_select | (valid_s5[c] ? state_s5[c] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    final_value <= final_select;
+  end
+
+  assign final_phase = final_value.theta;
+  assign final_freq  = final_value.omega;
+
+  // Copy on select
+
+  source_t [GMaxAll-1:0] src_state;
+
+  always_comb begin
+    src_state = '0;
+    for (int c = 0; c < Cols; c++) begin
+      src_state[c] = source_s6[c];
+    end
+  end
+
+  fm_survivor_buf #(
+      .CFG    (CFG),
+      .state_t(source_t),
+      .InStage(StFwd)
+  ) u_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .src_state(src_state),
+      .sel      (sel),
+      .win_state(win_state)
+  );
+
+  if (Cols < GMaxAll) begin : g_unused_lanes
+    logic unused_win;
+    assign unused_win = ^win_state[GMaxAll-1:Cols];
+  end
+
+  // Select bus fields for the update
+  logic sel_write;
+
+  assign sel_write = sel.valid && sel.step != StepFinal;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_s15 <= '0;
+      lane_s16 <= '0;
+      lane_s17 <= '0;
+      lane_s18 <= '0;
+    end else begin
+      for (int c = 0; c < Cols; c++) begin
+        lane_s15[c].valid <= sel_write && sel.lane[c].valid;
+        lane_s15[c].init  <= sel.step == StepInit;
+        lane_s15[c].bank  <= sel.bank;
+        lane_s15[c].row   <= sel.lane[c].row[RowBits-1:0];
+      end
+      lane_s16 <= lane_s15;
+      lane_s17 <= lane_s16;
+      lane_s18 <= lane_s17;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gains_s15.g1 <= sel.cfg.g1;
+    gains_s15.g2 <= sel.cfg.g2;
+    gains_s16    <= gains_s15;
+    gains_s17    <= gains_s16;
+    init_s15     <= {sel.init.phase, sel.init.freq};
+    init_s16     <= init_s15;
+    init_s17     <= init_s16;
+    init_s18     <= init_s17;
+    for (int c = 0; c < Cols; c++) begin
+      error_s15[c] <= sel.lane[c].e;
+    end
+  end
+
+  // Loop update. The detector uses Im{y' conj(s_hat)} = y'.re e.im - y'.im e.re, which equals
+  // the specification's form exactly and saves the subtraction stage for s_hat.
+  for (genvar c = 0; c < Cols; c++) begin : g_update
+    logic signed [ PhiProdW-1:0] cross_re_s16;
+    logic signed [ PhiProdW-1:0] cross_im_s16;
+    logic        [   PhaseW-1:0] base_s16;
+    logic signed [    FreqW-1:0] omega_s16;
+    logic signed [   PhiProdW:0] detector;
+    logic signed [     PhiW-1:0] phi_s17;
+    logic        [   PhaseW-1:0] base_s17;
+    logic signed [    FreqW-1:0] omega_s17;
+    logic signed [GainProdW-1:0] gain1_s18;
+    logic signed [GainProdW-1:0] gain2_s18;
+    logic        [   PhaseW-1:0] base_s18;
+    logic signed [    FreqW-1:0] omega_s18;
+    logic        [   PhaseW-1:0] theta_step;
+    logic signed [      FreqW:0] omega_half;
+    logic signed [      FreqW:0] omega_step;
+    logic signed [      FreqW:0] omega_sum;
+    phase_t                      next_value;
+
+    // Detector products and theta + omega
+    always_ff @(posedge clk) begin
+      cross_re_s16 <= win_state[c].y_rot.re * error_s15[c].im;
+      cross_im_s16 <= win_state[c].y_rot.im * error_s15[c].re;
+      base_s16     <= win_state[c].loop.theta + PhaseW'(win_state[c].loop.omega);
+      omega_s16    <= win_state[c].loop.omega;
+    end
+
+    // Phase error
+    assign detector = cross_re_s16 - cross_im_s16 + (PhiProdW + 1)'(2 ** (PhiShift - 1));
+
+    always_ff @(posedge clk) begin
+      phi_s17   <= sat_phi(detector >>> PhiShift);
+      base_s17  <= base_s16;
+      omega_s17 <= omega_s16;
+    end
+
+    // Loop gains
+    always_ff @(posedge clk) begin
+      gain1_s18 <= $signed({1'b0, gains_s17.g1}) * phi_s17;
+      gain2_s18 <= $signed({1'b0, gains_s17.g2}) * phi_s17;
+      base_s18  <= base_s17;
+      omega_s18 <= omega_s17;
+    end
+
+    // Rounded steps as a shift plus the carry of the half LSB
+    assign theta_step = PhaseW'(gain1_s18 >>> ThetaShift) + PhaseW'(gain1_s18[ThetaShift-1]);
+    assign omega_half = {{FreqW{1'b0}}, gain2_s18[OmegaShift-1]};
+    assign omega_step = (FreqW + 1)'(gain2_s18 >>> OmegaShift) + omega_half;
+    assign omega_sum  = (FreqW + 1)'(omega_s18) + omega_step;
+
+    always_comb begin
+      if (lane_s18[c].init) begin
+        next_value = init_s18;
+      end else begin
+        next_value.theta = base_s18 + theta_step;
+        next_value.omega = sat_freq(omega_sum);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wr_en[c] <= 1'b0;
+      end else begin
+        wr_en[c] <= lane_s18[c].valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      wr_addr[c] <= {lane_s18[c].bank, lane_s18[c].row};
+      wr_data[c] <= next_value;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic issue_final_s5;
+  logic [4:0] issue_final_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_final_pipe <= '0;
+    end else begin
+      issue_final_pipe <= {issue_final_pipe[3:0], issue.valid && issue.step == StepFinal};
+    end
+  end
+
+  assign issue_final_s5 = issue_final_pipe[4];
+
+  a_final_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_final_s5 |-> $onehot(valid_s5));
+
+  a_final_cycle_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue.valid && issue.step == StepFinal |-> $onehot(
+      rd_en
+  ));
+
+  for (genvar c = 0; c < GMaxAll; c++) begin : g_sva_col
+    if (c < Cols) begin : g_used
+      a_issue_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue.valid && issue.src[c].valid |-> 32'(issue.src[c].row) < RowsPerBank);
+
+      a_sel_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sel.valid && sel.lane[c].valid |-> 32'(sel.lane[c].row) < RowsPerBank);
+
+      a_write_known :
+      assert property (@(posedge clk) disable iff (!rst_n) wr_en[c] |-> !$isunknown(wr_addr[c]));
+    end else begin : g_unused
+      a_no_issue_beyond_build :
+      assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> !issue.src[c].valid);
+
+      a_no_select_beyond_build :
+      assert property (@(posedge clk) disable iff (!rst_n) sel.valid |-> !sel.lane[c].valid);
+    end
+  end
+`endif
+
+endmodule
