@@ -7,6 +7,9 @@ rtl/fm_est_isi.sv
 rtl/fm_est_lms.sv
 rtl/fm_est.sv
 rtl/fm_branch.sv
+rtl/fm_acs_route.sv
+rtl/fm_acs_best.sv
+rtl/fm_acs.sv
 rtl/fm_trig_table.sv
 rtl/fm_phase.sv
 rtl/fm_smu_trace.sv

@@ -1,0 +1,814 @@
+// Add-compare-select with modulo path metrics and per-survivor valid flags
+//
+// We read the sources' metrics when a cycle issues and add them to the branch results at
+// StBm. A crossbar, steered by fm_acs_route, gathers the candidates of every destination
+// into slots, a small compare tree keeps the best two of each destination in the cycle,
+// and an accumulator per destination carries them across the issue cycles of a butterfly
+// group. A finished group leaves on the select bus G destinations per cycle, its metrics
+// are written to the other bank, and fm_acs_best reduces the best state of the step over
+// its select cycles.
+module fm_acs
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  fm_issue_t                issue,
+    input  fm_bm_t    [LanesAll-1:0] bm,
+    output fm_sel_t                  sel,
+    output fm_done_t                 done,
+    output logic                     final_valid,
+    output logic      [    CtxW-1:0] final_ctx,
+    output logic      [    MetW-1:0] final_metric
+);
+
+  localparam int unsigned Lanes = int'(CFG.lanes);
+  localparam int unsigned LanesLog = $clog2(Lanes);
+  localparam int unsigned Columns = int'(CFG.g_max);
+  localparam int unsigned ColumnLog = $clog2(Columns);
+  localparam int unsigned Rows = int'(CFG.slots) / Columns;
+  localparam int unsigned RowAW = $clog2(Rows);
+  localparam int unsigned Positions = UAll;
+  localparam int unsigned WLogMax = (ColumnLog < LanesLog / 2) ? ColumnLog : LanesLog / 2;
+  localparam int unsigned Slots = (Lanes > Positions) ? Lanes : Positions;
+  localparam int unsigned ResultW = $clog2(Lanes);
+  localparam int unsigned StateMaxLog = $clog2(int'(CFG.states));
+  localparam int unsigned SpreadMax = (StateMaxLog + 1) * int'(BmMax);
+
+  // Delay rings written at one stage and read so that the data lands at another
+  localparam int unsigned RingDepth = 16;
+  localparam int unsigned RingW = $clog2(RingDepth);
+  localparam int unsigned StMetricIn = StRead;
+  localparam int unsigned StRouteIn = 3;
+  localparam int unsigned StHeaderOut = StSel - 1;
+  localparam int unsigned StGather = StBm + 1;
+  localparam int unsigned FlagStages = StSel;
+
+  // Metric memory entry
+  typedef struct packed {
+    logic            sv;
+    logic [MetW-1:0] metric;
+  } stored_t;
+
+  // Cycle flags, reset
+  typedef struct packed {
+    logic valid;
+    logic init;
+    logic grp_first;
+    logic grp_last;
+    logic step_first;
+    logic step_last;
+  } flags_t;
+
+  // Route of one cycle, from fm_acs_route
+  typedef struct packed {
+    logic               present;
+    logic [ResultW-1:0] result;
+    logic [LabelW-1:0]  y;
+    logic [LabelW-1:0]  pos;
+  } slot_route_t;
+
+  typedef struct packed {
+    logic              active;
+    logic [StateW-1:0] state;
+    logic [RowW-1:0]   row;
+  } position_t;
+
+  typedef struct packed {
+    logic [2:0]        g_log;
+    logic [1:0]        w_log;
+    logic [4:0]        out_log;
+    logic              blind;
+    logic [StateW-1:0] init_state;
+  } tail_shape_t;
+
+  typedef struct packed {
+    tail_shape_t               shape;
+    slot_route_t [Slots-1:0]   slot;
+    position_t [Positions-1:0] position;
+  } route_t;
+
+  typedef struct packed {
+    logic            src_valid;
+    logic            sv;
+    logic [MetW-1:0] metric;
+  } source_t;
+
+  typedef struct packed {
+    logic [2:0]            xc_log;
+    source_t [Columns-1:0] source;
+  } metric_line_t;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    fm_step_e            step;
+    logic                bank;
+    logic [RingRowW-1:0] ring_row;
+    fm_ctx_cfg_t         cfg;
+    fm_init_t            init;
+  } header_t;
+
+  // Candidate of one (source, branch) pair
+  typedef struct packed {
+    logic              valid;
+    logic [MetW-1:0]   metric;
+    logic [LabelW-1:0] p;
+    logic [LabelW-1:0] label;
+    fm_cy_t            e;
+    logic [DeltaW-1:0] delta_p;
+  } result_t;
+
+  typedef struct packed {
+    logic              present;
+    logic [LabelW-1:0] y;
+    logic [LabelW-1:0] pos;
+    result_t           result;
+  } candidate_t;
+
+  typedef struct packed {
+    logic              present;
+    logic              valid;
+    logic [MetW-1:0]   metric;
+    logic [LabelW-1:0] y;
+    logic [LabelW-1:0] p;
+  } runner_t;
+
+  // Best two candidates of a destination, gap = runner metric - winner metric
+  typedef struct packed {
+    candidate_t      win;
+    runner_t         runner;
+    logic [MetW-1:0] gap;
+  } pair_t;
+
+
+  // Later candidate (higher y) comes first: valid before invalid, then modulo metric
+  function automatic logic later_first(input logic later_present, input logic later_valid,
+                                       input logic [MetW-1:0] later_metric,
+                                       input logic earlier_present, input logic earlier_valid,
+                                       input logic [MetW-1:0] earlier_metric);
+    logic [MetW-1:0] difference;
+    difference = later_metric - earlier_metric;
+    if (!later_present) return 1'b0;
+    if (!earlier_present) return 1'b1;
+    if (later_valid != earlier_valid) return later_valid;
+    return later_valid && difference[MetW-1];
+  endfunction
+
+  function automatic runner_t as_runner(input logic present, input logic [LabelW-1:0] y,
+                                        input result_t result);
+    logic unused_result;
+    unused_result = ^{result.label, result.e, result.delta_p};
+    return '{present: present, valid: result.valid, metric: result.metric, y: y, p: result.p};
+  endfunction
+
+  // Merge of two pairs, every candidate of lower has a lower y than those of upper
+  function automatic pair_t pair_merge(input pair_t lower, input pair_t upper);
+    logic upper_wins;
+    logic upper_second;
+    logic runner_second;
+    logic [MetW-1:0] upper_minus_lower;
+    logic [MetW-1:0] lower_minus_upper;
+    pair_t result;
+    upper_wins = later_first(
+        upper.win.present,
+        upper.win.result.valid,
+        upper.win.result.metric,
+        lower.win.present,
+        lower.win.result.valid,
+        lower.win.result.metric
+    );
+    upper_second = later_first(
+        upper.win.present,
+        upper.win.result.valid,
+        upper.win.result.metric,
+        lower.runner.present,
+        lower.runner.valid,
+        lower.runner.metric
+    );
+    runner_second = later_first(
+        upper.runner.present,
+        upper.runner.valid,
+        upper.runner.metric,
+        lower.win.present,
+        lower.win.result.valid,
+        lower.win.result.metric
+    );
+    upper_minus_lower = upper.win.result.metric - lower.win.result.metric;
+    lower_minus_upper = lower.win.result.metric - upper.win.result.metric;
+    if (!upper_wins) begin
+      result.win = lower.win;
+      if (upper_second) begin
+        result.runner = as_runner(upper.win.present, upper.win.y, upper.win.result);
+        result.gap = upper_minus_lower;
+      end else begin
+        result.runner = lower.runner;
+        result.gap = lower.gap;
+      end
+    end else begin
+      result.win = upper.win;
+      if (runner_second) begin
+        result.runner = upper.runner;
+        result.gap = upper.gap;
+      end else begin
+        result.runner = as_runner(lower.win.present, lower.win.y, lower.win.result);
+        result.gap = lower_minus_upper;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic pair_t as_pair(input candidate_t candidate);
+    pair_t pair;
+    pair = '0;
+    pair.win = candidate;
+    return pair;
+  endfunction
+
+
+  // Stage flags
+  flags_t flags_in;
+  flags_t flags_q  [1:FlagStages-1];
+
+  assign flags_in = '{
+          valid: issue.valid && issue.step != StepFinal,
+          init: issue.step == StepInit,
+          grp_first: issue.grp_first,
+          grp_last: issue.grp_last,
+          step_first: issue.step_first,
+          step_last: issue.step_last
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 1; stage < FlagStages; stage++) begin
+        flags_q[stage] <= '0;
+      end
+    end else begin
+      flags_q[1] <= flags_in;
+      for (int unsigned stage = 2; stage < FlagStages; stage++) begin
+        flags_q[stage] <= flags_q[stage-1];
+      end
+    end
+  end
+
+  logic [RingW-1:0] ring_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_ptr <= '0;
+    end else begin
+      ring_ptr <= ring_ptr + RingW'(1);
+    end
+  end
+
+  // Metric and valid memories, one per column
+  logic    [GMaxAll-1:0]          read_enable;
+  stored_t [GMaxAll-1:0]          read_data;
+  logic    [Columns-1:0]          write_enable;
+  logic    [Columns-1:0][RowAW:0] write_address;
+  stored_t [Columns-1:0]          write_data;
+
+  for (genvar column = 0; column < Columns; column++) begin : g_column
+    logic [RowAW:0] read_address;
+
+    assign read_enable[column] = issue.valid && issue.step != StepInit && issue.src[column].valid;
+    assign read_address = {issue.bank, issue.src[column].row[RowAW-1:0]};
+
+    fm_ram_1r1w #(
+        .Depth (2 * Rows),
+        .data_t(stored_t)
+    ) u_metric_ram (
+        .clk    (clk),
+        .rd_en  (read_enable[column]),
+        .rd_addr(read_address),
+        .rd_data(read_data[column]),
+        .wr_en  (write_enable[column]),
+        .wr_addr(write_address[column]),
+        .wr_data(write_data[column])
+    );
+  end
+
+  for (genvar column = Columns; column < GMaxAll; column++) begin : g_no_column
+    assign read_enable[column] = 1'b0;
+    assign read_data[column]   = '0;
+  end
+
+  // Source flags at the read stage
+  logic [GMaxAll-1:0] src_valid_q;
+  logic final_q[StRead:StFinal];
+  logic [CtxW-1:0] final_ctx_q[StRead:StFinal];
+  logic [MetW-1:0] final_metric_q[StRead+1:StFinal];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = StRead; stage <= StFinal; stage++) begin
+        final_q[stage] <= 1'b0;
+      end
+    end else begin
+      final_q[StRead] <= issue.valid && issue.step == StepFinal;
+      for (int unsigned stage = StRead + 1; stage <= StFinal; stage++) begin
+        final_q[stage] <= final_q[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned column = 0; column < GMaxAll; column++) begin
+      src_valid_q[column] <= issue.src[column].valid;
+    end
+    final_ctx_q[StRead] <= issue.ctx;
+    for (int unsigned stage = StRead + 1; stage <= StFinal; stage++) begin
+      final_ctx_q[stage] <= final_ctx_q[stage-1];
+    end
+  end
+
+  // Terminal survivor metric of a FINAL step
+  logic [MetW-1:0] final_read;
+
+  always_comb begin
+    final_read = '0;
+    for (int unsigned column = 0; column < Columns; column++) begin
+      if (src_valid_q[column]) final_read = read_data[column].metric;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    final_metric_q[StRead+1] <= final_read;
+    for (int unsigned stage = StRead + 2; stage <= StFinal; stage++) begin
+      final_metric_q[stage] <= final_metric_q[stage-1];
+    end
+  end
+
+  assign final_valid = final_q[StFinal];
+  assign final_ctx = final_ctx_q[StFinal];
+  assign final_metric = final_metric_q[StFinal];
+
+  // Header ring, issue to select
+  header_t header_in;
+  header_t header_out;
+
+  assign header_in = '{
+          ctx: issue.ctx,
+          step: issue.step,
+          bank: !issue.bank,
+          ring_row: issue.ring_row,
+          cfg: issue.cfg,
+          init: issue.init
+      };
+
+  fm_ram_1r1w #(
+      .Depth (RingDepth),
+      .data_t(header_t)
+  ) u_header_ring (
+      .clk    (clk),
+      .rd_en  (flags_q[StHeaderOut-1].valid && flags_q[StHeaderOut-1].grp_last),
+      .rd_addr(ring_ptr - RingW'(StHeaderOut - 1)),
+      .rd_data(header_out),
+      .wr_en  (flags_in.valid),
+      .wr_addr(ring_ptr),
+      .wr_data(header_in)
+  );
+
+  // Metric ring, read stage to branch stage
+  metric_line_t metric_in;
+  metric_line_t metric_out;
+  logic [2:0] xc_log_q;
+
+  always_comb begin
+    metric_in.xc_log = xc_log_q;
+    for (int unsigned column = 0; column < Columns; column++) begin
+      metric_in.source[column].src_valid = src_valid_q[column];
+      metric_in.source[column].sv = read_data[column].sv;
+      metric_in.source[column].metric = read_data[column].metric;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    xc_log_q <= issue.geom.xc_log;
+  end
+
+  fm_ram_1r1w #(
+      .Depth (RingDepth),
+      .data_t(metric_line_t)
+  ) u_metric_ring (
+      .clk    (clk),
+      .rd_en  (flags_q[StBm-1].valid),
+      .rd_addr(ring_ptr - RingW'(StBm - StMetricIn - 1)),
+      .rd_data(metric_out),
+      .wr_en  (flags_q[StMetricIn].valid),
+      .wr_addr(ring_ptr),
+      .wr_data(metric_in)
+  );
+
+  // Source routing, stages 0 to 3
+  route_t route_in;
+  route_t route_out;
+
+  fm_acs_route #(
+      .CFG    (CFG),
+      .route_t(route_t)
+  ) u_route (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue         (issue),
+      .position_valid(flags_q[StRouteIn-1].valid),
+      .route_valid   (flags_q[StRouteIn].valid),
+      .route         (route_in)
+  );
+
+  // Route ring, stage 3 to gather
+  fm_ram_1r1w #(
+      .Depth (RingDepth),
+      .data_t(route_t)
+  ) u_route_ring (
+      .clk    (clk),
+      .rd_en  (flags_q[StGather-1].valid),
+      .rd_addr(ring_ptr - RingW'(StGather - StRouteIn - 1)),
+      .rd_data(route_out),
+      .wr_en  (flags_q[StRouteIn].valid),
+      .wr_addr(ring_ptr),
+      .wr_data(route_in)
+  );
+
+  // Add: source metric plus branch metric per result
+  result_t result_q[Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      int unsigned column;
+      source_t source;
+      column = index >> metric_out.xc_log;
+      source = (column < Columns) ? metric_out.source[column] : '0;
+      result_q[index].valid <= source.src_valid && source.sv && bm[index].allowed &&
+          !flags_q[StBm].init;
+      result_q[index].metric <= source.metric + MetW'(bm[index].bm);
+      result_q[index].p <= bm[index].p;
+      result_q[index].label <= bm[index].label;
+      result_q[index].e <= bm[index].e;
+      result_q[index].delta_p <= bm[index].bm2 - bm[index].bm;
+    end
+  end
+
+  // Gather into slots and first compare level
+  pair_t leaf[Slots];
+  pair_t leaf_q[Positions];
+  pair_t level1_q[Slots/2];
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      candidate_t candidate;
+      candidate.present = route_out.slot[slot].present;
+      candidate.y = route_out.slot[slot].y;
+      candidate.pos = route_out.slot[slot].pos;
+      candidate.result = result_q[route_out.slot[slot].result];
+      leaf[slot] = as_pair(candidate);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      leaf_q[position] <= leaf[position];
+    end
+    for (int unsigned node = 0; node < Slots / 2; node++) begin
+      level1_q[node] <= pair_merge(leaf[2*node], leaf[2*node+1]);
+    end
+  end
+
+  // Per-position data for the select stage
+  tail_shape_t shape_q;
+  position_t [Positions-1:0] position_q;
+
+  always_ff @(posedge clk) begin
+    shape_q <= route_out.shape;
+    position_q <= route_out.position;
+  end
+
+  // Second compare level and accumulation over the group
+  pair_t level2[Slots/4];
+  pair_t fresh[Positions];
+  pair_t merged[Positions];
+  pair_t accumulator_q[Positions];
+  fm_sel_lane_t finished[Positions];
+  flags_t flags_select;
+
+  assign flags_select = flags_q[StSel-1];
+
+  always_comb begin
+    for (int unsigned node = 0; node < Slots / 4; node++) begin
+      level2[node] = pair_merge(level1_q[2*node], level1_q[2*node+1]);
+    end
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (WLogMax >= 2 && shape_q.w_log == 2'd2) begin
+        fresh[position] = (position < Slots / 4) ? level2[position] : '0;
+      end else if (WLogMax >= 1 && shape_q.w_log == 2'd1) begin
+        fresh[position] = level1_q[position];
+      end else begin
+        fresh[position] = leaf_q[position];
+      end
+      merged[position] = flags_select.grp_first ? fresh[position] :
+          pair_merge(accumulator_q[position], fresh[position]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      if (flags_select.valid && position_q[position].active) begin
+        accumulator_q[position] <= merged[position];
+      end
+    end
+  end
+
+  // Select lane records
+  always_comb begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      pair_t pair;
+      fm_sel_lane_t lane;
+      pair = merged[position];
+      lane = '0;
+      lane.valid = position_q[position].active;
+      lane.state = position_q[position].state;
+      lane.row = position_q[position].row;
+      if (flags_select.init) begin
+        lane.sv = shape_q.blind || position_q[position].state == shape_q.init_state;
+      end else begin
+        lane.win_pos = pair.win.pos;
+        lane.y = pair.win.y;
+        lane.p = pair.win.result.p;
+        lane.y_ru = pair.runner.y;
+        lane.p_ru = pair.runner.p;
+        lane.label = pair.win.result.label;
+        lane.e = pair.win.result.e;
+        lane.metric = pair.win.result.metric;
+        lane.sv = pair.win.result.valid;
+        if (pair.runner.present && pair.runner.valid) begin
+          lane.delta = (|pair.gap[MetW-1:DeltaW]) ? DeltaMax : pair.gap[DeltaW-1:0];
+        end else begin
+          lane.delta = DeltaMax;
+        end
+        lane.delta_p = pair.win.result.delta_p;
+      end
+      finished[position] = lane;
+    end
+  end
+
+  // Select bus and drain of groups that span several select cycles
+  logic start;
+  logic draining_q;
+  logic [3:0] drain_block_q;
+  logic [4:0] drain_out_log_q;
+  logic [2:0] drain_g_log_q;
+  logic drain_step_last_q;
+  logic group_step_first_q;
+  logic group_step_first;
+  logic select_first;
+  logic select_first_q;
+  fm_sel_lane_t drain_q[Positions];
+  logic drain_last;
+
+  assign start = flags_select.valid && flags_select.grp_last;
+  assign group_step_first = flags_select.grp_first ? flags_select.step_first : group_step_first_q;
+  assign drain_last = drain_block_q == 4'((5'd1 << drain_out_log_q) - 5'd1);
+
+  logic [GMaxAll-1:0][3:0] drain_index;
+  logic select_valid_q;
+  logic select_step_last_q;
+  logic [GMaxAll-1:0] lane_valid_q;
+  fm_sel_lane_t [GMaxAll-1:0] lane_q;
+  header_t select_header_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_q <= 1'b0;
+      drain_block_q <= '0;
+      drain_out_log_q <= '0;
+      drain_g_log_q <= '0;
+      drain_step_last_q <= 1'b0;
+      group_step_first_q <= 1'b0;
+      select_valid_q <= 1'b0;
+      select_step_last_q <= 1'b0;
+      select_first_q <= 1'b0;
+      lane_valid_q <= '0;
+    end else begin
+      if (flags_select.valid && flags_select.grp_first) begin
+        group_step_first_q <= flags_select.step_first;
+      end
+      select_valid_q <= start || draining_q;
+      select_first_q <= start && group_step_first;
+      if (start) begin
+        select_step_last_q <= flags_select.step_last && shape_q.out_log == '0;
+        draining_q <= shape_q.out_log != '0;
+        drain_block_q <= 4'd1;
+        drain_out_log_q <= shape_q.out_log;
+        drain_g_log_q <= shape_q.g_log;
+        drain_step_last_q <= flags_select.step_last;
+      end else if (draining_q) begin
+        select_step_last_q <= drain_last && drain_step_last_q;
+        draining_q <= !drain_last;
+        drain_block_q <= drain_block_q + 4'd1;
+      end else begin
+        select_step_last_q <= 1'b0;
+      end
+      for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
+        if (lane >= Columns) begin
+          lane_valid_q[lane] <= 1'b0;
+        end else if (start) begin
+          lane_valid_q[lane] <= finished[lane].valid && lane < (1 << shape_q.g_log);
+        end else if (draining_q) begin
+          lane_valid_q[lane] <= drain_q[drain_index[lane]].valid && lane < (1 << drain_g_log_q);
+        end else begin
+          lane_valid_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign select_first = select_first_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
+      drain_index[lane] = 4'((32'(drain_block_q) << drain_g_log_q) | lane);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      drain_q <= finished;
+      select_header_q <= header_out;
+    end
+    for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
+      if (lane >= Columns) begin
+        lane_q[lane] <= '0;
+      end else if (start) begin
+        lane_q[lane] <= finished[lane];
+      end else if (draining_q) begin
+        lane_q[lane] <= drain_q[drain_index[lane]];
+      end
+    end
+  end
+
+  always_comb begin
+    sel.valid = select_valid_q;
+    sel.ctx = select_header_q.ctx;
+    sel.step = select_header_q.step;
+    sel.step_last = select_step_last_q;
+    sel.bank = select_header_q.bank;
+    sel.ring_row = select_header_q.ring_row;
+    sel.cfg = select_header_q.cfg;
+    sel.init = select_header_q.init;
+    for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
+      sel.lane[lane] = lane_q[lane];
+      sel.lane[lane].valid = lane_valid_q[lane];
+    end
+  end
+
+  // Metric write to the other bank
+  for (genvar column = 0; column < Columns; column++) begin : g_write
+    assign write_enable[column] = sel.valid && sel.lane[column].valid;
+    assign write_address[column] = {sel.bank, sel.lane[column].row[RowAW-1:0]};
+    assign write_data[column] = '{sv: sel.lane[column].sv, metric: sel.lane[column].metric};
+  end
+
+  // Best state of the step
+  fm_acs_best #(
+      .CFG(CFG)
+  ) u_best (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sel         (sel),
+      .select_first(select_first),
+      .done        (done)
+  );
+
+  // Unused inputs
+  logic unused_inputs;
+  assign unused_inputs = ^{issue, bm, read_enable, shape_q, route_out, header_out, metric_out};
+
+`ifndef SYNTHESIS
+  // Assertions are armed one cycle after reset, so rst_n stays a pure asynchronous reset.
+  logic sva_armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sva_armed <= 1'b0;
+    end else begin
+      sva_armed <= 1'b1;
+    end
+  end
+
+  function automatic logic near(input logic first_valid, input logic [MetW-1:0] first_metric,
+                                input logic second_valid, input logic [MetW-1:0] second_metric);
+    logic [MetW-1:0] difference;
+    logic [MetW-1:0] distance;
+    difference = first_metric - second_metric;
+    distance   = difference[MetW-1] ? -difference : difference;
+    return !(first_valid && second_valid) || 32'(distance) <= SpreadMax;
+  endfunction
+
+  function automatic logic pair_near(input pair_t lower, input pair_t upper);
+    logic unused_gap;
+    unused_gap = ^{lower.gap, upper.gap};
+    return near(
+        lower.win.present && lower.win.result.valid,
+        lower.win.result.metric,
+        upper.win.present && upper.win.result.valid,
+        upper.win.result.metric
+    ) && near(
+        lower.runner.present && lower.runner.valid,
+        lower.runner.metric,
+        upper.win.present && upper.win.result.valid,
+        upper.win.result.metric
+    ) && near(
+        lower.win.present && lower.win.result.valid,
+        lower.win.result.metric,
+        upper.runner.present && upper.runner.valid,
+        upper.runner.metric
+    );
+  endfunction
+
+  // Compared valid candidates stay inside the spread bound, far below the modulo range
+  logic [  Slots/2-1:0] level1_near;
+  logic [  Slots/4-1:0] level2_near;
+  logic [Positions-1:0] merge_near;
+
+  always_comb begin
+    for (int unsigned node = 0; node < Slots / 2; node++) begin
+      level1_near[node] = pair_near(leaf[2*node], leaf[2*node+1]);
+    end
+    for (int unsigned node = 0; node < Slots / 4; node++) begin
+      level2_near[node] = pair_near(level1_q[2*node], level1_q[2*node+1]);
+    end
+    for (int unsigned position = 0; position < Positions; position++) begin
+      merge_near[position] = flags_select.grp_first ||
+          pair_near(accumulator_q[position], fresh[position]);
+    end
+  end
+
+  a_spread_level1 :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      flags_q[StGather].valid |-> &level1_near);
+
+  a_spread_level2 :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      flags_select.valid && shape_q.w_log == 2'd2 |-> &level2_near);
+
+  logic [Positions-1:0] position_active;
+
+  always_comb begin
+    for (int unsigned position = 0; position < Positions; position++) begin
+      position_active[position] = position_q[position].active;
+    end
+  end
+
+  a_spread_group :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      flags_select.valid |-> &(merge_near | ~position_active));
+
+
+  // One select stream at a time
+  a_select_free :
+  assert property (@(posedge clk) disable iff (!sva_armed) start |-> !draining_q);
+
+  // Select lanes only for issued groups
+  int outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding +
+          ((flags_in.valid && issue.grp_last) ? (1 << issue.geom.out_log) : 0) -
+          (sel.valid ? 1 : 0);
+    end
+  end
+
+  a_select_issued :
+  assert property (@(posedge clk) disable iff (!sva_armed) sel.valid |-> outstanding > 0);
+
+  for (genvar lane = 0; lane < GMaxAll; lane++) begin : g_lane_check
+    a_select_lane_valid :
+    assert property (@(posedge clk) disable iff (!sva_armed)
+        sel.lane[lane].valid |-> sel.valid && lane < Columns);
+  end
+
+
+  logic [Columns-1:0] issue_src_valid;
+
+  always_comb begin
+    for (int unsigned column = 0; column < Columns; column++) begin
+      issue_src_valid[column] = issue.src[column].valid;
+    end
+  end
+
+  a_final_one_source :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      issue.valid && issue.step == StepFinal |-> $onehot(
+      issue_src_valid
+  ));
+
+  a_whole_groups :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      flags_in.valid && issue.geom.g_log >= issue.cfg.k |-> issue.grp_first && issue.grp_last);
+`endif
+
+endmodule
