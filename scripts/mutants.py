@@ -297,14 +297,19 @@ def run(args):
         return 0
 
     # Every catching test must pass on the unchanged RTL first
-    failing_baseline = set()
-    for test in sorted({r["test"] for r in rows}):
+    def baseline(test):
         entry = test_entry(root, test)
         copy = WORK / f"baseline_{test}"
         fresh_copy(root, copy)
-        if entry is None or run_test(copy, entry, args.timeout) != "pass":
-            failing_baseline.add(test)
-            print(f"baseline: {test} does not pass on the unchanged RTL")
+        return entry is not None and run_test(copy, entry, args.timeout) == "pass"
+
+    tests = sorted({r["test"] for r in rows})
+    failing_baseline = set()
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test, passed in zip(tests, pool.map(baseline, tests)):
+            if not passed:
+                failing_baseline.add(test)
+                print(f"baseline: {test} does not pass on the unchanged RTL")
 
     runnable = [r for r in rows if r["test"] not in failing_baseline]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
