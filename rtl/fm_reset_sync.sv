@@ -17,7 +17,21 @@ module fm_reset_sync (
     end
   end
 
+`ifdef SYNTHESIS
   assign rst_no = sync_q[Stages-1];
+`else
+  // Simulation starts every flop at a random value, so a synchronizer that starts at 0
+  // would never give the flops behind it a reset edge. We hold the output high for the
+  // first time unit, then let it follow the raw reset, as silicon does at power-up.
+  logic power_on;
+
+  initial begin
+    power_on = 1'b1;
+    #1 power_on = 1'b0;
+  end
+
+  assign rst_no = power_on || (sync_q[Stages-1] && rst_ni);
+`endif
 
   // Assertions
 `ifndef SYNTHESIS

@@ -1,0 +1,1211 @@
+// Unit test of fm_control with behavioural register, datapath and traceback stand-ins
+module fm_control_tb;
+  import fm_pkg::*;
+
+`ifdef FM_SMALL
+  localparam fm_cfg_t CFG = FM_CFG_SMALL;
+`else
+  localparam fm_cfg_t CFG = FM_CFG_LARGE;
+`endif
+  localparam int Contexts = int'(CFG.contexts);
+  localparam int CtxIdW = $clog2(Contexts);
+  localparam int LanesLog = $clog2(int'(CFG.lanes));
+  localparam int GMaxLog = $clog2(int'(CFG.g_max));
+  localparam int GMax = int'(CFG.g_max);
+  localparam int Pairs = int'(CFG.queue_depth) / 2;
+  localparam int DoneLatency = StSel + 1;
+  localparam int TakeLatency = 2;
+  localparam int WatchdogCycles = 400000;
+  localparam int ReportLimit = 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // Ports
+  logic [23:0] s_axis_tdata;
+  logic [CtxIdW-1:0] s_axis_tuser;
+  logic s_axis_tlast;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [Contexts-1:0] s_axis_room;
+  logic [Contexts-1:0] ctx_enable;
+  logic [Contexts-1:0] ctx_reset;
+  logic [Contexts-1:0] active_valid;
+  logic [Contexts-1:0] frozen;
+  fm_ctx_cfg_t active_cfg[Contexts];
+  logic take_valid;
+  logic [CtxIdW-1:0] take_ctx;
+  logic take_done;
+  logic [CtxIdW-1:0] take_done_ctx;
+  logic known_rd_en;
+  logic [CtxIdW-1:0] known_rd_ctx;
+  logic [6:0] known_rd_index;
+  logic [LabelW-1:0] known_rd_label;
+  logic table_rd_en;
+  logic [CtxIdW-1:0] table_rd_ctx;
+  logic [TableAll-1:0][LabelW-1:0] table_rd_data;
+  logic init_rd_en;
+  logic [CtxIdW-1:0] init_rd_ctx;
+  fm_init_t init_rd_data;
+  logic saved_wr_en;
+  logic [CtxIdW-1:0] saved_wr_ctx;
+  fm_init_t saved_wr_data;
+  logic burst_ev_valid;
+  logic [CtxIdW-1:0] burst_ev_ctx;
+  fm_status_t burst_ev_status;
+  logic drop_ev_valid;
+  logic [CtxIdW-1:0] drop_ev_ctx;
+  logic drop_ev_disabled;
+  logic [Contexts-1:0] busy;
+  logic [Contexts-1:0] in_burst;
+  logic sat_valid;
+  logic [CtxW-1:0] sat_ctx;
+  logic status_wr_en;
+  logic [CtxIdW-1:0] status_wr_ctx;
+  fm_status_t status_wr_data;
+  fm_issue_t issue;
+  fm_done_t done;
+  fm_final_t final_bus;
+  logic tb_valid;
+  logic tb_ready;
+  fm_tb_req_t tb_req;
+  logic tb_done_valid;
+  logic [CtxIdW-1:0] tb_done_ctx;
+
+  fm_control #(
+      .CFG(CFG)
+  ) dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tuser    (s_axis_tuser),
+      .s_axis_tlast    (s_axis_tlast),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_room     (s_axis_room),
+      .ctx_enable      (ctx_enable),
+      .ctx_reset       (ctx_reset),
+      .active_valid    (active_valid),
+      .frozen          (frozen),
+      .active_cfg      (active_cfg),
+      .take_valid      (take_valid),
+      .take_ctx        (take_ctx),
+      .take_done       (take_done),
+      .take_done_ctx   (take_done_ctx),
+      .known_rd_en     (known_rd_en),
+      .known_rd_ctx    (known_rd_ctx),
+      .known_rd_index  (known_rd_index),
+      .known_rd_label  (known_rd_label),
+      .table_rd_en     (table_rd_en),
+      .table_rd_ctx    (table_rd_ctx),
+      .table_rd_data   (table_rd_data),
+      .init_rd_en      (init_rd_en),
+      .init_rd_ctx     (init_rd_ctx),
+      .init_rd_data    (init_rd_data),
+      .saved_wr_en     (saved_wr_en),
+      .saved_wr_ctx    (saved_wr_ctx),
+      .saved_wr_data   (saved_wr_data),
+      .burst_ev_valid  (burst_ev_valid),
+      .burst_ev_ctx    (burst_ev_ctx),
+      .burst_ev_status (burst_ev_status),
+      .drop_ev_valid   (drop_ev_valid),
+      .drop_ev_ctx     (drop_ev_ctx),
+      .drop_ev_disabled(drop_ev_disabled),
+      .busy            (busy),
+      .in_burst        (in_burst),
+      .sat_valid       (sat_valid),
+      .sat_ctx         (sat_ctx),
+      .status_wr_en    (status_wr_en),
+      .status_wr_ctx   (status_wr_ctx),
+      .status_wr_data  (status_wr_data),
+      .issue           (issue),
+      .done            (done),
+      .final_bus       (final_bus),
+      .tb_valid        (tb_valid),
+      .tb_ready        (tb_ready),
+      .tb_req          (tb_req),
+      .tb_done_valid   (tb_done_valid),
+      .tb_done_ctx     (tb_done_ctx)
+  );
+
+  // Bookkeeping
+  int unsigned checks;
+  int unsigned failures;
+  longint unsigned cycle;
+  string phase_name;
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      failures++;
+      if (failures <= ReportLimit) begin
+        $display("FAIL [%s] cycle %0d: %s", phase_name, cycle, what);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL watchdog: %0d cycles without finishing (%s)", WatchdogCycles, phase_name);
+    $finish;
+  end
+
+  // Register stand-in
+  fm_ctx_cfg_t pending_cfg[Contexts];
+  logic [LabelW-1:0] known_table[Contexts][80];
+  logic [TableAll-1:0][LabelW-1:0] subset_table[Contexts];
+  bit take_hold[Contexts];
+  int take_wait;
+  int take_slot;
+
+  function automatic fm_init_t init_value(int c);
+    fm_init_t value;
+    for (int t = 0; t < TapsAll; t++) begin
+      value.taps[t].re = 16'(1000 * c + t);
+      value.taps[t].im = 16'(-t);
+    end
+    value.phase = 24'(16'h1234 + c);
+    value.freq  = 24'(c * 3);
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    known_rd_label <= known_rd_en ? known_table[known_rd_ctx][known_rd_index] : 'x;
+    table_rd_data  <= table_rd_en ? subset_table[table_rd_ctx] : 'x;
+    init_rd_data   <= init_rd_en ? init_value(int'(init_rd_ctx)) : 'x;
+  end
+
+  initial begin
+    take_wait = -1;
+    take_done = 1'b0;
+    take_done_ctx = '0;
+    forever begin
+      @(posedge clk);
+      take_done <= 1'b0;
+      if (rst_n && take_valid) begin
+        check(take_wait < 0, "take request while another take runs");
+        check(frozen[take_ctx], "take of a context with nothing frozen");
+        take_slot = int'(take_ctx);
+        take_wait = TakeLatency;
+      end else if (take_wait > 0 && !take_hold[take_slot]) begin
+        take_wait--;
+      end else if (take_wait == 0 && !take_hold[take_slot]) begin
+        active_cfg[take_slot] <= pending_cfg[take_slot];
+        active_valid[take_slot] <= 1'b1;
+        frozen[take_slot] <= 1'b0;
+        take_done <= 1'b1;
+        take_done_ctx <= CtxIdW'(take_slot);
+        take_wait = -1;
+      end
+    end
+  end
+
+  // Datapath stand-in: end-of-step records and FINAL read-out
+  typedef struct {
+    longint unsigned due;
+    fm_done_t record;
+  } done_event_t;
+  typedef struct {
+    longint unsigned due;
+    fm_final_t record;
+  } final_event_t;
+
+  done_event_t done_pipe[$];
+  final_event_t final_pipe[$];
+  fm_final_t final_sent[Contexts][$];
+
+  function automatic logic [StateW-1:0] best_state_of(int c, int burst, int j, int n_log);
+    return StateW'(((c * 37 + burst * 5 + j * 11) % (1 << n_log)));
+  endfunction
+
+  function automatic logic [MetW-1:0] best_metric_of(int c, int j);
+    return MetW'(100 * c + 10 * j);
+  endfunction
+
+  // Scoreboard state per context
+  typedef struct {
+    int samples[$];
+    int n;
+    bit odd;
+    bit short_burst;
+    bit dropped;  // whole burst expected to be dropped
+  } burst_t;
+
+  burst_t expected[Contexts][$];
+  burst_t current[Contexts];
+  bit running[Contexts];
+  bit aborted_now[Contexts];
+  bit abort_expected[Contexts];
+  int next_index[Contexts];
+  int burst_number[Contexts];
+  bit bank_of[Contexts];
+  bit bank_known[Contexts];
+  logic [StateW-1:0] last_best[Contexts];
+  logic [MetW-1:0] snapshot_metric[Contexts];
+  logic [MetW-1:0] last_metric[Contexts];
+  int step_count[Contexts];
+  longint unsigned free_at[Contexts];
+  int accepted_beats[Contexts];
+  int beats_consumed[Contexts];
+  int burst_beats_at_start[Contexts];
+  logic [StateW-1:0] best_at[Contexts][int];
+  int bursts_done[Contexts];
+  int shorts_seen[Contexts];
+  int aborts_seen[Contexts];
+  int symbol_steps[Contexts];
+  longint unsigned step_issue_cycle[Contexts][$];
+  bit status_pending[Contexts];
+  fm_status_t status_expected[Contexts];
+  bit status_seen[Contexts];
+  int jobs_expected[Contexts][$];
+  fm_tb_req_t job_model[Contexts][$];
+  bit saved_expected[Contexts];
+
+  // Independent step geometry, from the architecture rules
+  typedef struct {
+    int g;
+    int r;
+    int xc;
+    int grp;
+    int outl;
+    int cyc;
+  } geo_t;
+
+  function automatic geo_t geometry_of(fm_ctx_cfg_t cfg);
+    geo_t geo;
+    int   p;
+    int   up;
+    p  = int'(cfg.m_log) - int'(cfg.z);
+    up = int'(cfg.k) + p;
+    if (up > LanesLog) begin
+      geo.g = 0;
+      geo.r = up - LanesLog;
+    end else begin
+      geo.r = 0;
+      geo.g = LanesLog - up;
+      if (geo.g > GMaxLog) geo.g = GMaxLog;
+      if (geo.g > int'(cfg.n)) geo.g = int'(cfg.n);
+      if (geo.g > int'(cfg.k) && geo.g < int'(cfg.n) &&
+          int'(cfg.n) < 2 * int'(cfg.k) + (geo.g - int'(cfg.k))) begin
+        geo.g = int'(cfg.k);
+      end
+    end
+    geo.xc   = int'(cfg.k) - geo.r;
+    geo.grp  = geo.g >= int'(cfg.k) ? geo.r : int'(cfg.k) - geo.g + geo.r;
+    geo.outl = geo.g >= int'(cfg.k) ? 0 : int'(cfg.k) - geo.g;
+    geo.cyc  = int'(cfg.n) - geo.g + geo.r;
+    return geo;
+  endfunction
+
+  // Step type of symbol j in a burst of n symbols
+  function automatic fm_step_e type_of(fm_ctx_cfg_t cfg, int n, int j);
+    if (j >= n - int'(cfg.tail_len)) return StepTail;
+    if (j < int'(cfg.pre_len)) return StepTrain;
+    return StepData;
+  endfunction
+
+  // Issue bus checker
+  int step_cycle[Contexts];
+  fm_step_e step_type[Contexts];
+  int state_seen[Contexts][int];
+  int idle_cycles;
+  bit count_idle;
+  int order_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && issue.valid) begin
+      int c;
+      fm_ctx_cfg_t cfg;
+      geo_t geo;
+      int q;
+      int valid_count;
+      int j;
+      c   = int'(issue.ctx);
+      cfg = active_cfg[c];
+      geo = geometry_of(cfg);
+      if (issue.step_first) begin
+        step_cycle[c] = 0;
+        step_type[c]  = issue.step;
+        state_seen[c].delete();
+        check(cycle >= free_at[c], $sformatf(
+              "ctx %0d step issued %0d cycles early", c, free_at[c] - cycle));
+        order_log.push_back(c);
+        step_issue_cycle[c].push_back(cycle);
+      end
+      q = step_cycle[c];
+      check(issue.step == step_type[c], "step type changed inside a step");
+      check(int'(issue.cycle) == (q % 256), $sformatf(
+            "cycle field %0d, expected %0d", issue.cycle, q));
+      check(issue.cfg == cfg, "issue carries a record other than the active one");
+      if (issue.step_first) begin
+        check(issue.bank == bank_of[c] || !bank_known[c], $sformatf(
+              "ctx %0d bank %0d", c, issue.bank));
+      end
+      valid_count = 0;
+      for (int col = 0; col < GMaxAll; col++) begin
+        if (issue.src[col].valid) begin
+          valid_count++;
+          check(col < GMax, "source placed beyond the build's columns");
+          check(int'(fm_column(issue.src[col].state, cfg.n, cfg.k, 3'(geo.g))) == col, $sformatf(
+                "state %0d in column %0d", issue.src[col].state, col));
+          check(
+              int'(issue.src[col].row) == int'(cfg.slot_base) +
+                (int'(issue.src[col].state) >> geo.g),
+              "source row");
+          if (issue.step != StepFinal) begin
+            state_seen[c][int'(issue.src[col].state)]++;
+          end else begin
+            check(issue.src[col].state == last_best[c], $sformatf(
+                  "FINAL source %0d, expected best state %0d", issue.src[col].state, last_best[c]));
+          end
+        end
+      end
+      if (issue.step == StepFinal) begin
+        check(valid_count == 1, "FINAL carries one source");
+        check(issue.step_first && issue.step_last && issue.grp_first && issue.grp_last,
+              "FINAL is a single cycle");
+      end else begin
+        check(valid_count == (geo.r > 0 ? 1 : (1 << geo.g)), $sformatf(
+              "%0d sources in a cycle, expected %0d", valid_count, geo.r > 0 ? 1 : 1 << geo.g));
+        check(issue.step_first == (q == 0), "step_first");
+        check(issue.step_last == (q == (1 << geo.cyc) - 1), $sformatf(
+              "step_last at cycle %0d of %0d", q, 1 << geo.cyc));
+        check(issue.grp_first == (q % (1 << geo.grp) == 0), "grp_first");
+        check(issue.grp_last == (q % (1 << geo.grp) == (1 << geo.grp) - 1), "grp_last");
+        check(int'(issue.x_base) == ((q % (1 << geo.r)) << geo.xc), "x_base");
+        check(issue.code_table == subset_table[c], "code table");
+      end
+
+      // Step contents against the burst model
+      if (issue.step_first) begin
+        if (issue.step == StepInit) begin
+          check(!running[c], $sformatf("ctx %0d INIT while a burst runs", c));
+          while (expected[c].size() != 0 && expected[c][0].dropped) begin
+            beats_consumed[c] += expected[c][0].samples.size();
+            void'(expected[c].pop_front());
+          end
+          check(expected[c].size() != 0, $sformatf("ctx %0d INIT with no burst sent", c));
+          if (expected[c].size() != 0) current[c] = expected[c].pop_front();
+          running[c] = 1'b1;
+          next_index[c] = 0;
+          burst_beats_at_start[c] = beats_consumed[c];
+          beats_consumed[c] += current[c].samples.size();
+          burst_number[c]++;
+          check(issue.init == init_value(c), "INIT values");
+          last_best[c] = cfg.blind ? '0 : cfg.init_state;
+          snapshot_metric[c] = '0;
+          best_at[c].delete();
+        end else if (issue.step == StepFinal) begin
+          check(running[c], "FINAL outside a burst");
+          if (!aborted_now[c]) begin
+            check(next_index[c] == current[c].n && !current[c].short_burst, $sformatf(
+                  "ctx %0d FINAL after %0d of %0d symbols", c, next_index[c], current[c].n));
+          end
+        end else begin
+          j = next_index[c];
+          check(running[c], "symbol step outside a burst");
+          check(!current[c].short_burst || j < int'(cfg.pre_len), $sformatf(
+                "ctx %0d symbol %0d in a short burst", c, j));
+          check(issue.step == type_of(cfg, current[c].n, j), $sformatf(
+                "ctx %0d symbol %0d of %0d: step %s", c, j, current[c].n, issue.step.name()));
+          check(int'(issue.ring_row) == j % 128, "ring row");
+          if (j < current[c].samples.size()) begin
+            check(int'(issue.sample) == current[c].samples[2*j], $sformatf(
+                  "ctx %0d symbol %0d sample %06h, expected %06h",
+                  c,
+                  j,
+                  issue.sample,
+                  current[c].samples[2*j]
+                  ));
+          end
+          if (issue.step == StepTrain) begin
+            check(issue.known == known_table[c][j], "TRAIN known symbol");
+          end else if (issue.step == StepTail) begin
+            check(issue.known == known_table[c][64+j-(current[c].n-int'(cfg.tail_len))],
+                  "TAIL known label");
+          end
+          // Lookahead: symbol and the next tail_len symbols, or TLAST, had arrived
+          check(
+              accepted_beats[c] - burst_beats_at_start[c] >=
+                2 * (j + 1 + int'(cfg.tail_len)) ||
+                accepted_beats[c] - burst_beats_at_start[c] >= current[c].samples.size(),
+              $sformatf("ctx %0d symbol %0d issued before its lookahead arrived", c, j));
+          next_index[c] = j + 1;
+          symbol_steps[c]++;
+        end
+        if (issue.step != StepFinal) begin
+          bank_of[c] = !issue.bank;
+          bank_known[c] = 1'b1;
+        end
+      end
+
+      // Step end: schedule the stand-in records
+      if (issue.step_last) begin
+        if (issue.step == StepFinal) begin
+          final_event_t ev;
+          free_at[c] = cycle + longint'(StWrite) + 1;
+          ev.due = cycle + longint'(StFinal);
+          ev.record.valid = 1'b1;
+          ev.record.ctx = CtxW'(c);
+          for (int t = 0; t < TapsAll; t++) begin
+            ev.record.taps[t].re = 16'(c * 50 + t + burst_number[c]);
+            ev.record.taps[t].im = 16'(t * 3);
+          end
+          ev.record.phase  = 24'(c * 1000 + burst_number[c]);
+          ev.record.freq   = 24'(-c - 1);
+          ev.record.metric = last_metric[c];
+          final_pipe.push_back(ev);
+          final_sent[c].push_back(ev.record);
+          check(int'(issue.src[fm_column(last_best[c], cfg.n, cfg.k, 3'(geo.g)
+                )].row) == int'(cfg.slot_base) + (int'(last_best[c]) >> geo.g), "FINAL row");
+        end else begin
+          done_event_t ev;
+          free_at[c] = cycle + longint'(StWrite) + longint'(1 << geo.outl);
+          if (geo.r == 0) begin
+            check(
+                state_seen[c].size() == (1 << int'(cfg.n)), $sformatf(
+                "ctx %0d step covered %0d of %0d states", c, state_seen[c].size(), 1 << int'(cfg.n)
+                ));
+          end
+          foreach (state_seen[c][s]) begin
+            check(state_seen[c][s] == (1 << geo.r), "every source issued once per label group");
+          end
+          ev.due = cycle + longint'(DoneLatency);
+          ev.record.valid = 1'b1;
+          ev.record.ctx = CtxW'(c);
+          ev.record.step = issue.step;
+          ev.record.ring_row = issue.ring_row;
+          ev.record.best_valid = 1'b1;
+          if (issue.step == StepInit) begin
+            ev.record.best_state  = cfg.blind ? '0 : cfg.init_state;
+            ev.record.best_metric = '0;
+          end else begin
+            j = next_index[c] - 1;
+            ev.record.best_state = best_state_of(c, burst_number[c], j, int'(cfg.n));
+            ev.record.best_metric = best_metric_of(c, j);
+          end
+          done_pipe.push_back(ev);
+        end
+      end
+      step_cycle[c] = q + 1;
+    end
+  end
+
+  // Drive the stand-in records
+  always @(posedge clk) begin
+    done <= '0;
+    final_bus <= '0;
+    if (done_pipe.size() != 0 && done_pipe[0].due <= cycle + 1) begin
+      done_event_t ev;
+      ev = done_pipe.pop_front();
+      done <= ev.record;
+      if (ev.record.step != StepInit) begin
+        int c;
+        c = int'(ev.record.ctx);
+        last_best[c] = ev.record.best_state;
+        last_metric[c] = ev.record.best_metric;
+        if (ev.record.step != StepTail) snapshot_metric[c] = ev.record.best_metric;
+        best_at[c][int'(ev.record.ring_row)] = ev.record.best_state;
+      end
+    end
+    if (final_pipe.size() != 0 && final_pipe[0].due <= cycle + 1) begin
+      final_event_t ev;
+      ev = final_pipe.pop_front();
+      final_bus <= ev.record;
+    end
+  end
+
+  // Traceback stand-in
+  int unsigned ready_percent;
+  typedef struct {
+    longint unsigned due;
+    int ctx;
+  } job_done_t;
+  job_done_t job_done_pipe[$];
+  fm_tb_req_t jobs_seen[Contexts][$];
+  bit last_job_seen[Contexts];
+
+  always @(posedge clk) begin
+    tb_ready <= ($urandom_range(99) < ready_percent);
+    tb_done_valid <= 1'b0;
+    if (rst_n && tb_valid && tb_ready) begin
+      job_done_t ev;
+      int c;
+      c = int'(tb_req.ctx);
+      ev.ctx = c;
+      ev.due = cycle + longint'($urandom_range(40, 5));
+      if (job_done_pipe.size() != 0 && job_done_pipe[$].due > ev.due) begin
+        ev.due = job_done_pipe[$].due;
+      end
+      job_done_pipe.push_back(ev);
+      jobs_seen[c].push_back(tb_req);
+      if (tb_req.last) begin
+        check(status_seen[c], $sformatf("ctx %0d last job before its status record", c));
+        status_seen[c]   = 1'b0;
+        last_job_seen[c] = 1'b1;
+      end
+    end
+    if (job_done_pipe.size() != 0 && job_done_pipe[0].due <= cycle) begin
+      job_done_t ev;
+      ev = job_done_pipe.pop_front();
+      tb_done_valid <= 1'b1;
+      tb_done_ctx   <= CtxIdW'(ev.ctx);
+    end
+  end
+
+  // Status, saved state and event monitors
+  fm_status_t status_log[Contexts][$];
+  fm_init_t saved_log[Contexts][$];
+  int drops_disabled[Contexts];
+  int drops_discard[Contexts];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (status_wr_en) begin
+        int c;
+        c = int'(status_wr_ctx);
+        status_log[c].push_back(status_wr_data);
+        status_seen[c] = 1'b1;
+        check(burst_ev_valid && burst_ev_ctx == status_wr_ctx && burst_ev_status == status_wr_data,
+              "burst event matches the status record");
+        running[c] = 1'b0;
+        aborted_now[c] = 1'b0;
+      end
+      if (saved_wr_en) begin
+        saved_log[int'(saved_wr_ctx)].push_back(saved_wr_data);
+      end
+      if (drop_ev_valid) begin
+        if (drop_ev_disabled) drops_disabled[int'(drop_ev_ctx)]++;
+        else drops_discard[int'(drop_ev_ctx)]++;
+      end
+      if (s_axis_tvalid && s_axis_tready) begin
+        accepted_beats[int'(s_axis_tuser)]++;
+      end
+    end
+  end
+
+  // Stream driver
+  typedef struct {
+    int data;
+    bit last;
+  } beat_t;
+
+  beat_t lane[Contexts][$];
+  bit respect_room;
+  bit tready_must_hold;
+  int driver_rr;
+  bit driver_busy;
+  int driver_ctx;
+  int tready_low;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_axis_tvalid <= 1'b0;
+      driver_busy = 1'b0;
+    end else begin
+      if (s_axis_tvalid && !s_axis_tready) begin
+        tready_low++;
+        if (tready_must_hold) check(1'b0, "s_axis_tready low for a sender that respects room");
+      end
+      if (s_axis_tvalid && s_axis_tready) begin
+        void'(lane[driver_ctx].pop_front());
+        driver_busy = 1'b0;
+      end
+      if (!driver_busy) begin
+        s_axis_tvalid <= 1'b0;
+        for (int i = 1; i <= Contexts; i++) begin
+          int c;
+          c = (driver_rr + i) % Contexts;
+          if (!driver_busy && lane[c].size() != 0 && (!respect_room || s_axis_room[c])) begin
+            driver_busy = 1'b1;
+            driver_ctx  = c;
+            driver_rr   = c;
+            s_axis_tvalid <= 1'b1;
+            s_axis_tuser  <= CtxIdW'(c);
+            s_axis_tdata  <= 24'(lane[c][0].data);
+            s_axis_tlast  <= lane[c][0].last;
+          end
+        end
+      end
+    end
+  end
+
+  // Helpers
+  function automatic fm_ctx_cfg_t make_cfg(int m_log, int n, int k, int z, int nu, int pre,
+                                           int tail, int tb, int slot_base);
+    fm_ctx_cfg_t cfg;
+    cfg = '0;
+    cfg.m_log = 3'(m_log);
+    cfg.n = 4'(n);
+    cfg.k = 3'(k);
+    cfg.z = 3'(z);
+    cfg.nu = 4'(nu);
+    cfg.l = 3'd2;
+    cfg.est = EstLms;
+    cfg.mu = 16'd583;
+    cfg.bm_shift = 4'd2;
+    cfg.init_state = StateW'(1 % (1 << n));
+    cfg.pre_len = 7'(pre);
+    cfg.tail_len = 5'(tail);
+    cfg.tb_depth = 7'(tb);
+    cfg.slot_base = RowW'(slot_base);
+    cfg.lock_thr = 12'd10;
+    return cfg;
+  endfunction
+
+  task automatic configure(int c, fm_ctx_cfg_t cfg);
+    pending_cfg[c] = cfg;
+    frozen[c] = 1'b1;
+    for (int i = 0; i < 80; i++) known_table[c][i] = LabelW'((c + 3 * i) % (1 << cfg.m_log));
+    for (int i = 0; i < TableAll; i++) subset_table[c][i] = LabelW'((i + c) % 16);
+  endtask
+
+  // Queue a burst of the given sample count; returns nothing, model kept in expected[]
+  task automatic send_burst(int c, int samples, bit dropped = 1'b0);
+    burst_t b;
+    fm_ctx_cfg_t cfg;
+    cfg = frozen[c] ? pending_cfg[c] : active_cfg[c];
+    b.n = samples / 2;
+    b.odd = samples[0];
+    b.short_burst = b.n < int'(cfg.pre_len) + int'(cfg.tail_len) + 1;
+    b.dropped = dropped;
+    for (int i = 0; i < samples; i++) begin
+      beat_t beat;
+      int value;
+      value = ((c << 18) ^ (i * 7919) ^ (burst_number[c] << 12)) & 'hFFFFFF;
+      b.samples.push_back(value);
+      beat.data = value;
+      beat.last = i == samples - 1;
+      lane[c].push_back(beat);
+    end
+    expected[c].push_back(b);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_lanes_empty();
+    int guard;
+    guard = 0;
+    while (guard < 100000) begin
+      bit empty;
+      empty = 1'b1;
+      for (int c = 0; c < Contexts; c++) if (lane[c].size() != 0) empty = 1'b0;
+      if (empty) break;
+      @(posedge clk);
+      guard++;
+    end
+  endtask
+
+  task automatic wait_idle(int limit);
+    int guard;
+    guard = 0;
+    repeat (10) @(posedge clk);
+    while (guard < limit) begin
+      bit idle;
+      idle = 1'b1;
+      for (int c = 0; c < Contexts; c++) begin
+        if (lane[c].size() != 0 || busy[c]) idle = 1'b0;
+      end
+      if (idle && !s_axis_tvalid && job_done_pipe.size() == 0) break;
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < limit, "contexts did not go idle");
+  endtask
+
+  // Model of the traceback jobs of a completed burst
+  function automatic void expected_jobs(int c, fm_ctx_cfg_t cfg, burst_t b, geo_t geo, int burst_id,
+                                        ref fm_tb_req_t jobs[$]);
+    int first;
+    int last_data;
+    jobs.delete();
+    first = int'(cfg.pre_len);
+    last_data = b.n - int'(cfg.tail_len) - 1;
+    if (b.short_burst || last_data < first) begin
+      fm_tb_req_t job;
+      job = '0;
+      job.count = '0;
+      job.last = 1'b1;
+      jobs.push_back(job);
+      return;
+    end
+    for (int start = first; start <= last_data; start += BlockLen) begin
+      fm_tb_req_t job;
+      int j_last;
+      int e;
+      j_last = start + BlockLen - 1;
+      if (j_last > last_data) j_last = last_data;
+      e = j_last + int'(cfg.tb_depth);
+      if (e > b.n - 1) e = b.n - 1;
+      job = '0;
+      job.ctx = CtxW'(c);
+      job.n = cfg.n;
+      job.k = cfg.k;
+      job.g_log = 3'(geo.g);
+      job.m_log = cfg.m_log;
+      job.slot_base = cfg.slot_base;
+      job.start_row = RingRowW'(e % 128);
+      job.start_state = best_state_of(c, burst_id, e, int'(cfg.n));
+      job.skip = 7'(e - j_last);
+      job.count = 6'(j_last - start + 1);
+      job.last = j_last == last_data;
+      jobs.push_back(job);
+    end
+  endfunction
+
+  // Check the results of one finished burst
+  task automatic check_burst_results(int c, burst_t b, int burst_id, bit aborted, bit check_jobs);
+    fm_ctx_cfg_t cfg;
+    fm_status_t status;
+    fm_tb_req_t model[$];
+    geo_t geo;
+    cfg = active_cfg[c];
+    geo = geometry_of(cfg);
+    check(status_log[c].size() != 0, $sformatf("ctx %0d no status record", c));
+    if (status_log[c].size() == 0) return;
+    status = status_log[c].pop_front();
+    check(status.aborted == aborted, $sformatf("ctx %0d aborted flag %0d", c, status.aborted));
+    check(status.short_burst == (b.short_burst && !aborted), $sformatf(
+          "ctx %0d short flag %0d", c, status.short_burst));
+    if (!aborted) check(status.odd == b.odd, $sformatf("ctx %0d odd flag %0d", c, status.odd));
+    if (b.short_burst && !aborted) begin
+      fm_init_t init;
+      init = init_value(c);
+      check(status.metric == '0 && !status.lock, "short burst reports metric 0 and no lock");
+      check(status.phase == init.phase && status.freq == init.freq && status.taps == init.taps,
+            "short burst reports the INIT values");
+    end else begin
+      fm_final_t fin;
+      check(final_sent[c].size() != 0, "FINAL read-out sent");
+      if (final_sent[c].size() != 0) begin
+        logic signed [MetW-1:0] diff;
+        bit lock;
+        fin = final_sent[c].pop_front();
+        diff = MetW'(fin.metric - best_metric_of(c, b.n - int'(cfg.tail_len) - 1));
+        lock = cfg.tail_len != 0 && !aborted &&
+            int'(diff) <= int'(cfg.lock_thr) * int'(cfg.tail_len);
+        check(status.metric == fin.metric, "status metric is the final best metric");
+        check(status.phase == fin.phase && status.freq == fin.freq && status.taps == fin.taps,
+              "status carries the FINAL read-out");
+        if (!aborted) begin
+          check(status.lock == lock, $sformatf(
+                "ctx %0d lock %0d, expected %0d", c, status.lock, lock));
+          check(saved_log[c].size() != 0, "saved state written");
+          if (saved_log[c].size() != 0) begin
+            fm_init_t saved;
+            saved = saved_log[c].pop_front();
+            check(saved.taps == fin.taps && saved.phase == fin.phase && saved.freq == fin.freq,
+                  "saved state is the FINAL read-out");
+          end
+        end else begin
+          check(!status.lock, "aborted burst reports no lock");
+        end
+      end
+    end
+    // Jobs of this burst, up to its last one
+    begin
+      fm_tb_req_t got_jobs[$];
+      while (jobs_seen[c].size() != 0) begin
+        got_jobs.push_back(jobs_seen[c].pop_front());
+        if (got_jobs[$].last) break;
+      end
+      check(got_jobs.size() != 0 && got_jobs[$].last, $sformatf(
+            "ctx %0d burst ends with a last job", c));
+      if (got_jobs.size() == 0) return;
+      if (aborted || (b.short_burst && !aborted)) begin
+        check(got_jobs[$].count == '0, "aborted or short burst ends with an empty job");
+      end
+      if (check_jobs && !aborted) begin
+        expected_jobs(c, cfg, b, geo, burst_id, model);
+        check(got_jobs.size() == model.size(), $sformatf(
+              "ctx %0d %0d jobs, expected %0d", c, got_jobs.size(), model.size()));
+        for (int i = 0; i < model.size() && i < got_jobs.size(); i++) begin
+          fm_tb_req_t got;
+          got = got_jobs[i];
+          if (model[i].count != '0) begin
+            check(got == model[i], $sformatf(
+                  "ctx %0d job %0d: row %0d state %0d skip %0d count %0d last %0d, expected row %0d state %0d skip %0d count %0d last %0d",
+                  c,
+                  i,
+                  got.start_row,
+                  got.start_state,
+                  got.skip,
+                  got.count,
+                  got.last,
+                  model[i].start_row,
+                  model[i].start_state,
+                  model[i].skip,
+                  model[i].count,
+                  model[i].last
+                  ));
+          end else begin
+            check(got.count == '0 && got.last, "empty last job");
+          end
+        end
+      end
+    end
+  endtask
+
+  // Scenarios
+  fm_ctx_cfg_t cfg_main;
+  int base_count;
+
+  task automatic reset_models();
+    for (int c = 0; c < Contexts; c++) begin
+      running[c] = 1'b0;
+      aborted_now[c] = 1'b0;
+      bank_known[c] = 1'b0;
+      free_at[c] = 0;
+      status_seen[c] = 1'b0;
+      last_job_seen[c] = 1'b0;
+      beats_consumed[c] = accepted_beats[c];
+      lane[c].delete();
+      expected[c].delete();
+      jobs_seen[c].delete();
+      status_log[c].delete();
+      saved_log[c].delete();
+      final_sent[c].delete();
+      step_issue_cycle[c].delete();
+    end
+    done_pipe.delete();
+    final_pipe.delete();
+    job_done_pipe.delete();
+  endtask
+
+  initial begin
+    int result_bursts;
+    cycle = 0;
+    checks = 0;
+    failures = 0;
+    ready_percent = 70;
+    respect_room = 1'b1;
+    tready_must_hold = 1'b1;
+    ctx_enable = '0;
+    ctx_reset = '0;
+    active_valid = '0;
+    frozen = '0;
+    sat_valid = 1'b0;
+    sat_ctx = '0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata = '0;
+    s_axis_tuser = '0;
+    s_axis_tlast = 1'b0;
+    for (int c = 0; c < Contexts; c++) begin
+      active_cfg[c] = '0;
+      take_hold[c] = 1'b0;
+      burst_number[c] = 0;
+      accepted_beats[c] = 0;
+      drops_disabled[c] = 0;
+      drops_discard[c] = 0;
+    end
+    reset_models();
+    phase_name = "reset";
+    repeat (5) @(posedge clk);
+    check(!s_axis_tready && s_axis_room == '0, "no ready and no room in reset");
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Several geometries, one context each, with every burst shape
+    phase_name = "geometry";
+    begin
+      fm_ctx_cfg_t cfgs[6];
+      int lengths[6];
+      cfgs[0] = make_cfg(2, 6, 2, 2, 0, 6, 4, 20, 0);  // 64-state QPSK, 8 cycles
+      cfgs[1] = make_cfg(2, 4, 2, 2, 0, 3, 2, 5, 16);  // 16-state QPSK
+      cfgs[2] = make_cfg(3, 2, 1, 2, 2, 2, 2, 64, 24);  // 4-state TCM 8-PSK
+      cfgs[3] = make_cfg(4, 8, 4, 4, 0, 4, 3, 40, 32);  // 256-state 16-QAM
+      cfgs[4] = make_cfg(4, 4, 4, 2, 2, 2, 1, 3, 200);  // one survivor over two cycles
+      cfgs[5] = make_cfg(1, 3, 1, 1, 0, 0, 0, 1, 220);  // BPSK, no preamble or tail
+      cfgs[5].blind = 1'b1;
+      cfgs[1].lock_thr = 12'd9;
+      lengths[0] = 2 * 150;
+      lengths[1] = 2 * 70 + 1;
+      lengths[2] = 2 * 99;
+      lengths[3] = 2 * 12;
+      lengths[4] = 2 * 40;
+      lengths[5] = 2 * 64;
+      if (CFG.g_max == 1) begin
+        cfgs[3] = make_cfg(2, 4, 2, 2, 0, 4, 3, 40, 32);
+        cfgs[0] = make_cfg(2, 4, 1, 1, 0, 6, 4, 20, 0);
+      end
+      for (int c = 0; c < 6; c++) begin
+        configure(c, cfgs[c]);
+        ctx_enable[c] = 1'b1;
+        send_burst(c, lengths[c]);
+      end
+      wait_lanes_empty();
+      wait_idle(60000);
+      for (int c = 0; c < 6; c++) begin
+        check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      end
+    end
+
+    // Bursts that are short, odd, exactly one block and empty of DATA, on one context
+    phase_name = "shapes";
+    begin
+      int shapes[6];
+      for (int c = 0; c < Contexts; c++) last_job_seen[c] = 1'b0;
+      shapes[0] = 2 * 10;  // pre 6 + tail 4: short
+      shapes[1] = 2 * 11;  // one DATA symbol
+      shapes[2] = 2 * 11 + 1;  // odd
+      shapes[3] = 1;  // one sample
+      shapes[4] = 2 * (6 + 32 + 4);  // exactly one full block
+      shapes[5] = 2 * (6 + 64 + 4) + 1;  // two full blocks, odd
+      for (int i = 0; i < 6; i++) begin
+        send_burst(0, shapes[i]);
+      end
+      for (int i = 0; i < 6; i++) begin
+        int guard;
+        burst_t b;
+        guard = 0;
+        while (status_log[0].size() == 0 && guard < 20000) begin
+          @(posedge clk);
+          guard++;
+        end
+        b = current[0];
+        while (!last_job_seen[0] && guard < 40000) begin
+          @(posedge clk);
+          guard++;
+        end
+        last_job_seen[0] = 1'b0;
+        check(guard < 40000, $sformatf("shape %0d did not finish", i));
+        check(b.samples.size() == shapes[i], $sformatf("shape %0d ran on the wrong burst", i));
+        check_burst_results(0, b, burst_number[0], 1'b0, 1'b1);
+      end
+      wait_idle(20000);
+    end
+
+    // One context whose queue fills while the others keep flowing
+    phase_name = "room";
+    begin
+      int earlier[Contexts];
+      bit room_fell;
+      burst_t stalled[$];
+      configure(6, make_cfg(2, 4, 2, 2, 0, 2, 2, 8, 40));
+      take_hold[6]  = 1'b1;
+      ctx_enable[6] = 1'b1;
+      // One-sample bursts take a queue entry per beat, the tightest case for room
+      for (int i = 0; i < 40; i++) send_burst(6, 1);
+      send_burst(6, 2 * 100);
+      stalled = expected[6];
+      wait_cycles(200);
+      for (int c = 1; c < 3; c++) begin
+        earlier[c] = symbol_steps[c];
+        send_burst(c, 2 * 60);
+      end
+      room_fell = 1'b0;
+      repeat (3000) begin
+        @(posedge clk);
+        if (!s_axis_room[6]) room_fell = 1'b1;
+      end
+      check(room_fell, "room of the stalled context fell");
+      check(int'(dut.u_ingress.count_q[6]) >= Pairs - 1, "stalled context's queue filled");
+      for (int c = 1; c < 3; c++) begin
+        check(
+            symbol_steps[c] >= earlier[c] + 60, $sformatf(
+            "ctx %0d kept flowing past the full queue (%0d steps)", c, symbol_steps[c] - earlier[c]
+            ));
+      end
+      take_hold[6] = 1'b0;
+      wait_lanes_empty();
+      wait_idle(60000);
+      for (int c = 1; c < 3; c++) check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      foreach (stalled[i]) begin
+        check_burst_results(6, stalled[i], burst_number[6] - stalled.size() + 1 + i, 1'b0, 1'b1);
+      end
+    end
+
+    // Disable in mid-burst with the next burst queued behind TLAST
+    phase_name = "disable";
+    begin
+      int popped;
+      int dropped_before;
+      burst_t aborted_burst;
+      int aborted_id;
+      dropped_before   = drops_discard[1];
+      last_job_seen[1] = 1'b0;
+      send_burst(1, 2 * 60);
+      send_burst(1, 2 * 12);
+      while (!running[1] || current[1].samples.size() != 120 || next_index[1] < 40 ||
+             lane[1].size() != 0) begin
+        @(posedge clk);
+      end
+      // Let the TLAST beat of the second burst reach its queue
+      wait_cycles(4);
+      check(next_index[1] < 58, "disable lands in mid-burst");
+      ctx_enable[1] = 1'b0;
+      aborted_now[1] = 1'b1;
+      aborted_burst = current[1];
+      aborted_id = burst_number[1];
+      while (running[1]) @(posedge clk);
+      popped = next_index[1];
+      while (!last_job_seen[1]) @(posedge clk);
+      last_job_seen[1] = 1'b0;
+      check_burst_results(1, aborted_burst, aborted_id, 1'b1, 1'b0);
+      wait_cycles(50);
+      check(drops_discard[1] - dropped_before == 120 - 2 * popped, $sformatf(
+            "dropped %0d samples, expected %0d", drops_discard[1] - dropped_before, 120 - 2 * popped
+            ));
+      check(!running[1], "disabled context starts nothing");
+      ctx_enable[1] = 1'b1;
+      wait_idle(20000);
+      check_burst_results(1, current[1], burst_number[1], 1'b0, 1'b1);
+      check(current[1].samples.size() == 24, "the burst behind TLAST was kept and decoded");
+    end
+
+    // Reset of a context earlier its TLAST arrives: the rest of the burst is dropped
+    phase_name = "context reset";
+    begin
+      int dropped_before;
+      burst_t aborted_burst;
+      int aborted_id;
+      int popped;
+      dropped_before   = drops_discard[2];
+      last_job_seen[2] = 1'b0;
+      send_burst(2, 2 * 60);
+      while (next_index[2] < 8 || !running[2]) @(posedge clk);
+      ctx_reset[2] = 1'b1;
+      aborted_now[2] = 1'b1;
+      aborted_burst = current[2];
+      aborted_id = burst_number[2];
+      @(posedge clk);
+      ctx_reset[2] = 1'b0;
+      send_burst(2, 2 * 14);
+      while (running[2]) @(posedge clk);
+      popped = next_index[2];
+      while (!last_job_seen[2]) @(posedge clk);
+      last_job_seen[2] = 1'b0;
+      check_burst_results(2, aborted_burst, aborted_id, 1'b1, 1'b0);
+      wait_idle(30000);
+      check(drops_discard[2] - dropped_before == 120 - 2 * popped, $sformatf(
+            "dropped %0d samples, expected %0d", drops_discard[2] - dropped_before, 120 - 2 * popped
+            ));
+      check_burst_results(2, current[2], burst_number[2], 1'b0, 1'b1);
+      check(current[2].samples.size() == 28, "the next burst after the reset decoded");
+    end
+
+    // Beats for disabled contexts and contexts without a configuration
+    phase_name = "drops";
+    begin
+      int earlier;
+      earlier = drops_disabled[7];
+      ctx_enable[7] = 1'b1;
+      send_burst(7, 9, 1'b1);
+      wait_lanes_empty();
+      wait_cycles(20);
+      check(drops_disabled[7] - earlier == 9, "beats without a configuration dropped and counted");
+      check(!in_burst[7], "no burst for a context without a configuration");
+      ctx_enable[7] = 1'b0;
+    end
+
+    // Throughput: eight contexts of 64-state QPSK, then one alone
+    if (CFG.g_max == 8) begin
+      phase_name = "throughput";
+      ready_percent = 100;
+      for (int c = 8; c < 16; c++) begin
+        configure(c, make_cfg(2, 6, 2, 2, 0, 4, 4, 32, 240 + 8 * (c - 8)));
+        ctx_enable[c] = 1'b1;
+        send_burst(c, 2 * 400);
+      end
+      begin
+        int issued;
+        int window;
+        int start_log;
+        bit in_order;
+        // Wait until every context is past its preamble
+        for (int c = 8; c < 16; c++) while (next_index[c] < 20) @(posedge clk);
+        issued = 0;
+        window = 0;
+        start_log = order_log.size();
+        repeat (1600) begin
+          @(posedge clk);
+          window++;
+          if (issue.valid) issued++;
+        end
+        check(issued == window, $sformatf(
+              "%0d idle issue cycles with eight contexts ready", window - issued));
+        $display("throughput: %0d of %0d issue cycles busy, %.1f Msym/s at 320 MHz", issued,
+                 window, 320.0 * issued / window / 8.0);
+        // Round robin: between two steps of a context every other one appears at most once
+        in_order = 1'b1;
+        for (int i = start_log + 8; i < order_log.size(); i++) begin
+          if (order_log[i] != order_log[i-8]) in_order = 1'b0;
+        end
+        check(in_order, "eight ready contexts are served in a fixed rotation");
+      end
+      wait_idle(80000);
+      for (int c = 8; c < 16; c++) check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      send_burst(8, 2 * 200);
+      while (next_index[8] < 50) @(posedge clk);
+      begin
+        longint unsigned first;
+        int steps;
+        steps = step_issue_cycle[8].size();
+        first = step_issue_cycle[8][steps-1];
+        while (step_issue_cycle[8].size() < steps + 100) @(posedge clk);
+        $display("one context: %0d cycles per step, %.1f Msym/s at 320 MHz",
+                 (step_issue_cycle[8][$] - first) / 100,
+                 320.0 * 100 / (step_issue_cycle[8][$] - first));
+        check((step_issue_cycle[8][$] - first) <= 100 * 32, "one context reaches 10 Msym/s");
+      end
+      wait_idle(40000);
+      check_burst_results(8, current[8], burst_number[8], 1'b0, 1'b1);
+      ready_percent = 70;
+    end
+
+    // Reset in mid-traffic, then a beat in the first cycle after reset
+    phase_name = "block reset";
+    send_burst(3, 2 * 80);
+    send_burst(0, 2 * 80);
+    while (next_index[3] < 30) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_models();
+    // The register block leaves reset with no context enabled or configured
+    ctx_enable = '0;
+    active_valid = '0;
+    frozen = '0;
+    repeat (3) begin
+      @(posedge clk);
+      check(!s_axis_tready && s_axis_room == '0, "no ready and no room in reset");
+    end
+    respect_room = 1'b0;
+    send_burst(3, 5, 1'b1);
+    begin
+      int earlier;
+      earlier = drops_disabled[3];
+      rst_n <= 1'b1;
+      @(posedge clk);
+      #1;
+      check(s_axis_tvalid, "a beat is offered in the first cycle after reset");
+      respect_room = 1'b1;
+      wait_lanes_empty();
+      wait_cycles(20);
+      check(drops_disabled[3] - earlier == 5, $sformatf(
+            "%0d beats of an unconfigured context dropped after reset, expected 5",
+            drops_disabled[3] - earlier
+            ));
+    end
+    configure(3, make_cfg(2, 6, 2, 2, 0, 5, 3, 16, 100));
+    ctx_enable[3] = 1'b1;
+    send_burst(3, 2 * 70 + 1);
+    wait_idle(30000);
+    check(status_log[3].size() != 0, "burst after reset ran");
+    check_burst_results(3, current[3], burst_number[3], 1'b0, 1'b1);
+
+    wait_cycles(20);
+    if (failures == 0 && checks > 0) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $display("FAIL: %0d of %0d checks failed", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,841 @@
+// Burst control: per-context burst state, step types, traceback jobs and status records.
+// Each context walks take, INIT, symbol steps and FINAL, and offers the scheduler one step at a
+// time once its samples, ring rows and previous jobs allow it. End-of-step records turn finished
+// blocks of 32 DATA symbols into traceback jobs, and the FINAL read-out becomes the status record
+// and the saved state before the last job of the burst is handed over.
+module fm_burst
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    localparam int unsigned Contexts = int'(CFG.contexts),
+    localparam int unsigned CtxIdW = $clog2(Contexts),
+    localparam int unsigned Pairs = int'(CFG.queue_depth) / 2,
+    localparam int unsigned CountW = $clog2(Pairs + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic        [Contexts-1:0] ctx_accept,
+    input logic        [Contexts-1:0] ctx_reset,
+    input logic        [Contexts-1:0] active_valid,
+    input logic        [Contexts-1:0] frozen,
+    input fm_ctx_cfg_t                active_cfg  [Contexts],
+
+    output logic              take_valid,
+    output logic [CtxIdW-1:0] take_ctx,
+    input  logic              take_done,
+    input  logic [CtxIdW-1:0] take_done_ctx,
+
+    input  logic [Contexts-1:0][CountW-1:0] q_count,
+    input  logic [Contexts-1:0]             q_end_known,
+    input  logic [Contexts-1:0][CountW-1:0] q_head_len,
+    input  logic [Contexts-1:0]             q_head_odd,
+    input  logic [Contexts-1:0]             q_stable,
+    output logic [Contexts-1:0]             head_active,
+    output logic                            pop_valid,
+    output logic [  CtxIdW-1:0]             pop_ctx,
+    output logic                            skip_valid,
+    output logic [  CtxIdW-1:0]             skip_ctx,
+
+    output logic [Contexts-1:0] cand_init,
+    output logic [Contexts-1:0] cand_sym,
+    output logic [Contexts-1:0] cand_final,
+    output logic [Contexts-1:0] cand_short,
+    output logic                short_slot_free,
+
+    input logic              pick_valid,
+    input logic [CtxIdW-1:0] pick_ctx,
+    input logic              pick_allow_issue,
+    input logic              pick_allow_short,
+
+    output logic                    act_issue,
+    output logic                    act_short,
+    output fm_step_e                act_step,
+    output logic     [RingRowW-1:0] act_ring_row,
+    output logic                    act_bank,
+    output logic                    act_known_en,
+    output logic     [         6:0] act_known_index,
+    output logic     [  StateW-1:0] act_final_state,
+
+    input logic                  short_init_valid,
+    input logic     [CtxIdW-1:0] short_init_ctx,
+    input fm_init_t              short_init_data,
+
+    input logic [Contexts-1:0][2:0] ctx_g_log,
+    input logic [Contexts-1:0]      inflight,
+
+    input fm_done_t  done,
+    input fm_final_t final_bus,
+
+    input logic            sat_valid,
+    input logic [CtxW-1:0] sat_ctx,
+
+    output logic                    tb_valid,
+    input  logic                    tb_ready,
+    output fm_tb_req_t              tb_req,
+    input  logic                    tb_done_valid,
+    input  logic       [CtxIdW-1:0] tb_done_ctx,
+
+    output logic                    status_wr_en,
+    output logic       [CtxIdW-1:0] status_wr_ctx,
+    output fm_status_t              status_wr_data,
+    output logic                    saved_wr_en,
+    output logic       [CtxIdW-1:0] saved_wr_ctx,
+    output fm_init_t                saved_wr_data,
+    output logic                    burst_ev_valid,
+    output logic       [CtxIdW-1:0] burst_ev_ctx,
+    output fm_status_t              burst_ev_status,
+
+    output logic [Contexts-1:0] busy,
+    output logic [Contexts-1:0] in_burst
+);
+
+  localparam int unsigned RowCountW = RingRowW + 1;
+  localparam int unsigned JobsW = 4;
+  localparam int unsigned PosW = $clog2(BlockLen);
+  localparam int unsigned PendW = 3;
+  localparam int unsigned CountFieldW = 6;
+  localparam int unsigned SkipW = 7;
+  localparam int unsigned ThrW = BmW + 5;
+  localparam logic [RowCountW-1:0] RingRows = RowCountW'(CFG.ring_rows);
+  localparam logic [RowCountW-1:0] BlockRows = RowCountW'(BlockLen);
+  localparam logic [6:0] TailKnownBase = 7'd64;
+
+  typedef enum logic [2:0] {
+    BIdle,
+    BTake,
+    BSettle,
+    BInit,
+    BRun,
+    BFinal,
+    BShort,
+    BDrain
+  } burst_state_e;
+
+  // Per-context state, all in flops
+  burst_state_e [Contexts-1:0] state_q, state_d;
+  logic [Contexts-1:0] bank_q, bank_d;
+  logic [Contexts-1:0][RingRowW-1:0] row_q, row_d;
+  logic [Contexts-1:0][6:0] train_left_q, train_left_d;
+  logic [Contexts-1:0] started_q, started_d;
+  logic [Contexts-1:0] data_seen_q, data_seen_d;
+  logic [Contexts-1:0] tail_seen_q, tail_seen_d;
+  logic [Contexts-1:0][PosW-1:0] data_pos_q, data_pos_d;
+  logic [Contexts-1:0][PendW-1:0] pend_q, pend_d;
+  logic [Contexts-1:0][RingRowW-1:0] oldest_q, oldest_d;
+  logic [Contexts-1:0] fin_known_q, fin_known_d;
+  logic [Contexts-1:0][RingRowW-1:0] fin_last_q, fin_last_d;
+  logic [Contexts-1:0][RingRowW-1:0] fin_target_q, fin_target_d;
+  logic [Contexts-1:0][CountFieldW-1:0] fin_count_q, fin_count_d;
+  logic [Contexts-1:0] fin_hit_q, fin_hit_d;
+  logic [Contexts-1:0][StateW-1:0] fin_state_q, fin_state_d;
+  logic [Contexts-1:0][RowCountW-1:0] live_q, live_d;
+  logic [Contexts-1:0][JobsW-1:0] jobs_q, jobs_d;
+  logic [Contexts-1:0] done_wait_q, done_wait_d;
+  logic [Contexts-1:0][StateW-1:0] last_state_q, last_state_d;
+  logic [Contexts-1:0][RingRowW-1:0] last_row_q, last_row_d;
+  logic [Contexts-1:0][MetW-1:0] snap_q, snap_d;
+  logic [Contexts-1:0] abort_q, abort_d;
+  logic [Contexts-1:0] consumed_q, consumed_d;
+  logic [Contexts-1:0] odd_q, odd_d;
+  logic [Contexts-1:0] sat_q, sat_d;
+  logic [Contexts-1:0] last_sent_q, last_sent_d;
+  logic [Contexts-1:0] accept_q;
+
+  // Traceback job waiting for the output register
+  logic [Contexts-1:0] due_q, due_d;
+  logic [Contexts-1:0][StateW-1:0] due_state_q, due_state_d;
+  logic [Contexts-1:0][RingRowW-1:0] due_row_q, due_row_d;
+  logic [Contexts-1:0][SkipW-1:0] due_skip_q, due_skip_d;
+  logic [Contexts-1:0][CountFieldW-1:0] due_count_q, due_count_d;
+  logic [Contexts-1:0] due_last_q, due_last_d;
+
+  // Shared take request
+  logic take_busy_q;
+  logic [CtxIdW-1:0] take_cur_q;
+  logic take_start;
+  logic [CtxIdW-1:0] take_pick;
+
+  // Job output
+  logic job_load;
+  logic job_found;
+  logic [CtxIdW-1:0] job_pick;
+  logic [CtxIdW-1:0] job_rr_q;
+  logic job_accept;
+
+  // Status output
+  logic status_out;
+  logic status_final;
+  logic [CtxIdW-1:0] status_ctx;
+
+  // Candidate steps per context
+  logic [Contexts-1:0][CountW-1:0] remaining;
+  logic [Contexts-1:0] end_here;
+  logic [Contexts-1:0] tail_next;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      logic final_now;
+      logic short_now;
+      logic sym_now;
+      logic fed;
+      logic [4:0] tail_len;
+      tail_len = active_cfg[c].tail_len;
+      remaining[c] = q_head_len[c] - CountW'(q_head_odd[c]);
+      end_here[c] = q_end_known[c] && !consumed_q[c];
+      tail_next[c] = end_here[c] && 7'(remaining[c]) <= 7'(tail_len);
+      fed = end_here[c] || (8'(q_count[c]) >= 8'(tail_len) + 8'd1);
+      short_now = !abort_q[c] && end_here[c] && !data_seen_q[c] && !tail_seen_q[c] &&
+          8'(remaining[c]) < 8'(train_left_q[c]) + 8'(tail_len) + 8'd1;
+      final_now = !done_wait_q[c] &&
+          (abort_q[c] || consumed_q[c] || (end_here[c] && remaining[c] == '0));
+      sym_now = !abort_q[c] && !consumed_q[c] && !(end_here[c] && remaining[c] == '0) &&
+          q_count[c] != '0 && fed && !due_q[c] && (started_q[c] || jobs_q[c] == '0) &&
+          (!started_q[c] || live_q[c] < RingRows);
+      cand_init[c] = state_q[c] == BInit;
+      cand_short[c] = state_q[c] == BRun && short_now;
+      cand_final[c] = state_q[c] == BRun && !short_now && final_now;
+      cand_sym[c] = state_q[c] == BRun && !short_now && !final_now && sym_now;
+      head_active[c] = (state_q[c] == BTake || state_q[c] == BSettle || state_q[c] == BInit ||
+                        state_q[c] == BRun) && !consumed_q[c];
+      busy[c] = state_q[c] != BIdle || inflight[c] || jobs_q[c] != '0 || done_wait_q[c] || due_q[c];
+      in_burst[c] = state_q[c] != BIdle;
+    end
+  end
+
+  // Action for the picked context, from fresh state
+  logic act_sym;
+  logic act_final;
+
+  always_comb begin
+    act_issue = pick_valid && pick_allow_issue &&
+        (cand_init[pick_ctx] || cand_sym[pick_ctx] || cand_final[pick_ctx]);
+    act_short = pick_valid && pick_allow_short && cand_short[pick_ctx];
+    act_sym = act_issue && cand_sym[pick_ctx];
+    act_final = act_issue && cand_final[pick_ctx];
+    act_bank = bank_q[pick_ctx];
+    act_final_state = last_state_q[pick_ctx];
+    act_known_en = 1'b0;
+    act_known_index = '0;
+    act_ring_row = '0;
+    if (cand_init[pick_ctx]) begin
+      act_step = StepInit;
+    end else if (cand_final[pick_ctx]) begin
+      act_step = StepFinal;
+      act_ring_row = last_row_q[pick_ctx];
+    end else if (tail_next[pick_ctx]) begin
+      act_step = StepTail;
+      act_ring_row = row_q[pick_ctx];
+      act_known_en = 1'b1;
+      act_known_index = TailKnownBase + 7'(active_cfg[pick_ctx].tail_len) - 7'(remaining[pick_ctx]);
+    end else if (train_left_q[pick_ctx] != '0) begin
+      act_step = StepTrain;
+      act_ring_row = row_q[pick_ctx];
+      act_known_en = 1'b1;
+      act_known_index = 7'(row_q[pick_ctx]);
+    end else begin
+      act_step = StepData;
+      act_ring_row = row_q[pick_ctx];
+    end
+  end
+
+  assign pop_valid = act_sym;
+  assign pop_ctx = pick_ctx;
+  assign skip_valid = act_short || (act_final && !consumed_q[pick_ctx]);
+  assign skip_ctx = pick_ctx;
+
+  // Per-context next state
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      logic [6:0] tb_depth;
+      logic [4:0] tail_len;
+      logic here;
+      logic done_here;
+      logic trigger;
+      logic ending;
+      logic [PendW-1:0] pend_now;
+      logic [RingRowW-1:0] tb_reach;
+      logic [RowCountW-1:0] live_base;
+
+      tb_depth = active_cfg[c].tb_depth;
+      tail_len = active_cfg[c].tail_len;
+      pend_now = '0;
+      tb_reach = '0;
+      live_base = '0;
+      here = pick_valid && pick_ctx == CtxIdW'(c);
+      done_here = done.valid && done.ctx[CtxIdW-1:0] == CtxIdW'(c) &&
+          (done.step == StepTrain || done.step == StepData || done.step == StepTail);
+      trigger = (accept_q[c] && !ctx_accept[c]) || ctx_reset[c];
+      ending = here && (act_short || act_final);
+
+      state_d[c] = state_q[c];
+      bank_d[c] = bank_q[c];
+      row_d[c] = row_q[c];
+      train_left_d[c] = train_left_q[c];
+      started_d[c] = started_q[c];
+      data_seen_d[c] = data_seen_q[c];
+      tail_seen_d[c] = tail_seen_q[c];
+      data_pos_d[c] = data_pos_q[c];
+      pend_d[c] = pend_q[c];
+      oldest_d[c] = oldest_q[c];
+      fin_known_d[c] = fin_known_q[c];
+      fin_last_d[c] = fin_last_q[c];
+      fin_target_d[c] = fin_target_q[c];
+      fin_count_d[c] = fin_count_q[c];
+      fin_hit_d[c] = fin_hit_q[c];
+      fin_state_d[c] = fin_state_q[c];
+      live_d[c] = live_q[c];
+      jobs_d[c] = jobs_q[c];
+      done_wait_d[c] = done_wait_q[c];
+      last_state_d[c] = last_state_q[c];
+      last_row_d[c] = last_row_q[c];
+      snap_d[c] = snap_q[c];
+      abort_d[c] = abort_q[c];
+      consumed_d[c] = consumed_q[c];
+      odd_d[c] = odd_q[c];
+      sat_d[c] = sat_q[c];
+      last_sent_d[c] = last_sent_q[c];
+      due_d[c] = due_q[c];
+      due_state_d[c] = due_state_q[c];
+      due_row_d[c] = due_row_q[c];
+      due_skip_d[c] = due_skip_q[c];
+      due_count_d[c] = due_count_q[c];
+      due_last_d[c] = due_last_q[c];
+
+      if (job_load && job_pick == CtxIdW'(c)) begin
+        due_d[c] = 1'b0;
+      end
+
+      // End of a step
+      if (done_here) begin
+        done_wait_d[c]  = 1'b0;
+        last_state_d[c] = done.best_state;
+        last_row_d[c]   = done.ring_row;
+        if (done.step != StepTail) begin
+          snap_d[c] = done.best_metric;
+        end
+        tb_reach = oldest_q[c] + RingRowW'(tb_depth);
+        if (pend_q[c] != '0 && done.ring_row == tb_reach) begin
+          due_d[c] = 1'b1;
+          due_state_d[c] = done.best_state;
+          due_row_d[c] = done.ring_row;
+          due_skip_d[c] = SkipW'(tb_depth);
+          due_count_d[c] = CountFieldW'(BlockLen);
+          due_last_d[c] = 1'b0;
+          pend_d[c] = pend_q[c] - 1'b1;
+          oldest_d[c] = oldest_q[c] + RingRowW'(BlockLen);
+        end
+        if (fin_known_q[c] && !fin_hit_q[c] && done.ring_row == fin_target_q[c]) begin
+          fin_hit_d[c]   = 1'b1;
+          fin_state_d[c] = done.best_state;
+        end
+      end
+
+      if (sat_valid && sat_ctx == CtxW'(c)) begin
+        sat_d[c] = 1'b1;
+      end
+
+      // Jobs handed over and finished
+      if (job_accept && tb_req.ctx[CtxIdW-1:0] == CtxIdW'(c)) begin
+        jobs_d[c] = jobs_d[c] + 1'b1;
+        if (tb_req.last) begin
+          state_d[c] = BIdle;
+        end
+      end
+      if (tb_done_valid && tb_done_ctx == CtxIdW'(c)) begin
+        jobs_d[c] = jobs_d[c] - 1'b1;
+        live_d[c] = (live_q[c] > BlockRows) ? live_q[c] - BlockRows : '0;
+      end
+
+      // Burst start and take
+      if (state_q[c] == BIdle && q_stable[c] && ctx_accept[c] && !ctx_reset[c] &&
+          q_count[c] != '0 && (active_valid[c] || frozen[c])) begin
+        state_d[c] = frozen[c] ? BTake : BInit;
+        abort_d[c] = 1'b0;
+        consumed_d[c] = 1'b0;
+      end
+      if (state_q[c] == BTake && take_done && take_busy_q && take_cur_q == CtxIdW'(c) &&
+          take_done_ctx == CtxIdW'(c)) begin
+        state_d[c] = BSettle;
+      end
+      if (state_q[c] == BSettle) begin
+        state_d[c] = BInit;
+      end
+
+      // Picked step
+      if (here && act_issue && cand_init[c]) begin
+        state_d[c] = BRun;
+        bank_d[c] = !bank_q[c];
+        row_d[c] = '0;
+        train_left_d[c] = active_cfg[c].pre_len;
+        started_d[c] = 1'b0;
+        data_seen_d[c] = 1'b0;
+        tail_seen_d[c] = 1'b0;
+        data_pos_d[c] = '0;
+        pend_d[c] = '0;
+        fin_known_d[c] = 1'b0;
+        fin_hit_d[c] = 1'b0;
+        fin_count_d[c] = '0;
+        done_wait_d[c] = 1'b0;
+        last_state_d[c] = active_cfg[c].blind ? '0 : active_cfg[c].init_state;
+        last_row_d[c] = '0;
+        snap_d[c] = '0;
+        odd_d[c] = 1'b0;
+        sat_d[c] = 1'b0;
+        last_sent_d[c] = 1'b0;
+      end
+
+      if (here && act_sym) begin
+        live_base = started_q[c] ? live_q[c] : '0;
+        row_d[c] = row_q[c] + 1'b1;
+        bank_d[c] = !bank_q[c];
+        done_wait_d[c] = 1'b1;
+        started_d[c] = 1'b1;
+        live_d[c] = live_base;
+        if (end_here[c] && q_head_len[c] == CountW'(1) && !q_head_odd[c]) begin
+          consumed_d[c] = 1'b1;
+        end
+        if (act_step == StepTrain) begin
+          train_left_d[c] = train_left_q[c] - 1'b1;
+        end else begin
+          live_d[c] = live_base + 1'b1;
+        end
+        if (act_step == StepData) begin
+          data_seen_d[c] = 1'b1;
+          data_pos_d[c]  = data_pos_q[c] + 1'b1;
+          if (data_pos_q[c] == PosW'(BlockLen - 1)) begin
+            pend_now  = pend_d[c];
+            pend_d[c] = pend_now + 1'b1;
+            if (pend_now == '0) begin
+              oldest_d[c] = row_q[c];
+            end
+          end
+        end
+        if (act_step == StepTail && !tail_seen_q[c]) begin
+          tail_seen_d[c] = 1'b1;
+          if (data_seen_q[c]) begin
+            fin_known_d[c] = 1'b1;
+            fin_last_d[c] = row_q[c] - 1'b1;
+            fin_count_d[c] = CountFieldW'(data_pos_q[c]);
+            fin_target_d[c] = row_q[c] - 1'b1 +
+                ((tb_depth < 7'(tail_len)) ? tb_depth : 7'(tail_len));
+            // A full last block leaves the pending list and goes out as the last job.
+            if (data_pos_q[c] == '0) begin
+              fin_count_d[c] = CountFieldW'(BlockLen);
+              pend_d[c] = pend_d[c] - 1'b1;
+            end
+          end
+        end
+      end
+
+      if (here && act_final) begin
+        state_d[c] = BFinal;
+        consumed_d[c] = 1'b1;
+        if (!consumed_q[c]) begin
+          odd_d[c] = q_head_odd[c];
+        end
+        if (abort_q[c]) begin
+          pend_d[c] = '0;
+          fin_known_d[c] = 1'b0;
+          fin_count_d[c] = '0;
+        end else if (data_seen_q[c] && !tail_seen_q[c]) begin
+          fin_known_d[c] = 1'b1;
+          fin_hit_d[c] = 1'b0;
+          fin_last_d[c] = last_row_q[c];
+          fin_target_d[c] = last_row_q[c];
+          fin_count_d[c] = CountFieldW'(data_pos_q[c]);
+          if (data_pos_q[c] == '0) begin
+            fin_count_d[c] = CountFieldW'(BlockLen);
+            pend_d[c] = pend_d[c] - 1'b1;
+          end
+        end
+      end
+
+      if (here && act_short) begin
+        state_d[c] = BShort;
+        consumed_d[c] = 1'b1;
+        odd_d[c] = q_head_odd[c];
+        pend_d[c] = '0;
+        fin_known_d[c] = 1'b0;
+        fin_count_d[c] = '0;
+      end
+
+      // Disable or reset in mid-burst
+      if (trigger && !ending && (state_q[c] == BTake || state_q[c] == BSettle ||
+                                 state_q[c] == BInit || state_q[c] == BRun)) begin
+        abort_d[c] = 1'b1;
+        consumed_d[c] = 1'b1;
+      end
+
+      // Status written, so the remaining jobs can go
+      if (status_out && status_ctx == CtxIdW'(c)) begin
+        state_d[c] = BDrain;
+      end
+
+      if (state_q[c] == BDrain && !due_q[c]) begin
+        if (pend_q[c] != '0) begin
+          due_d[c] = 1'b1;
+          due_state_d[c] = last_state_q[c];
+          due_row_d[c] = last_row_q[c];
+          due_skip_d[c] = SkipW'(last_row_q[c] - oldest_q[c]);
+          due_count_d[c] = CountFieldW'(BlockLen);
+          due_last_d[c] = 1'b0;
+          pend_d[c] = pend_q[c] - 1'b1;
+          oldest_d[c] = oldest_q[c] + RingRowW'(BlockLen);
+        end else if (!last_sent_q[c]) begin
+          due_d[c] = 1'b1;
+          due_state_d[c] = fin_hit_q[c] ? fin_state_q[c] : last_state_q[c];
+          due_row_d[c] = fin_hit_q[c] ? fin_target_q[c] : last_row_q[c];
+          due_skip_d[c] = fin_known_q[c] ?
+              SkipW'((fin_hit_q[c] ? fin_target_q[c] : last_row_q[c]) - fin_last_q[c]) : '0;
+          due_count_d[c] = fin_count_q[c];
+          due_last_d[c] = 1'b1;
+          last_sent_d[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Contexts; c++) begin
+        state_q[c] <= BIdle;
+      end
+      bank_q <= '0;
+      row_q <= '0;
+      train_left_q <= '0;
+      started_q <= '0;
+      data_seen_q <= '0;
+      tail_seen_q <= '0;
+      data_pos_q <= '0;
+      pend_q <= '0;
+      oldest_q <= '0;
+      fin_known_q <= '0;
+      fin_last_q <= '0;
+      fin_target_q <= '0;
+      fin_count_q <= '0;
+      fin_hit_q <= '0;
+      fin_state_q <= '0;
+      live_q <= '0;
+      jobs_q <= '0;
+      done_wait_q <= '0;
+      last_state_q <= '0;
+      last_row_q <= '0;
+      snap_q <= '0;
+      abort_q <= '0;
+      consumed_q <= '0;
+      odd_q <= '0;
+      sat_q <= '0;
+      last_sent_q <= '0;
+      accept_q <= '0;
+      due_q <= '0;
+      due_state_q <= '0;
+      due_row_q <= '0;
+      due_skip_q <= '0;
+      due_count_q <= '0;
+      due_last_q <= '0;
+    end else begin
+      state_q <= state_d;
+      bank_q <= bank_d;
+      row_q <= row_d;
+      train_left_q <= train_left_d;
+      started_q <= started_d;
+      data_seen_q <= data_seen_d;
+      tail_seen_q <= tail_seen_d;
+      data_pos_q <= data_pos_d;
+      pend_q <= pend_d;
+      oldest_q <= oldest_d;
+      fin_known_q <= fin_known_d;
+      fin_last_q <= fin_last_d;
+      fin_target_q <= fin_target_d;
+      fin_count_q <= fin_count_d;
+      fin_hit_q <= fin_hit_d;
+      fin_state_q <= fin_state_d;
+      live_q <= live_d;
+      jobs_q <= jobs_d;
+      done_wait_q <= done_wait_d;
+      last_state_q <= last_state_d;
+      last_row_q <= last_row_d;
+      snap_q <= snap_d;
+      abort_q <= abort_d;
+      consumed_q <= consumed_d;
+      odd_q <= odd_d;
+      sat_q <= sat_d;
+      last_sent_q <= last_sent_d;
+      accept_q <= ctx_accept;
+      due_q <= due_d;
+      due_state_q <= due_state_d;
+      due_row_q <= due_row_d;
+      due_skip_q <= due_skip_d;
+      due_count_q <= due_count_d;
+      due_last_q <= due_last_d;
+    end
+  end
+
+  // Take requests, one at a time
+  always_comb begin
+    take_start = 1'b0;
+    take_pick  = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (state_q[c] == BTake) begin
+        take_start = !take_busy_q;
+        take_pick  = CtxIdW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_busy_q <= 1'b0;
+      take_cur_q <= '0;
+      take_valid <= 1'b0;
+      take_ctx <= '0;
+    end else begin
+      take_valid <= take_start;
+      if (take_start) begin
+        take_busy_q <= 1'b1;
+        take_cur_q <= take_pick;
+        take_ctx <= take_pick;
+      end else if (take_done && take_done_ctx == take_cur_q) begin
+        take_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Traceback job output register
+  assign job_accept = tb_valid && tb_ready;
+  assign job_load   = job_found && (!tb_valid || tb_ready);
+
+  always_comb begin
+    logic found_high;
+    logic [CtxIdW-1:0] high_pick;
+    logic [CtxIdW-1:0] low_pick;
+    found_high = 1'b0;
+    high_pick  = '0;
+    low_pick   = '0;
+    job_found  = |due_q;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (due_q[c]) begin
+        low_pick = CtxIdW'(c);
+        if (CtxIdW'(c) > job_rr_q) begin
+          found_high = 1'b1;
+          high_pick  = CtxIdW'(c);
+        end
+      end
+    end
+    job_pick = found_high ? high_pick : low_pick;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_valid <= 1'b0;
+      job_rr_q <= '0;
+    end else if (job_load) begin
+      tb_valid <= 1'b1;
+      job_rr_q <= job_pick;
+    end else if (tb_ready) begin
+      tb_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_load) begin
+      tb_req.ctx <= CtxW'(job_pick);
+      tb_req.n <= active_cfg[job_pick].n;
+      tb_req.k <= active_cfg[job_pick].k;
+      tb_req.g_log <= ctx_g_log[job_pick];
+      tb_req.m_log <= active_cfg[job_pick].m_log;
+      tb_req.slot_base <= active_cfg[job_pick].slot_base;
+      tb_req.start_row <= due_row_q[job_pick];
+      tb_req.start_state <= due_state_q[job_pick];
+      tb_req.skip <= due_skip_q[job_pick];
+      tb_req.count <= due_count_q[job_pick];
+      tb_req.last <= due_last_q[job_pick];
+    end
+  end
+
+  // Status records: FINAL read-out, then lock and outputs
+  logic                    fs1_valid_q;
+  logic       [CtxIdW-1:0] fs1_ctx_q;
+  fm_init_t                fs1_values_q;
+  logic       [  MetW-1:0] fs1_metric_q;
+  logic       [  MetW-1:0] fs1_snap_q;
+  logic       [       4:0] fs1_tail_len_q;
+  logic       [   BmW-1:0] fs1_lock_thr_q;
+  logic                    fs1_odd_q;
+  logic                    fs1_abort_q;
+  logic                    fs2_valid_q;
+  logic       [CtxIdW-1:0] fs2_ctx_q;
+  fm_init_t                fs2_values_q;
+  logic       [  MetW-1:0] fs2_metric_q;
+  logic       [  MetW-1:0] fs2_diff_q;
+  logic       [  ThrW-1:0] fs2_thr_q;
+  logic                    fs2_has_tail_q;
+  logic                    fs2_odd_q;
+  logic                    fs2_abort_q;
+  logic                    hold_valid_q;
+  logic       [CtxIdW-1:0] hold_ctx_q;
+  fm_init_t                hold_init_q;
+  fm_status_t              status_d;
+  logic                    fs2_lock;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fs1_valid_q  <= 1'b0;
+      fs2_valid_q  <= 1'b0;
+      hold_valid_q <= 1'b0;
+    end else begin
+      fs1_valid_q <= final_bus.valid;
+      fs2_valid_q <= fs1_valid_q;
+      if (short_init_valid) begin
+        hold_valid_q <= 1'b1;
+      end else if (!fs2_valid_q) begin
+        hold_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fs1_ctx_q <= final_bus.ctx[CtxIdW-1:0];
+    fs1_values_q.taps <= final_bus.taps;
+    fs1_values_q.phase <= final_bus.phase;
+    fs1_values_q.freq <= final_bus.freq;
+    fs1_metric_q <= final_bus.metric;
+    fs1_snap_q <= snap_q[final_bus.ctx[CtxIdW-1:0]];
+    fs1_tail_len_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].tail_len;
+    fs1_lock_thr_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].lock_thr;
+    fs1_odd_q <= odd_q[final_bus.ctx[CtxIdW-1:0]];
+    fs1_abort_q <= abort_q[final_bus.ctx[CtxIdW-1:0]];
+    fs2_ctx_q <= fs1_ctx_q;
+    fs2_values_q <= fs1_values_q;
+    fs2_metric_q <= fs1_metric_q;
+    fs2_diff_q <= fs1_metric_q - fs1_snap_q;
+    fs2_thr_q <= ThrW'(fs1_lock_thr_q * fs1_tail_len_q);
+    fs2_has_tail_q <= fs1_tail_len_q != '0;
+    fs2_odd_q <= fs1_odd_q;
+    fs2_abort_q <= fs1_abort_q;
+    if (short_init_valid) begin
+      hold_ctx_q  <= short_init_ctx;
+      hold_init_q <= short_init_data;
+    end
+  end
+
+  assign fs2_lock = fs2_has_tail_q && !fs2_abort_q && $signed(
+      fs2_diff_q
+  ) <= $signed(
+      {1'b0, fs2_thr_q}
+  );
+  assign status_final = fs2_valid_q;
+  assign status_out = fs2_valid_q || hold_valid_q;
+  assign status_ctx = fs2_valid_q ? fs2_ctx_q : hold_ctx_q;
+  assign short_slot_free = !hold_valid_q;
+
+  always_comb begin
+    status_d = '0;
+    if (status_final) begin
+      status_d.metric = fs2_metric_q;
+      status_d.lock = fs2_lock;
+      status_d.odd = fs2_odd_q;
+      status_d.aborted = fs2_abort_q;
+      status_d.saturated = sat_q[fs2_ctx_q];
+      status_d.phase = fs2_values_q.phase;
+      status_d.freq = fs2_values_q.freq;
+      status_d.taps = fs2_values_q.taps;
+    end else begin
+      status_d.short_burst = 1'b1;
+      status_d.odd = odd_q[hold_ctx_q];
+      status_d.saturated = sat_q[hold_ctx_q];
+      status_d.phase = hold_init_q.phase;
+      status_d.freq = hold_init_q.freq;
+      status_d.taps = hold_init_q.taps;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_wr_en <= 1'b0;
+      saved_wr_en <= 1'b0;
+      burst_ev_valid <= 1'b0;
+    end else begin
+      status_wr_en <= status_out;
+      saved_wr_en <= status_final && !fs2_abort_q;
+      burst_ev_valid <= status_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    status_wr_ctx <= status_ctx;
+    status_wr_data <= status_d;
+    burst_ev_ctx <= status_ctx;
+    burst_ev_status <= status_d;
+    saved_wr_ctx <= fs2_ctx_q;
+    saved_wr_data <= fs2_values_q;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // Symbol steps always keep a valid survivor, so the best state of their records is valid.
+  a_done_best_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      done.valid && done.step != StepInit && done.step != StepFinal |-> done.best_valid);
+
+  a_tb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      tb_valid && !tb_ready |=> tb_valid && $stable(
+      tb_req
+  ));
+
+  a_take_single :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_valid |-> take_busy_q);
+
+  a_take_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      take_done |-> take_busy_q && take_done_ctx == take_cur_q);
+
+  a_final_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      final_bus.valid |-> state_q[final_bus.ctx[CtxIdW-1:0]] == BFinal);
+
+  a_short_hold_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      short_init_valid |-> !hold_valid_q);
+
+  a_pick_action :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(act_issue && act_short));
+
+  a_tb_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      tb_done_valid |-> jobs_q[tb_done_ctx] != '0);
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_assert
+    a_done_expected :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        done.valid && done.ctx[CtxIdW-1:0] == CtxIdW'(c) && done.step != StepInit &&
+        done.step != StepFinal |-> done_wait_q[c]);
+
+    a_due_not_lost :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        done.valid && done.ctx[CtxIdW-1:0] == CtxIdW'(c) && pend_q[c] != '0 &&
+        done.ring_row == RingRowW'(oldest_q[c] + RingRowW'(active_cfg[c].tb_depth)) &&
+        done.step != StepInit && done.step != StepFinal
+        |-> !due_q[c] || (job_load && job_pick == CtxIdW'(c)));
+
+    a_ring_credit :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) live_q[c] <= RingRows);
+
+    a_jobs_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on) jobs_q[c] != '1);
+  end
+`endif
+
+endmodule

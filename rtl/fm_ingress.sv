@@ -1,0 +1,523 @@
+// Stream ingress: skid register, per-context sample-pair queues, drops and room.
+// Beats land in a skid register and are paired per context, the first sample of a pair waiting in
+// a flop, before a pair is written to the shared queue RAM. Queue pointers, counts and the
+// position of the first queued TLAST are flops, so the scheduler can see the length of the burst
+// at the head of each queue without reading the RAM. Disable, reset and enable in mid-burst drop
+// whole bursts by moving a pointer, and the dropped samples are reported one per cycle.
+module fm_ingress
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    localparam int unsigned Contexts = int'(CFG.contexts),
+    localparam int unsigned CtxIdW = $clog2(Contexts),
+    localparam int unsigned Pairs = int'(CFG.queue_depth) / 2,
+    localparam int unsigned PtrW = $clog2(Pairs),
+    localparam int unsigned CountW = $clog2(Pairs + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [        23:0] s_axis_tdata,
+    input  logic [  CtxIdW-1:0] s_axis_tuser,
+    input  logic                s_axis_tlast,
+    input  logic                s_axis_tvalid,
+    output logic                s_axis_tready,
+    output logic [Contexts-1:0] s_axis_room,
+
+    input logic [Contexts-1:0] ctx_accept,
+    input logic [Contexts-1:0] ctx_reset,
+    input logic [Contexts-1:0] head_active,
+
+    input  logic                    pop_valid,
+    input  logic       [CtxIdW-1:0] pop_ctx,
+    output fm_sample_t              pop_sample,
+    input  logic                    skip_valid,
+    input  logic       [CtxIdW-1:0] skip_ctx,
+
+    output logic [Contexts-1:0][CountW-1:0] q_count,
+    output logic [Contexts-1:0]             q_end_known,
+    output logic [Contexts-1:0][CountW-1:0] q_head_len,
+    output logic [Contexts-1:0]             q_head_odd,
+    output logic [Contexts-1:0]             q_stable,
+
+    output logic              drop_ev_valid,
+    output logic [CtxIdW-1:0] drop_ev_ctx,
+    output logic              drop_ev_disabled
+);
+
+  localparam int unsigned AddrW = CtxIdW + PtrW;
+  localparam int unsigned OwedW = 8;
+  localparam int unsigned SampleCountW = CountW + 2;
+  localparam logic [CountW-1:0] FullCount = CountW'(Pairs);
+  localparam logic [OwedW-1:0] OwedMax = '1;
+
+  typedef struct packed {
+    fm_sample_t sample1;
+    fm_sample_t sample0;
+    logic       last;
+    logic       odd;
+  } pair_t;
+
+  // Burst length, stored at the first pair of each burst once its TLAST is queued
+  typedef struct packed {
+    logic              odd;
+    logic [CountW-1:0] len;
+  } burst_len_t;
+
+  // Reset release
+  logic alive_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  // Skid register
+  logic                    skid_valid_q;
+  fm_sample_t              skid_sample_q;
+  logic       [CtxIdW-1:0] skid_ctx_q;
+  logic                    skid_last_q;
+  logic                    skid_blocked;
+  logic                    skid_done;
+  logic                    beat_dropped;
+  logic                    beat_disabled;
+
+  assign s_axis_tready = alive_q && !(skid_valid_q && skid_blocked);
+  assign skid_done = skid_valid_q && !skid_blocked;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (s_axis_tvalid && s_axis_tready) begin
+      skid_valid_q <= 1'b1;
+    end else if (skid_done) begin
+      skid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axis_tvalid && s_axis_tready) begin
+      skid_sample_q <= fm_sample_t'(s_axis_tdata);
+      skid_ctx_q <= s_axis_tuser;
+      skid_last_q <= s_axis_tlast;
+    end
+  end
+
+  // Per-context control state
+  logic [Contexts-1:0][PtrW-1:0] rd_ptr_q, rd_ptr_d;
+  logic [Contexts-1:0][PtrW-1:0] wr_ptr_q, wr_ptr_d;
+  logic [Contexts-1:0][CountW-1:0] count_q, count_d;
+  logic [Contexts-1:0][CountW-1:0] tlasts_q, tlasts_d;
+  logic [Contexts-1:0][CountW-1:0] open_len_q, open_len_d;
+  logic [Contexts-1:0][CountW-1:0] head_len_q, head_len_d;
+  logic [Contexts-1:0] head_odd_q, head_odd_d;
+  logic [Contexts-1:0] reload_q, reload_d;
+  logic [Contexts-1:0] half_valid_q, half_valid_d;
+  logic [Contexts-1:0] mid_q, mid_d;
+  logic [Contexts-1:0] discard_q, discard_d;
+  logic [Contexts-1:0] accept_q;
+  logic [Contexts-1:0][OwedW-1:0] owed_q, owed_d;
+  fm_sample_t              half_sample_q [Contexts];
+
+  // Queue RAM write and burst-length RAM write, at most one context per cycle
+  logic                    q_wr_en;
+  logic       [ AddrW-1:0] q_wr_addr;
+  pair_t                   q_wr_data;
+  logic                    len_wr_en;
+  logic       [ AddrW-1:0] len_wr_addr;
+  burst_len_t              len_wr_data;
+
+  // Length reload engine
+  logic                    reload_busy_q;
+  logic       [CtxIdW-1:0] reload_ctx_q;
+  logic                    reload_start;
+  logic       [CtxIdW-1:0] reload_pick;
+  burst_len_t              len_rd_data;
+
+  // Owed drop reporter
+  logic                    owed_any;
+  logic       [CtxIdW-1:0] owed_pick;
+  logic                    owed_report;
+
+  // Which bursts a disable, reset or enable throws away
+  logic [Contexts-1:0] flush_head, flush_all, flush_open, discard_now;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      logic fall;
+      logic rise;
+      logic skip_here;
+      logic stop;
+      fall = accept_q[c] && !ctx_accept[c];
+      rise = !accept_q[c] && ctx_accept[c];
+      skip_here = skip_valid && skip_ctx == CtxIdW'(c);
+      stop = (fall || ctx_reset[c]) && head_active[c] && !skip_here;
+      flush_head[c] = stop && tlasts_q[c] != '0;
+      flush_all[c] = stop && tlasts_q[c] == '0;
+      flush_open[c] = mid_q[c] && !flush_all[c] &&
+          (rise || fall || (ctx_reset[c] && !(head_active[c] && !skip_here)));
+      discard_now[c] = discard_q[c] || flush_all[c] || flush_open[c];
+    end
+  end
+
+  // Beat in the skid register
+  logic beat_write;
+
+  always_comb begin
+    skid_blocked = 1'b0;
+    beat_dropped = 1'b0;
+    beat_disabled = 1'b0;
+    beat_write = 1'b0;
+    if (skid_valid_q) begin
+      if (!ctx_accept[skid_ctx_q]) begin
+        beat_dropped  = 1'b1;
+        beat_disabled = 1'b1;
+      end else if (discard_now[skid_ctx_q]) begin
+        beat_dropped = 1'b1;
+      end else if (half_valid_q[skid_ctx_q] || skid_last_q) begin
+        skid_blocked = count_q[skid_ctx_q] == FullCount;
+        beat_write   = !skid_blocked;
+      end
+    end
+  end
+
+  // Queue and burst-length RAM writes
+  always_comb begin
+    q_wr_en = beat_write;
+    q_wr_addr = {skid_ctx_q, wr_ptr_q[skid_ctx_q]};
+    q_wr_data.last = skid_last_q;
+    if (half_valid_q[skid_ctx_q]) begin
+      q_wr_data.sample0 = half_sample_q[skid_ctx_q];
+      q_wr_data.sample1 = skid_sample_q;
+      q_wr_data.odd = 1'b0;
+    end else begin
+      q_wr_data.sample0 = skid_sample_q;
+      q_wr_data.sample1 = '0;
+      q_wr_data.odd = 1'b1;
+    end
+    len_wr_en = beat_write && skid_last_q;
+    len_wr_addr = {skid_ctx_q, PtrW'(wr_ptr_q[skid_ctx_q] - PtrW'(open_len_q[skid_ctx_q]))};
+    len_wr_data.odd = q_wr_data.odd;
+    len_wr_data.len = open_len_q[skid_ctx_q] + CountW'(1);
+  end
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      logic beat_here;
+      logic pop_here;
+      logic skip_here;
+      logic write_here;
+      logic write_last;
+      logic consumed;
+      logic [CountW-1:0] removed;
+      logic [CountW-1:0] flushed_pairs;
+      logic [SampleCountW-1:0] dropped;
+      logic [OwedW:0] owed_sum;
+
+      flushed_pairs = '0;
+      rd_ptr_d[c] = rd_ptr_q[c];
+      wr_ptr_d[c] = wr_ptr_q[c];
+      count_d[c] = count_q[c];
+      tlasts_d[c] = tlasts_q[c];
+      open_len_d[c] = open_len_q[c];
+      head_len_d[c] = head_len_q[c];
+      head_odd_d[c] = head_odd_q[c];
+      reload_d[c] = reload_q[c];
+      half_valid_d[c] = half_valid_q[c];
+      mid_d[c] = mid_q[c];
+      discard_d[c] = discard_now[c];
+      owed_d[c] = owed_q[c];
+
+      beat_here = skid_done && skid_ctx_q == CtxIdW'(c);
+      pop_here = pop_valid && pop_ctx == CtxIdW'(c);
+      skip_here = skip_valid && skip_ctx == CtxIdW'(c);
+      write_here = beat_write && skid_ctx_q == CtxIdW'(c);
+      write_last = write_here && skid_last_q;
+
+      // Stream position and pairing
+      if (beat_here) begin
+        mid_d[c] = !skid_last_q;
+        if (skid_last_q) begin
+          discard_d[c] = 1'b0;
+        end
+        if (!beat_dropped) begin
+          half_valid_d[c] = !write_here;
+        end
+      end
+
+      // Pairs leaving at the head
+      removed = '0;
+      if (skip_here || flush_head[c]) begin
+        removed = head_len_q[c];
+      end else if (pop_here) begin
+        removed = CountW'(1);
+      end
+      consumed = skip_here || flush_head[c] ||
+          (pop_here && tlasts_q[c] != '0 && head_len_q[c] == CountW'(1));
+
+      // Samples owed to the drop counters
+      dropped = '0;
+      if (flush_head[c]) begin
+        flushed_pairs = head_len_q[c] - CountW'(pop_here);
+        dropped = SampleCountW'({flushed_pairs, 1'b0}) - SampleCountW'(head_odd_q[c]);
+      end
+      if (flush_all[c]) begin
+        flushed_pairs = count_q[c] - CountW'(pop_here);
+        dropped = SampleCountW'({flushed_pairs, 1'b0}) + SampleCountW'(half_valid_q[c]);
+      end else if (flush_open[c]) begin
+        dropped = dropped + SampleCountW'({open_len_q[c], 1'b0}) + SampleCountW'(half_valid_q[c]);
+      end
+
+      // Pointers and counts
+      if (flush_all[c]) begin
+        rd_ptr_d[c] = wr_ptr_q[c];
+        count_d[c] = '0;
+        open_len_d[c] = '0;
+        half_valid_d[c] = 1'b0;
+      end else begin
+        rd_ptr_d[c] = rd_ptr_q[c] + PtrW'(removed);
+        count_d[c]  = count_q[c] - removed;
+        if (flush_open[c]) begin
+          wr_ptr_d[c] = wr_ptr_q[c] - PtrW'(open_len_q[c]);
+          count_d[c] = count_d[c] - open_len_q[c];
+          open_len_d[c] = '0;
+          half_valid_d[c] = 1'b0;
+        end
+        if (write_here) begin
+          wr_ptr_d[c] = wr_ptr_q[c] + PtrW'(1);
+          count_d[c] = count_d[c] + CountW'(1);
+          open_len_d[c] = write_last ? '0 : open_len_q[c] + CountW'(1);
+        end
+      end
+      tlasts_d[c] = tlasts_q[c] - CountW'(consumed) + CountW'(write_last);
+
+      // Length of the burst at the head, known once its TLAST is queued
+      if (consumed) begin
+        if (tlasts_q[c] > CountW'(1)) begin
+          reload_d[c] = 1'b1;
+        end else if (write_last) begin
+          head_len_d[c] = count_d[c];
+          head_odd_d[c] = q_wr_data.odd;
+        end
+      end else if (tlasts_q[c] == '0 && write_last) begin
+        head_len_d[c] = count_d[c];
+        head_odd_d[c] = q_wr_data.odd;
+      end else if (pop_here && tlasts_q[c] != '0) begin
+        head_len_d[c] = head_len_q[c] - CountW'(1);
+      end
+      if (reload_busy_q && reload_ctx_q == CtxIdW'(c)) begin
+        reload_d[c]   = 1'b0;
+        head_len_d[c] = len_rd_data.len;
+        head_odd_d[c] = len_rd_data.odd;
+      end
+
+      // Drop bookkeeping, saturating
+      owed_sum = (OwedW + 1)'(owed_q[c]) + (OwedW + 1)'(dropped);
+      if (owed_report && owed_pick == CtxIdW'(c)) begin
+        owed_sum = owed_sum - 1'b1;
+      end
+      owed_d[c] = (owed_sum > (OwedW + 1)'(OwedMax)) ? OwedMax : OwedW'(owed_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q <= '0;
+      tlasts_q <= '0;
+      open_len_q <= '0;
+      head_len_q <= '0;
+      head_odd_q <= '0;
+      reload_q <= '0;
+      half_valid_q <= '0;
+      mid_q <= '0;
+      discard_q <= '0;
+      accept_q <= '0;
+      owed_q <= '0;
+    end else begin
+      rd_ptr_q <= rd_ptr_d;
+      wr_ptr_q <= wr_ptr_d;
+      count_q <= count_d;
+      tlasts_q <= tlasts_d;
+      open_len_q <= open_len_d;
+      head_len_q <= head_len_d;
+      head_odd_q <= head_odd_d;
+      reload_q <= reload_d;
+      half_valid_q <= half_valid_d;
+      mid_q <= mid_d;
+      discard_q <= discard_d;
+      accept_q <= ctx_accept;
+      owed_q <= owed_d;
+    end
+  end
+
+  // First half of a pair
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < Contexts; c++) begin
+      if (skid_done && skid_ctx_q == CtxIdW'(c) && !half_valid_q[c]) begin
+        half_sample_q[c] <= skid_sample_q;
+      end
+    end
+  end
+
+  // Queue memory
+  // The second sample and the flags stay in the entry for the front filter.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pair_t pop_pair;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fm_ram_1r1w #(
+      .Depth (Contexts * Pairs),
+      .data_t(pair_t)
+  ) u_queue (
+      .clk    (clk),
+      .rd_en  (pop_valid),
+      .rd_addr({pop_ctx, rd_ptr_q[pop_ctx]}),
+      .rd_data(pop_pair),
+      .wr_en  (q_wr_en),
+      .wr_addr(q_wr_addr),
+      .wr_data(q_wr_data)
+  );
+
+  assign pop_sample = pop_pair.sample0;
+
+  // Burst lengths
+  fm_ram_1r1w #(
+      .Depth (Contexts * Pairs),
+      .data_t(burst_len_t)
+  ) u_burst_len (
+      .clk    (clk),
+      .rd_en  (reload_start),
+      .rd_addr({reload_pick, rd_ptr_q[reload_pick]}),
+      .rd_data(len_rd_data),
+      .wr_en  (len_wr_en),
+      .wr_addr(len_wr_addr),
+      .wr_data(len_wr_data)
+  );
+
+  // Length reload, one context every other cycle
+  always_comb begin
+    reload_start = 1'b0;
+    reload_pick  = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (reload_q[c]) begin
+        reload_start = !reload_busy_q;
+        reload_pick  = CtxIdW'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reload_busy_q <= 1'b0;
+      reload_ctx_q  <= '0;
+    end else begin
+      reload_busy_q <= reload_start;
+      if (reload_start) begin
+        reload_ctx_q <= reload_pick;
+      end
+    end
+  end
+
+  // Drop events, arriving beats first
+  always_comb begin
+    owed_any  = 1'b0;
+    owed_pick = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (owed_q[c] != '0) begin
+        owed_any  = 1'b1;
+        owed_pick = CtxIdW'(c);
+      end
+    end
+  end
+
+  assign owed_report = owed_any && !(skid_done && beat_dropped);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_ev_valid <= 1'b0;
+      drop_ev_ctx <= '0;
+      drop_ev_disabled <= 1'b0;
+    end else begin
+      drop_ev_valid <= (skid_done && beat_dropped) || owed_report;
+      drop_ev_ctx <= (skid_done && beat_dropped) ? skid_ctx_q : owed_pick;
+      drop_ev_disabled <= skid_done && beat_dropped && beat_disabled;
+    end
+  end
+
+  // Status towards burst control
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      logic skid_here;
+      skid_here = skid_valid_q && skid_ctx_q == CtxIdW'(c);
+      q_count[c] = count_q[c];
+      q_end_known[c] = tlasts_q[c] != '0 && !reload_q[c] &&
+          !(reload_busy_q && reload_ctx_q == CtxIdW'(c));
+      q_head_len[c] = head_len_q[c];
+      q_head_odd[c] = head_odd_q[c];
+      q_stable[c] = !reload_q[c] && !(reload_busy_q && reload_ctx_q == CtxIdW'(c)) && accept_q[c];
+      s_axis_room[c] = alive_q &&
+          ((CountW + 1)'(count_q[c]) + (CountW + 1)'(skid_here) + (CountW + 1)'(2) <=
+           (CountW + 1)'(Pairs));
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_tready_reset :
+  assert property (@(posedge clk) !alive_q |-> !s_axis_tready && s_axis_room == '0);
+
+  a_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      skid_valid_q && !skid_done |=> skid_valid_q && $stable(
+      skid_ctx_q
+  ) && $stable(
+      skid_sample_q
+  ));
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      pop_valid |-> count_q[pop_ctx] != '0);
+
+  a_skip_known :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      skip_valid |-> q_end_known[skip_ctx]);
+
+  a_pop_skip_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      pop_valid && skip_valid |-> pop_ctx != skip_ctx);
+
+  a_write_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      q_wr_en |-> count_q[skid_ctx_q] != FullCount);
+
+  a_queue_ram_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      q_wr_en && pop_valid |-> q_wr_addr != {pop_ctx, rd_ptr_q[pop_ctx]});
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_assert
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !alive_q) count_q[c] <= FullCount);
+
+    a_tlasts_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n || !alive_q) tlasts_q[c] <= count_q[c]);
+
+    a_head_len_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+        q_end_known[c] |-> q_head_len[c] != '0 && q_head_len[c] <= count_q[c]);
+
+    a_open_len_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+        open_len_q[c] + tlasts_q[c] <= count_q[c] || tlasts_q[c] == '0);
+
+    a_no_pop_into_open_flush :
+    assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+        !(flush_open[c] && pop_valid && pop_ctx == CtxIdW'(c) && tlasts_q[c] == '0));
+  end
+`endif
+
+endmodule
