@@ -385,10 +385,10 @@ INIT step and ends with a FINAL step.
 A step is issued only when the queue holds the samples of the symbol and of the next
 tail_len symbols, or the burst's last sample has arrived. The type of every step is
 therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
-its TLAST is queued no further step issues, its remaining samples are dropped, FINAL runs,
-and it sends no data beats. Because a short burst may have run some TRAIN steps before
-its end was known, its status beats carry 0 in the metric, phase, frequency and tap
-fields, lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
+its TLAST is queued no further step issues, its remaining samples are dropped, and it
+sends no data beats. Because a short burst may have run some TRAIN steps before
+its end was known, its status beats carry metric 0, the INIT values of phase, frequency
+and taps, lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
 flag. Neither case hangs the context.
 
 INIT of a burst waits until every traceback block of the previous burst of the same
@@ -462,8 +462,7 @@ build's tap count (8 large, 4 small). They carry ``tuser = 1``, and the last has
 Lock is asserted when tail_len > 0, every TAIL step ran, and the signed 18-bit difference
 between the final best metric and the best metric after the last non-TAIL step is at most
 ``lock_thr·tail_len``. Short and aborted bursts report lock 0. An aborted burst reports
-the best survivor after the last step that ran and updates the saved state like any
-other burst.
+the best survivor after the last step that ran and does not change the saved state.
 
 Order
 ~~~~~
@@ -668,7 +667,9 @@ is set and a second commit is ignored.
 
 CTRL.enable is live and is not part of the pending copy. Setting it runs the pool check
 again against every other context that is enabled, frozen or still owns rows, and a
-failure leaves enable clear with ERR bit 0 and GLB_ERR bit 0. The check uses the frozen
+failure leaves enable clear with ERR bit 0 and GLB_ERR bit 0. The write response of a
+CTRL write that sets enable comes once this check has finished, so samples sent after the
+response find the context enabled. The check uses the frozen
 range of a context when it has one and its active range otherwise. CTRL.reset aborts the
 burst in progress and drops its input up to TLAST like a disable, and keeps the enable
 bit, every configuration copy and the saved state. Every reason that applies is set in
@@ -691,7 +692,8 @@ configuration drops its samples as a disabled context does.
    * - 11
      - front-filter mode 3, more taps than the build, or per-survivor mode with S > 16
    * - 12
-     - pre_len > 64, tail_len > 16, tb_depth of 0 or above 64, sova_win > 64
+     - pre_len > 64, tail_len > 16 (15 in the small build, whose queue must hold the
+       lookahead), tb_depth of 0 or above 64, sova_win > 64
    * - 13
      - C·U above the build's table size
    * - 14
@@ -760,8 +762,10 @@ Features
      - this release
    * - uncoded DFSE and RSSE, LMS estimator, per-survivor phase
      - contained
-   * - coded contexts (ν > 0)
-     - contained
+   * - coded contexts (ν > 0) with C·U up to 32
+     - contained, because each step carries 32 table entries
+   * - coded contexts with C·U above 32
+     - refused with reason 15
    * - RLS estimator
      - refused with reason 15
    * - front filter modes 1 and 2

@@ -18,3 +18,12 @@ rtl/fm_ingress.sv
 rtl/fm_sched.sv
 rtl/fm_burst.sv
 rtl/fm_control.sv
+rtl/fm_regs_axil.sv
+rtl/fm_regs_pending.sv
+rtl/fm_regs_active.sv
+rtl/fm_regs_check.sv
+rtl/fm_regs_stats.sv
+rtl/fm_regs.sv
+rtl/fm_egress.sv
+rtl/fm_mlse.sv
+rtl/fm_mlse_small.sv

@@ -1,0 +1,387 @@
+Verification
+============
+
+The engine is verified at the top level by replaying case files through a class-based
+SystemVerilog testbench. A case file holds the register accesses, the input samples and
+the output beats that the bit-exact reference model expects, so the testbench needs no
+model of its own. It drives the samples in a random interleaving with random gaps,
+applies random backpressure on the output, and compares every output beat with the
+expected beats of its context. Protocol checkers watch all three interfaces. Every test
+starts from random initial state with assertions on. A test passes only when every
+check passed and at least one output beat was compared, or, for a case that expects no
+output at all, at least one register response was checked.
+
+Testbench
+---------
+
+The testbench top ``fm_tb`` instantiates ``fm_mlse_large``, or ``fm_mlse_small`` when
+``FM_TB_SMALL`` is defined. The classes live in ``fm_tb_pkg`` and reach the ports
+through the interface ``fm_tb_if``, which is sized for the large build. The small
+build's narrower context fields are zero-extended into it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - job
+   * - ``fm_case``
+     - reads and checks the case file before the run starts
+   * - ``fm_axil_driver``
+     - AXI4-Lite master. Each write puts the address first, the data first, or both in the
+       same cycle, at random. Valid delays and the ready of the response are random.
+   * - ``fm_stream_source``
+     - keeps one queue of samples per context and offers the head of a random context
+       whose ``s_axis_room`` bit is set, with random gaps
+   * - ``fm_stream_sink``
+     - drives ``m_axis_tready`` with random stalls and hands every accepted beat to the
+       scoreboard
+   * - ``fm_scoreboard``
+     - one queue of expected beats per context, exact compare of tdata, tuser and tlast
+   * - ``fm_env``
+     - runs the commands in file order, the watchdog, reset injection and the throughput
+       figure
+   * - ``fm_axis_checker``
+     - valid/ready rules of one channel, used for both streams and inside the AXI4-Lite
+       checker
+   * - ``fm_axil_checker``
+     - the five AXI4-Lite channels and their request and response pairing
+
+Random numbers come from one xorshift generator per component, seeded from ``+seed``
+and the component's name. A change in one component's draws leaves the others alone,
+so a failure reproduces with the same seed.
+
+Case files
+----------
+
+A case is one text file in ``dv/tests/cases`` with one command per line. ``#`` starts a
+comment. Numbers are hexadecimal without ``0x``, except the cycle counts of IDLE and
+RESET, which are decimal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - meaning
+   * - ``build large|small``
+     - first command, the build the case is for
+   * - ``W addr data``
+     - AXI4-Lite write, response OKAY expected
+   * - ``WE addr data bresp``
+     - AXI4-Lite write with this response expected (2 is SLVERR)
+   * - ``R addr data mask``
+     - AXI4-Lite read, OKAY and ``(rdata & mask) == data`` expected
+   * - ``RE addr rresp``
+     - AXI4-Lite read with this response expected
+   * - ``S ctx tdata tlast``
+     - one input sample (I in bits 11:0, Q in bits 23:12)
+   * - ``O ctx tdata tuser tlast``
+     - one expected output beat of context ctx
+   * - ``SYNC``
+     - wait until every sample so far was accepted and every expected beat so far was seen
+   * - ``IDLE cycles``
+     - let that many cycles pass
+   * - ``RESET cycles``
+     - hold ``rst_n`` low that long. Samples and expected beats still pending are
+       discarded.
+
+Register accesses run in file order and wait for their response. S and O lines only
+queue their beat, so samples can still be in flight when a later register access runs.
+A case that needs a sample accepted before a register access puts a SYNC between them.
+The beats of one context keep their order, and the order between contexts is free.
+Beats that leave before a RESET are compared with the expected beats given before it.
+
+Checks
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - fails when
+   * - scoreboard
+     - a beat differs from the next expected beat of its context, a beat arrives for a
+       context with none expected, or expected beats are still missing at the end
+   * - register responses
+     - a response code differs, or the masked read data differs
+   * - room
+     - ``s_axis_tready`` is low outside reset while a sample offered with room waits
+   * - handshakes, every channel
+     - valid drops or the payload changes before ready
+   * - reset
+     - a ready output, ``s_axil_bvalid``, ``s_axil_rvalid``, ``m_axis_tvalid``, ``irq``
+       or ``s_axis_room`` is set at a rising edge while ``rst_n`` is low, or at one of the
+       first three edges at which ``rst_n`` is high. The first edge of power-up is not
+       checked (see below).
+   * - AXI4-Lite pairing
+     - a write response comes before its address and data were accepted, or a read
+       response before its address
+   * - progress
+     - nothing is accepted or delivered for ``+stall_cycles`` while the testbench waits
+   * - watchdog
+     - the run is longer than ``+timeout_cycles``
+   * - throughput
+     - the figure is below its target, or the case also had a mismatch or a missing beat
+
+Each failure prints one line that contains ``FAIL``. A mismatch line gives the context,
+the beat index within the context, the case line of the expected beat, and both values.
+The run stops after 200 failures.
+
+The third edge in the reset check follows from the interface specification: outputs stay
+quiet for two cycles after ``rst_n`` is first sampled high. The very first edge of
+power-up is skipped. From random initial state, a flop behind the engine's reset
+synchronizer sees no reset edge when the synchronizer output starts at 0, and it keeps
+its random value until that edge. Every later reset is checked from its first edge.
+
+When the testbench releases reset, the next register access is offered in the same
+cycle. A sample that directly follows a RESET line is offered in that cycle too, before
+``s_axis_room`` rises. Beats handshaked while ``rst_n`` is low are not transfers and are
+ignored.
+
+Throughput
+----------
+
+A throughput test runs with no input gaps and no backpressure. The testbench counts the
+cycles from the first accepted sample to the last output beat, both included, and prints
+
+``THROUGHPUT <case> <value> Msym/s target <target>``
+
+where the value is the number of data beats (O lines with tuser 0) times 320 MHz over that
+cycle count. The test fails below the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - configuration
+     - target (Msym/s)
+   * - ``throughput_large_8ctx``
+     - large build, 8 contexts, 64 states, M = 4, five taps
+     - 36
+   * - ``throughput_large_1ctx``
+     - large build, the same configuration on one context
+     - 10
+   * - ``throughput_small_16state``
+     - small build, 16 states, M = 4
+     - 18
+
+Running a case
+--------------
+
+Every test is a line of ``dv/tests.list``, and ``make test`` runs them all. One case can
+be run by hand from the repository root:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+     --top-module fm_tb --Mdir build/tb/large -o sim -f rtl/fm_large.f \
+     dv/tb/fm_tb_if.sv dv/tb/fm_tb_pkg.sv dv/tb/fm_axis_checker.sv \
+     dv/tb/fm_axil_checker.sv dv/tb/fm_tb.sv
+   build/tb/large/sim +verilator+rand+reset+2 +case=dv/tests/cases/interleaved_8ctx.vec +bp=50
+
+For the small build, use ``rtl/fm_small.f`` and add ``+define+FM_TB_SMALL``.
+
+.. list-table:: Plusargs
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - effect
+   * - ``+case=<file>``
+     - none
+     - case file to run
+   * - ``+seed=<n>``
+     - 1
+     - seed of every random generator
+   * - ``+bp=<percent>``
+     - 0
+     - chance that ``m_axis_tready`` is low in a cycle
+   * - ``+gap=<percent>``
+     - 20
+     - chance that no sample is offered in a cycle
+   * - ``+ignore_room``
+     - off
+     - offer samples whatever ``s_axis_room`` says
+   * - ``+reset_after=<cycles>``
+     - off
+     - reset in mid-traffic that many cycles after the first accepted sample, then run the
+       whole case again
+   * - ``+throughput=<Msym/s>``
+     - off
+     - measure and check the throughput against this target
+   * - ``+timeout_cycles=<n>``
+     - 2,000,000
+     - watchdog
+   * - ``+stall_cycles=<n>``
+     - 50,000
+     - cycles without progress before a wait fails
+   * - ``+drain_cycles=<n>``
+     - 1,000
+     - cycles after the last expected beat in which no further beat may arrive
+
+With ``+reset_after`` the testbench waits for the next command boundary or waiting cycle,
+resets the engine with beats pending on both streams, discards what is pending and runs
+the case again from its first line. The engine has lost its configuration by then, so
+the second run must reproduce every expected beat from a clean start.
+
+Tests
+-----
+
+Every case file runs as a test on its build, named ``top_`` and the case name. The
+interleaved case also runs with heavy backpressure, with the room ignored and with a
+reset in mid-traffic. Each test has its own fixed ``+seed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - covers
+   * - ``top_one_ctx_qpsk64_lms_phase``
+     - large
+     - one context end to end: 64-state QPSK DFSE, LMS and phase loop, trained start
+   * - ``top_interleaved_8ctx``
+     - large
+     - eight contexts with different configurations, two bursts each, interleaved
+   * - ``top_interleaved_8ctx_bp50``, ``top_interleaved_8ctx_bp90``
+     - large
+     - the same with 50 % and 90 % output stalls, so the decision rings fill and issue
+       waits for output space
+   * - ``top_interleaved_8ctx_ignore_room``
+     - large
+     - samples offered without regard to ``s_axis_room`` and with no gaps, so queues fill
+       and ``s_axis_tready`` holds beats
+   * - ``top_interleaved_8ctx_reset``
+     - large
+     - reset 400 cycles into the traffic with beats pending on both streams, then the whole
+       case again (``+reset_after=400 +bp=30``)
+   * - ``top_small_qpsk16``
+     - small
+     - 16-state QPSK DFSE with LMS and phase loop, two bursts
+   * - ``top_qam16_256state``
+     - large
+     - 256-state 16-QAM, where a butterfly spans many issue cycles
+   * - ``top_dfse_k_equals_l``
+     - large
+     - K = L, full-state trellises
+   * - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
+     - both
+     - 4-state TCM 8-PSK with K = 0, per-survivor phase, tail termination by labels
+   * - ``top_phase_wrap``
+     - large
+     - phase wrapping through ±π in both directions
+   * - ``top_metric_ties``
+     - large
+     - exact metric ties and the tie-break rules
+   * - ``top_trained_max_d_large``, ``top_trained_max_d_small``
+     - both
+     - trained start at the largest D with saturated branch metrics
+   * - ``top_saved_state``
+     - large
+     - a burst that starts from the saved state of the previous one
+   * - ``top_short_and_odd``
+     - small
+     - short burst and odd sample count, status flags and ERR
+   * - ``top_reconfigure_while_running``
+     - large
+     - a new configuration committed in mid-burst and taken at the next INIT while three
+       other contexts run
+   * - ``top_disable_mid_burst``, ``top_enable_mid_burst``, ``top_reset_context_mid_burst``
+     - both
+     - abort and drop up to TLAST, with the next burst queued behind it
+   * - ``top_reset_mid_traffic``
+     - large
+     - block reset with traffic queued, then a register access in the first cycle after it
+   * - ``top_frozen_write``
+     - small
+     - SLVERR on writes to a frozen configuration until INIT takes it
+   * - ``top_config_refused_large``, ``top_config_refused_small``
+     - both
+     - every build check reason, pool overlap, active configuration kept
+   * - ``top_registers_large``, ``top_registers_small``
+     - both
+     - ID and build registers, unused and missing addresses, interrupt enable, beats for a
+       disabled context
+   * - ``top_throughput_large_8ctx``
+     - large
+     - 36 Msym/s target
+   * - ``top_throughput_large_1ctx``
+     - large
+     - 10 Msym/s target
+   * - ``top_throughput_small_16state``
+     - small
+     - 18 Msym/s target
+
+The register cases expect no output at all, so any beat that comes out fails them.
+
+Review findings
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - finding
+     - top-level tests
+   * - R1 trained start at the largest D
+     - ``top_trained_max_d_large``, ``top_trained_max_d_small``
+   * - R2 reconfiguration between bursts
+     - ``top_reconfigure_while_running``, ``top_frozen_write``
+   * - R3 pool ranges and overlap
+     - ``top_config_refused_large``, ``top_config_refused_small``
+   * - R4 disable, reset and enable in mid-burst
+     - ``top_disable_mid_burst``, ``top_reset_context_mid_burst``, ``top_enable_mid_burst``
+   * - R5 reset in mid-traffic, access right after reset, random initial state
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``, and every test
+   * - R6 conflict-free columns at the target configuration
+     - ``top_throughput_large_8ctx``
+   * - R7 butterflies over several issue cycles
+     - ``top_qam16_256state`` and every small-build test
+   * - R9 traceback rate for one-cycle steps
+     - no top-level test yet
+   * - R10 code table size
+     - ``top_config_refused_small``
+   * - S1 coded tail termination
+     - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
+   * - S4 pool check at enable
+     - ``top_config_refused_large``, ``top_config_refused_small``
+   * - S5 one full queue must not block the others
+     - the room check in every test, ``top_interleaved_8ctx_ignore_room``
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in the checkers and in ``fm_tb``. A
+build with ``--coverage-user`` counts them in ``coverage.dat``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - where
+     - event
+   * - ``c_held``
+     - every channel
+     - valid waits for ready
+   * - ``c_back_to_back``
+     - every channel
+     - transfers in two consecutive cycles
+   * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
+     - AXI4-Lite
+     - the three write orders
+   * - ``c_write_slverr``, ``c_read_slverr``
+     - AXI4-Lite
+     - SLVERR responses
+   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
+     - ``fm_tb``
+     - a register access or a sample offered in the first cycle after reset
+   * - ``c_sample_held``
+     - ``fm_tb``
+     - ``s_axis_tready`` low for an offered sample outside reset
+   * - ``c_status_end``
+     - ``fm_tb``
+     - last status beat of a burst
+   * - ``c_reset_with_output_waiting``
+     - ``fm_tb``
+     - reset while an output beat waits
+   * - ``c_irq``
+     - ``fm_tb``
+     - interrupt raised

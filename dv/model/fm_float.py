@@ -1,0 +1,90 @@
+"""Floating-point variant of the Fennimore-MLSE recursion.
+
+Every quantity keeps the scale of its fixed-point counterpart (y' and e in quarter units,
+taps with 1.0 at 8192, phase in 2^24 per turn), but nothing is rounded, saturated or
+wrapped, and the rotation uses exact trigonometry. Decisions and the traceback are those
+of fm_model.Engine, so the two models differ only in arithmetic.
+"""
+
+from __future__ import annotations
+
+import numpy as np
+
+from fm_model import (BUILDS, Build, ContextConfig, Engine, STEP_DATA, STEP_TAIL, STEP_TRAIN,
+                      KNOWN_TAIL_BASE, BLOCK_LEN)
+
+
+class FloatArith:
+    exact = False
+    dtype = np.float64
+
+    def rotate(self, r_re, r_im, theta):
+        angle = 2 * np.pi * theta / (1 << 24)
+        c, s = np.cos(angle), np.sin(angle)
+        return 4 * (r_re * c + r_im * s), 4 * (r_im * c - r_re * s)
+
+    def error(self, y, isi, f0a):
+        return (y * 2048 - isi - f0a) / 2048
+
+    def branch_metric(self, e_re, e_im, bm_shift):
+        return (e_re * e_re + e_im * e_im) / (1 << bm_shift)
+
+    def tap_step(self, f, mu, prod):
+        return f + mu * prod / (1 << 14), np.zeros(np.shape(f), dtype=bool)
+
+    def detector(self, y_re, y_im, s_re, s_im):
+        return (y_im * s_re - y_re * s_im) / 64
+
+    def phase_step(self, theta, omega, phi, g1, g2):
+        return theta + omega + g1 * phi / 4, omega + g2 * phi / 1024
+
+    def add_metric(self, metric, bm):
+        return metric + bm
+
+    def relative(self, value, ref):
+        return value - ref
+
+    def delta(self, c_ru, c_win):
+        return c_ru - c_win
+
+
+FLOAT_ARITH = FloatArith()
+
+
+def float_engine(build: str | Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
+                 init_omega) -> Engine:
+    build = BUILDS[build] if isinstance(build, str) else build
+    return Engine(build, cfg, batch, init_taps, init_theta, init_omega, arith=FLOAT_ARITH)
+
+
+def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.ndarray:
+    """Run whole bursts (B, N) of symbol-spaced samples through an engine of either kind.
+
+    Returns the decided labels of the DATA symbols (B, N - pre_len - tail_len), using the
+    same block traceback as the block. keep_trace(engine, j) is called after every step.
+    """
+    cfg = engine.cfg
+    n_symbols = samples.shape[1]
+    for j in range(n_symbols):
+        if j >= n_symbols - cfg.tail_len:
+            kind, known = STEP_TAIL, cfg.known[KNOWN_TAIL_BASE + j - (n_symbols - cfg.tail_len)]
+        elif j < cfg.pre_len:
+            kind, known = STEP_TRAIN, cfg.known[j]
+        else:
+            kind, known = STEP_DATA, 0
+        if engine.arith.exact:
+            engine.step(samples[:, j].real.astype(np.int64), samples[:, j].imag.astype(np.int64),
+                        kind, known)
+        else:
+            engine.step(samples[:, j].real, samples[:, j].imag, kind, known)
+        if keep_trace is not None:
+            keep_trace(engine, j)
+    end = n_symbols - cfg.tail_len
+    out = []
+    first = cfg.pre_len
+    while first < end:
+        last = min(first + BLOCK_LEN - 1, end - 1)
+        start = min(last + cfg.tb_depth, n_symbols - 1)
+        out.append(engine.traceback(start, first, engine.best_state[start])[:, : last - first + 1])
+        first += BLOCK_LEN
+    return np.concatenate(out, axis=1) if out else np.zeros((engine.batch, 0), dtype=np.int64)

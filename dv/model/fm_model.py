@@ -1,0 +1,1051 @@
+"""Bit-exact transaction-level model of Fennimore-MLSE.
+
+The recursion runs on a batch of bursts that share one configuration, vectorized over
+bursts and survivors. FmModel wraps it with the registers, the configuration life cycle,
+burst control and the output beats, and is what the case generator drives.
+"""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field, replace
+import numpy as np
+
+# Fixed-point formats
+MET_BITS = 18
+MET_MOD = 1 << MET_BITS
+MET_HALF = 1 << (MET_BITS - 1)
+BM_MAX = 4095
+DELTA_MAX = 4095
+PHASE_MOD = 1 << 24
+LLR_MAX = 31
+BLOCK_LEN = 32
+KNOWN_TAIL_BASE = 64
+STATUS_BEATS = 3
+
+# Register map
+REG_ID = 0x000
+REG_BUILD0 = 0x004
+REG_BUILD1 = 0x008
+REG_GLB_ERR = 0x00C
+REG_GLB_IRQ_EN = 0x010
+REG_DROP_COUNT = 0x014
+CTX_BASE = 0x1000
+CTX_SPAN = 0x400
+ID_VALUE = 0x464D4C01
+
+CTRL = 0x000
+STATUS = 0x004
+ERR = 0x008
+TRELLIS = 0x010
+EST = 0x014
+MU = 0x018
+PHASE = 0x01C
+FF = 0x020
+BURST = 0x024
+OUTPUT = 0x028
+POOL = 0x02C
+INIT_PHASE = 0x030
+INIT_FREQ = 0x034
+INIT_TAPS = 0x040
+KNOWN = 0x080
+SUBSET = 0x100
+BURSTS = 0x200
+SYMBOLS = 0x204
+DROPPED = 0x208
+SATURATION = 0x20C
+LAST_METRIC = 0x210
+LAST_FLAGS = 0x214
+SAVED_PHASE = 0x280
+SAVED_FREQ = 0x284
+SAVED_TAPS = 0x288
+
+CTRL_ENABLE = 1 << 0
+CTRL_RESET = 1 << 1
+CTRL_COMMIT = 1 << 2
+
+# Context ERR bits
+ERR_REFUSED = 1 << 0
+ERR_FROZEN_WRITE = 1 << 1
+ERR_SHORT = 1 << 2
+ERR_ODD = 1 << 3
+ERR_ABORTED = 1 << 4
+ERR_SATURATION = 1 << 5
+ERR_DROPPED = 1 << 6
+
+# GLB_ERR bits
+GLB_REFUSED = 1 << 0
+GLB_DROPPED = 1 << 1
+GLB_BURST = 1 << 2
+GLB_ABORT = 1 << 3
+GLB_SATURATION = 1 << 4
+GLB_FROZEN_WRITE = 1 << 5
+
+# Build check reasons, STATUS bits 15:8
+REASON_TRELLIS = 1 << 8
+REASON_TAPS = 1 << 9
+REASON_ESTIMATOR = 1 << 10
+REASON_FILTER = 1 << 11
+REASON_BURST = 1 << 12
+REASON_TABLE = 1 << 13
+REASON_POOL = 1 << 14
+REASON_RELEASE = 1 << 15
+
+EST_FIXED, EST_LMS, EST_RLS = 0, 1, 2
+FF_BYPASS, FF_SURVIVOR, FF_SHARED = 0, 1, 2
+STEP_TRAIN, STEP_DATA, STEP_TAIL = 1, 2, 3
+
+OKAY, SLVERR = 0, 2
+
+
+@dataclass(frozen=True)
+class Build:
+    name: str
+    states: int
+    m_log_max: int
+    taps: int
+    ff_taps: int
+    contexts: int
+    lanes: int
+    g_max: int
+    rls: bool
+    pool_rows: int
+    table: int
+    queue: int
+    tail_labels: int
+
+    @property
+    def lanes_log(self) -> int:
+        return self.lanes.bit_length() - 1
+
+    @property
+    def gmax_log(self) -> int:
+        return self.g_max.bit_length() - 1
+
+    @property
+    def n_max(self) -> int:
+        return self.states.bit_length() - 1
+
+    @property
+    def build0(self) -> int:
+        return self.states | (self.contexts << 16) | (self.lanes << 24)
+
+    @property
+    def build1(self) -> int:
+        return (self.taps & 0xF) | (self.ff_taps << 4) | ((1 << self.m_log_max) << 16) \
+            | (int(self.rls) << 24)
+
+
+LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7)
+SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3)
+BUILDS = {"large": LARGE, "small": SMALL}
+
+
+# Integer helpers
+def rnd(x, s):
+    """floor((x + 2^(s-1)) / 2^s) on ints or int64 arrays"""
+    return (x + (1 << (s - 1))) >> s
+
+
+def sat(x, width):
+    return np.minimum(np.maximum(x, -(1 << (width - 1))), (1 << (width - 1)) - 1)
+
+
+def signed(value: int, width: int) -> int:
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+# Constellations, Ungerboeck labels
+def point(m_log: int, label: int) -> tuple[int, int]:
+    label &= 0xF
+    if m_log == 1:
+        return (-24 if label & 1 else 24, 0)
+    if m_log == 2:
+        low = label & 3
+        return (17 if low in (0, 3) else -17, -17 if low & 2 else 17)
+    if m_log == 3:
+        return [(24, 0), (17, 17), (0, 24), (-17, 17), (-24, 0), (-17, -17), (0, -24),
+                (17, -17)][label & 7]
+    bit = [(label >> i) & 1 for i in range(4)]
+    i_idx = 2 * bit[3] + bit[1]
+    q_idx = 2 * (bit[2] ^ bit[3]) + (bit[0] ^ bit[1])
+    return (8 * (2 * i_idx - 3), 8 * (2 * q_idx - 3))
+
+
+POINT_RE = np.zeros((5, 16), dtype=np.int64)
+POINT_IM = np.zeros((5, 16), dtype=np.int64)
+for _m in range(1, 5):
+    for _l in range(16):
+        POINT_RE[_m, _l], POINT_IM[_m, _l] = point(_m, _l)
+
+_TRIG = np.arange(1024)
+COS = np.floor(16384 * np.cos(2 * np.pi * _TRIG / 1024) + 0.5).astype(np.int64)
+SIN = np.floor(16384 * np.sin(2 * np.pi * _TRIG / 1024) + 0.5).astype(np.int64)
+
+
+# Per-context configuration, one field per register field
+@dataclass
+class ContextConfig:
+    m_log: int = 2
+    n: int = 4
+    k: int = 2
+    z: int = 2
+    nu: int = 0
+    l: int = 2
+    init_state: int = 0
+    est: int = EST_LMS
+    bm_shift: int = 4
+    blind: bool = False
+    from_saved: bool = False
+    forget: int = 0
+    mu: int = 0
+    ff_mu: int = 0
+    g1: int = 0
+    g2: int = 0
+    ff_mode: int = FF_BYPASS
+    ff_taps: int = 0
+    ff_base: int = 0
+    pre_len: int = 0
+    tail_len: int = 0
+    tb_depth: int = 32
+    sova_win: int = 0
+    lock_thr: int = 0
+    slot_base: int = 0
+    rls_base: int = 0
+    init_phase: int = 0
+    init_freq: int = 0
+    init_taps: list = field(default_factory=lambda: [(8192, 0)] + [(0, 0)] * 7)
+    known: list = field(default_factory=lambda: [0] * 80)
+    subset: list = field(default_factory=lambda: [0] * 256)
+
+    @property
+    def states(self) -> int:
+        return 1 << self.n
+
+    def copy(self) -> "ContextConfig":
+        return replace(self, init_taps=list(self.init_taps), known=list(self.known),
+                       subset=list(self.subset))
+
+    def words(self) -> list[tuple[int, int]]:
+        """Register writes (offset, value) that load this configuration"""
+        out = [
+            (TRELLIS, (self.m_log & 7) | (self.n & 0xF) << 4 | (self.k & 7) << 8
+             | (self.z & 7) << 12 | (self.nu & 0xF) << 16 | (self.l & 7) << 20
+             | (self.init_state & 0xFF) << 24),
+            (EST, (self.est & 3) | (self.bm_shift & 0xF) << 4 | int(self.blind) << 8
+             | int(self.from_saved) << 9 | (self.forget & 0xFFFF) << 16),
+            (MU, (self.mu & 0xFFFF) | (self.ff_mu & 0xFFFF) << 16),
+            (PHASE, (self.g1 & 0xFFFF) | (self.g2 & 0xFFFF) << 16),
+            (FF, (self.ff_mode & 3) | (self.ff_taps & 0x1F) << 4 | (self.ff_base & 0x3F) << 16),
+            (BURST, (self.pre_len & 0x7F) | (self.tail_len & 0x1F) << 8
+             | (self.tb_depth & 0x7F) << 16 | (self.sova_win & 0x7F) << 24),
+            (OUTPUT, self.lock_thr & 0xFFF),
+            (POOL, (self.slot_base & 0x1FF) | (self.rls_base & 0xFF) << 16),
+            (INIT_PHASE, self.init_phase & 0xFFFFFF),
+            (INIT_FREQ, self.init_freq & 0xFFFFFF),
+        ]
+        for i, (re, im) in enumerate(self.init_taps):
+            out.append((INIT_TAPS + 4 * i, (re & 0xFFFF) | (im & 0xFFFF) << 16))
+        out += pack_labels(KNOWN, self.known)
+        if self.nu > 0:
+            out += pack_labels(SUBSET, self.subset[: max(8, (1 << self.nu) << self.k)])
+        return out
+
+    @classmethod
+    def from_words(cls, words: dict[int, int]) -> "ContextConfig":
+        def get(offset):
+            return words.get(offset, 0)
+
+        trellis, est, burst = get(TRELLIS), get(EST), get(BURST)
+        return cls(
+            m_log=trellis & 7, n=(trellis >> 4) & 0xF, k=(trellis >> 8) & 7,
+            z=(trellis >> 12) & 7, nu=(trellis >> 16) & 0xF, l=(trellis >> 20) & 7,
+            init_state=(trellis >> 24) & 0xFF,
+            est=est & 3, bm_shift=(est >> 4) & 0xF, blind=bool((est >> 8) & 1),
+            from_saved=bool((est >> 9) & 1), forget=(est >> 16) & 0xFFFF,
+            mu=get(MU) & 0xFFFF, ff_mu=(get(MU) >> 16) & 0xFFFF,
+            g1=get(PHASE) & 0xFFFF, g2=(get(PHASE) >> 16) & 0xFFFF,
+            ff_mode=get(FF) & 3, ff_taps=(get(FF) >> 4) & 0x1F, ff_base=(get(FF) >> 16) & 0x3F,
+            pre_len=burst & 0x7F, tail_len=(burst >> 8) & 0x1F, tb_depth=(burst >> 16) & 0x7F,
+            sova_win=(burst >> 24) & 0x7F, lock_thr=get(OUTPUT) & 0xFFF,
+            slot_base=get(POOL) & 0x1FF, rls_base=(get(POOL) >> 16) & 0xFF,
+            init_phase=get(INIT_PHASE) & 0xFFFFFF,
+            init_freq=signed(get(INIT_FREQ), 24),
+            init_taps=[(signed(get(INIT_TAPS + 4 * i), 16), signed(get(INIT_TAPS + 4 * i) >> 16, 16))
+                       for i in range(8)],
+            known=unpack_labels(words, KNOWN, 80),
+            subset=unpack_labels(words, SUBSET, 256),
+        )
+
+
+def pack_labels(base: int, labels: list[int]) -> list[tuple[int, int]]:
+    out = []
+    for word in range((len(labels) + 7) // 8):
+        value = 0
+        for j, label in enumerate(labels[8 * word: 8 * word + 8]):
+            value |= (label & 0xF) << (4 * j)
+        out.append((base + 4 * word, value))
+    return out
+
+
+def unpack_labels(words: dict[int, int], base: int, count: int) -> list[int]:
+    return [(words.get(base + 4 * (j // 8), 0) >> (4 * (j % 8))) & 0xF for j in range(count)]
+
+
+# Register field masks of the pending copy, for storage and readback
+PENDING_MASKS = {
+    TRELLIS: 0xFF7F77F7, EST: 0xFFFF03F3, MU: 0xFFFFFFFF, PHASE: 0xFFFFFFFF,
+    FF: 0x003F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00000FFF, POOL: 0x00FF01FF,
+    INIT_PHASE: 0x00FFFFFF, INIT_FREQ: 0x00FFFFFF,
+}
+for _i in range(8):
+    PENDING_MASKS[INIT_TAPS + 4 * _i] = 0xFFFFFFFF
+for _i in range(10):
+    PENDING_MASKS[KNOWN + 4 * _i] = 0xFFFFFFFF
+for _i in range(32):
+    PENDING_MASKS[SUBSET + 4 * _i] = 0xFFFFFFFF
+
+
+# Step geometry, as fm_geometry in the package
+def geometry_g_log(cfg: ContextConfig, build: Build) -> int:
+    n, k = cfg.n, cfg.k
+    up_log = k + cfg.m_log - cfg.z
+    if up_log > build.lanes_log:
+        return 0
+    g_log = min(build.lanes_log - up_log, build.gmax_log, n)
+    if k < g_log < n and n < 2 * k + (g_log - k):
+        g_log = k
+    return g_log
+
+
+def pool_rows(cfg: ContextConfig, build: Build) -> range:
+    return range(cfg.slot_base, cfg.slot_base + (1 << (cfg.n - geometry_g_log(cfg, build))))
+
+
+def build_check(cfg: ContextConfig, build: Build) -> int:
+    """Reasons of the build check without the pool overlap, as STATUS bits 15:8"""
+    reasons = 0
+    trellis_ok = not (
+        cfg.m_log == 0 or cfg.m_log > build.m_log_max or cfg.n > build.n_max
+        or cfg.k == 0 or cfg.k > min(cfg.n, 4) or cfg.z > cfg.m_log or cfg.nu > cfg.n
+        or (cfg.nu == 0 and cfg.z != cfg.k))
+    if not trellis_ok:
+        reasons |= REASON_TRELLIS
+    if cfg.l + 1 > build.taps:
+        reasons |= REASON_TAPS
+    if cfg.est == 3 or (cfg.est == EST_RLS and (not build.rls or cfg.l + 1 > 4 or cfg.n > 6)):
+        reasons |= REASON_ESTIMATOR
+    if cfg.ff_mode == 3 or cfg.ff_taps > build.ff_taps or (cfg.ff_mode == FF_SURVIVOR and cfg.n > 4):
+        reasons |= REASON_FILTER
+    if cfg.pre_len > 64 or cfg.tail_len > 16 or cfg.tb_depth == 0 or cfg.tb_depth > 64 \
+            or cfg.sova_win > 64:
+        reasons |= REASON_BURST
+    if (1 << cfg.nu) << cfg.k > build.table:
+        reasons |= REASON_TABLE
+    if trellis_ok and pool_rows(cfg, build).stop > build.pool_rows:
+        reasons |= REASON_POOL
+    if cfg.est == EST_RLS or cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) or cfg.sova_win > 0:
+        reasons |= REASON_RELEASE
+    return reasons
+
+
+# Arithmetic of the bit-exact model; fm_float.FloatArith mirrors it without rounding
+class IntArith:
+    exact = True
+    dtype = np.int64
+
+    def rotate(self, r_re, r_im, theta):
+        idx = ((theta + (1 << 13)) >> 14) & 1023
+        c, s = COS[idx], SIN[idx]
+        return rnd(r_re * c + r_im * s, 12), rnd(r_im * c - r_re * s, 12)
+
+    def error(self, y, isi, f0a):
+        return sat(rnd(y * 2048 - isi - f0a, 11), 16)
+
+    def branch_metric(self, e_re, e_im, bm_shift):
+        return np.minimum(BM_MAX, (e_re * e_re + e_im * e_im) >> bm_shift)
+
+    def tap_step(self, f, mu, prod):
+        raw = f + rnd(mu * prod, 14)
+        out = sat(raw, 16)
+        return out, out != raw
+
+    def detector(self, y_re, y_im, s_re, s_im):
+        return sat(rnd(y_im * s_re - y_re * s_im, 6), 16)
+
+    def phase_step(self, theta, omega, phi, g1, g2):
+        theta_new = (theta + omega + rnd(g1 * phi, 2)) % PHASE_MOD
+        omega_new = sat(omega + rnd(g2 * phi, 10), 24)
+        return theta_new, omega_new
+
+    def add_metric(self, metric, bm):
+        return (metric + bm) % MET_MOD
+
+    def relative(self, value, ref):
+        return ((value - ref + MET_HALF) % MET_MOD) - MET_HALF
+
+    def delta(self, c_ru, c_win):
+        return np.minimum(DELTA_MAX, (c_ru - c_win) % MET_MOD)
+
+
+INT_ARITH = IntArith()
+
+
+class Engine:
+    """Survivor state of a batch of bursts with one configuration, and its history"""
+
+    def __init__(self, build: Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
+                 init_omega, arith=INT_ARITH, check_modulo=False):
+        self.build, self.cfg, self.batch, self.arith = build, cfg, batch, arith
+        self.check_modulo = check_modulo and arith.exact
+        n, k = cfg.n, cfg.k
+        self.S, self.U, self.P = 1 << n, 1 << k, 1 << (cfg.m_log - cfg.z)
+        self.T = build.taps
+        self.tail_mask = (1 << (4 * build.tail_labels)) - 1
+        S, U, P = self.S, self.U, self.P
+        dtype = arith.dtype
+
+        # Candidate labels per source, branch label and parallel index
+        src = np.arange(S)
+        x = np.arange(U)
+        if cfg.nu == 0:
+            subset = np.broadcast_to(x, (S, U))
+        else:
+            table = np.array(cfg.subset[:256], dtype=np.int64)
+            code = src & ((1 << cfg.nu) - 1)
+            subset = table[(code[:, None] * U + x[None, :]) % 256]
+        par = np.arange(P)
+        zmask = (1 << cfg.z) - 1
+        labels = ((subset[:, :, None] & zmask) | (par[None, None, :] << cfg.z)) & 0xF
+        self.cand_label = labels.reshape(S, U * P)
+        self.cand_x = np.repeat(x, P)[None, :].repeat(S, axis=0)
+        self.cand_re = POINT_RE[cfg.m_log, self.cand_label].astype(dtype)
+        self.cand_im = POINT_IM[cfg.m_log, self.cand_label].astype(dtype)
+        self.point_re = POINT_RE[cfg.m_log].astype(dtype)
+        self.point_im = POINT_IM[cfg.m_log].astype(dtype)
+        self.branch_base = (np.arange(S * U) * P).reshape(S, U)
+        self.tail_shift = 4 * np.arange(build.tail_labels)
+
+        dest = np.arange(S)
+        y = np.arange(U)
+        self.preds = (dest[:, None] >> k) | (y[None, :] << (n - k))
+        self.preds_flat = self.preds.reshape(-1)
+        self.dest_x = dest & (U - 1)
+        self.dest_index = dest[None, :]
+        self.pred_x = np.broadcast_to(self.dest_x[:, None], (S, U))
+
+        # INIT values in every slot
+        B = batch
+        self.metric = np.zeros((B, S), dtype=dtype)
+        self.metric_abs = np.zeros((B, S), dtype=np.int64)
+        if cfg.blind:
+            self.valid = np.ones((B, S), dtype=bool)
+        else:
+            self.valid = np.zeros((B, S), dtype=bool)
+            self.valid[:, cfg.init_state & (S - 1)] = True
+        self.tail = np.zeros((B, S), dtype=np.int64)
+        taps = np.asarray(init_taps)
+        taps = np.broadcast_to(taps, (B, self.T, 2))
+        self.f_re = np.repeat(taps[:, None, :, 0], S, axis=1).astype(dtype)
+        self.f_im = np.repeat(taps[:, None, :, 1], S, axis=1).astype(dtype)
+        self.theta = np.repeat(np.broadcast_to(np.asarray(init_theta, dtype=dtype), (B,))[:, None],
+                               S, axis=1).copy()
+        self.omega = np.repeat(np.broadcast_to(np.asarray(init_omega, dtype=dtype), (B,))[:, None],
+                               S, axis=1).copy()
+        self.init_best = int(cfg.init_state & (S - 1)) if not cfg.blind else 0
+
+        # History per step
+        self.hist_win = []
+        self.hist_label = []
+        self.hist_ru = []
+        self.hist_delta = []
+        self.hist_delta_p = []
+        self.best_state = []
+        self.best_metric = []
+        self.saturation = np.zeros(B, dtype=np.int64)
+
+    def step(self, r_re, r_im, kind: int, known: int):
+        A, cfg = self.arith, self.cfg
+        S, U, P, L = self.S, self.U, self.P, cfg.l
+        B = self.batch
+        r_re = np.broadcast_to(np.asarray(r_re, dtype=A.dtype), (B,))[:, None]
+        r_im = np.broadcast_to(np.asarray(r_im, dtype=A.dtype), (B,))[:, None]
+
+        # Rotation by each source's own phase
+        y_re, y_im = A.rotate(r_re, r_im, self.theta)
+
+        # Residual ISI from the source tail
+        if L > 0:
+            hist = (self.tail[:, :, None] >> self.tail_shift[:L]) & 0xF
+            a_re, a_im = self.point_re[hist], self.point_im[hist]
+            f_re, f_im = self.f_re[:, :, 1:L + 1], self.f_im[:, :, 1:L + 1]
+            isi_re = (f_re * a_re - f_im * a_im).sum(axis=2)
+            isi_im = (f_re * a_im + f_im * a_re).sum(axis=2)
+        else:
+            isi_re = isi_im = np.zeros((B, S), dtype=A.dtype)
+
+        # Candidate errors and metrics, shape (B, S, U * P)
+        f0_re = self.f_re[:, :, 0:1]
+        f0_im = self.f_im[:, :, 0:1]
+        e_re = A.error(y_re[:, :, None], isi_re[:, :, None], f0_re * self.cand_re - f0_im * self.cand_im)
+        e_im = A.error(y_im[:, :, None], isi_im[:, :, None], f0_re * self.cand_im + f0_im * self.cand_re)
+        bm = A.branch_metric(e_re, e_im, cfg.bm_shift)
+
+        if kind == STEP_TRAIN:
+            allowed = self.cand_label == known
+        elif kind == STEP_TAIL:
+            allowed = self.cand_x == known
+        else:
+            allowed = None
+
+        # Subset minimum: allowed first, then bm, then p
+        big = np.inf if not A.exact else (1 << 40)
+        if P == 1:
+            br_bm, br_e_re, br_e_im = bm, e_re, e_im
+            br_label = np.broadcast_to(self.cand_label, bm.shape)
+            br_allowed = np.ones((S, U), dtype=bool) if allowed is None else allowed
+            br_bm2 = np.full(bm.shape, BM_MAX, dtype=A.dtype)
+        else:
+            bm4 = bm.reshape(B, S, U, P)
+            if allowed is None:
+                bm_allowed = bm4
+                br_allowed = np.ones((S, U), dtype=bool)
+                pick = np.argmin(bm4, axis=3)
+            else:
+                allowed4 = allowed.reshape(S, U, P)
+                bm_allowed = np.where(allowed4, bm4, big)
+                br_allowed = allowed4.any(axis=2)
+                pick = np.where(br_allowed, np.argmin(bm_allowed, axis=3), np.argmin(bm4, axis=3))
+            flat = (self.branch_base + pick).reshape(B, S * U)
+            rows = np.arange(B)[:, None]
+            br_bm = bm.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
+            br_e_re = e_re.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
+            br_e_im = e_im.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
+            br_label = self.cand_label.reshape(S * U * P)[flat].reshape(B, S, U)
+            second = np.partition(bm_allowed, 1, axis=3)[..., 1]
+            br_bm2 = np.where(second >= big, BM_MAX, second)
+
+        # Add, compare, select
+        preds, xs = self.preds, self.pred_x
+        c_bm = br_bm[:, preds, xs]
+        c_valid = self.valid[:, preds] & br_allowed[preds, xs]
+        cand = A.add_metric(self.metric[:, preds], c_bm)
+        if U == 1:
+            win = np.zeros((B, S), dtype=np.int64)
+            n_valid = c_valid[:, :, 0].astype(np.int64)
+            y_ru = win
+            c_win = cand[:, :, 0]
+            delta = np.full((B, S), DELTA_MAX, dtype=A.dtype)
+        else:
+            first_valid = np.argmax(c_valid, axis=2)
+            ref = np.take_along_axis(cand, first_valid[..., None], axis=2)
+            rel_valid = np.where(c_valid, A.relative(cand, ref), big)
+            order = np.argsort(rel_valid, axis=2, kind="stable")
+            win = order[:, :, 0]
+            n_valid = c_valid.sum(axis=2)
+            has_ru = n_valid >= 2
+            y_ru = np.where(has_ru, order[:, :, 1], np.where(win == 0, 1, 0))
+            c_win = np.take_along_axis(cand, win[..., None], axis=2)[..., 0]
+            c_ru = np.take_along_axis(cand, y_ru[..., None], axis=2)[..., 0]
+            delta = np.where(has_ru, A.delta(c_ru, c_win), DELTA_MAX)
+        new_valid = n_valid > 0
+
+        if self.check_modulo:
+            self._check_modulo(c_bm, c_valid, win, new_valid)
+
+        # Winner's branch per destination
+        bidx = np.arange(B)[:, None]
+        src = self.preds_flat[self.dest_index * U + win]
+        w_x = self.dest_x[None, :]
+        w_label = br_label[bidx, src, w_x]
+        w_e_re = br_e_re[bidx, src, w_x]
+        w_e_im = br_e_im[bidx, src, w_x]
+        delta_p = br_bm2[bidx, src, w_x] - br_bm[bidx, src, w_x]
+
+        # Best state
+        best_state, best_metric = self._best(c_win, new_valid)
+
+        # Survivor update, copy-on-select
+        tail_src = self.tail[bidx, src]
+        f_re = self.f_re[bidx, src]
+        f_im = self.f_im[bidx, src]
+        if cfg.est == EST_LMS:
+            reg = np.empty((B, S, L + 1), dtype=np.int64)
+            reg[:, :, 0] = w_label
+            if L > 0:
+                reg[:, :, 1:] = (tail_src[:, :, None] >> self.tail_shift[:L]) & 0xF
+            a_re, a_im = self.point_re[reg], self.point_im[reg]
+            prod_re = w_e_re[:, :, None] * a_re + w_e_im[:, :, None] * a_im
+            prod_im = w_e_im[:, :, None] * a_re - w_e_re[:, :, None] * a_im
+            new_re, sat_re = A.tap_step(f_re[:, :, :L + 1], cfg.mu, prod_re)
+            new_im, sat_im = A.tap_step(f_im[:, :, :L + 1], cfg.mu, prod_im)
+            f_re[:, :, :L + 1] = new_re
+            f_im[:, :, :L + 1] = new_im
+            self.saturation += (sat_re | sat_im).any(axis=2).sum(axis=1)
+        yw_re, yw_im = y_re[bidx, src], y_im[bidx, src]
+        phi = A.detector(yw_re, yw_im, yw_re - w_e_re, yw_im - w_e_im)
+        theta, omega = A.phase_step(self.theta[bidx, src], self.omega[bidx, src], phi, cfg.g1, cfg.g2)
+
+        self.tail = ((tail_src << 4) | w_label) & self.tail_mask
+        self.f_re, self.f_im = f_re, f_im
+        self.theta, self.omega = theta, omega
+        self.metric = c_win
+        self.valid = new_valid
+
+        self.hist_win.append(win.astype(np.int8))
+        self.hist_label.append(w_label.astype(np.int8))
+        self.hist_ru.append(y_ru.astype(np.int8))
+        self.hist_delta.append(delta)
+        self.hist_delta_p.append(delta_p)
+        self.best_state.append(best_state)
+        self.best_metric.append(best_metric)
+
+    def _best(self, metric, valid):
+        A = self.arith
+        big = np.inf if not A.exact else (1 << 40)
+        first = np.argmax(valid, axis=1)
+        ref = np.take_along_axis(metric, first[:, None], axis=1)
+        rel = np.where(valid, A.relative(metric, ref), big)
+        best = np.where(valid.any(axis=1), np.argmin(rel, axis=1), 0)
+        return best, np.take_along_axis(metric, best[:, None], axis=1)[:, 0]
+
+    def _check_modulo(self, c_bm, c_valid, win, new_valid):
+        """Shadow metrics without the modulo: the spread rule holds and decisions agree"""
+        absolute = self.metric_abs[:, self.preds] + c_bm
+        big = np.iinfo(np.int64).max
+        masked = np.where(c_valid, absolute, big)
+        win_abs = np.argmin(masked, axis=2)
+        if np.any((win_abs != win) & new_valid):
+            raise AssertionError("modulo compare disagrees with the absolute metric")
+        lo = masked.min(axis=2)
+        hi = np.where(c_valid, absolute, -1).max(axis=2)
+        if np.any(new_valid & (hi - lo >= MET_HALF)):
+            raise AssertionError("candidate spread reached half the modulo range")
+        self.metric_abs = np.take_along_axis(absolute, win_abs[..., None], axis=2)[..., 0]
+
+    @property
+    def steps(self) -> int:
+        return len(self.hist_win)
+
+    def survivor(self, b: int, state: int):
+        """Taps, theta, omega and metric of one survivor"""
+        taps = [(int(self.f_re[b, state, i]), int(self.f_im[b, state, i])) for i in range(self.T)]
+        return taps, int(self.theta[b, state]), int(self.omega[b, state]), int(self.metric[b, state])
+
+    def traceback(self, start_step: int, stop_step: int, start_state):
+        """Labels of steps stop_step .. start_step on the path from start_state"""
+        state = np.asarray(start_state, dtype=np.int64).copy()
+        bidx = np.arange(self.batch)
+        labels = np.zeros((self.batch, start_step - stop_step + 1), dtype=np.int64)
+        for j in range(start_step, stop_step - 1, -1):
+            labels[:, j - stop_step] = self.hist_label[j][bidx, state]
+            y = self.hist_win[j][bidx, state].astype(np.int64)
+            state = (state >> self.cfg.k) | (y << (self.cfg.n - self.cfg.k))
+        return labels
+
+
+def data_beat(label: int, m_log: int) -> int:
+    value = label & 0xF
+    for bit in range(m_log):
+        llr = -LLR_MAX if (label >> bit) & 1 else LLR_MAX
+        value |= (llr & 0x3F) << (4 + 6 * bit)
+    return value
+
+
+class BurstRunner:
+    """One burst of one context from INIT to FINAL"""
+
+    def __init__(self, build: Build, cfg: ContextConfig, init_taps, init_theta, init_omega):
+        self.build, self.cfg = build, cfg
+        self.init_taps = [tuple(t) for t in init_taps]
+        self.init_theta, self.init_omega = init_theta, init_omega
+        self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega)
+        self.samples: list[tuple[int, int]] = []
+        self.tlast = False
+        self.n_symbols = None
+        self.next_block = 0
+        self.pre_tail_metric = 0
+        self.beats: list[tuple[int, int, int]] = []
+        self.done = False
+        self.status = None
+
+    def add(self, sample: tuple[int, int], tlast: bool):
+        self.samples.append(sample)
+        if tlast:
+            self.tlast = True
+            self.n_symbols = len(self.samples) // 2
+        self.advance()
+
+    @property
+    def queued(self) -> int:
+        return len(self.samples) - 2 * self.engine.steps
+
+    def step_kind(self, j: int) -> tuple[int, int]:
+        cfg = self.cfg
+        if self.n_symbols is not None and j >= self.n_symbols - cfg.tail_len:
+            return STEP_TAIL, cfg.known[KNOWN_TAIL_BASE + j - (self.n_symbols - cfg.tail_len)]
+        if j < cfg.pre_len:
+            return STEP_TRAIN, cfg.known[j]
+        return STEP_DATA, 0
+
+    def advance(self):
+        cfg = self.cfg
+        if self.tlast:
+            if self.n_symbols < cfg.pre_len + cfg.tail_len + 1:
+                self.finish(short=True)
+                return
+            limit = self.n_symbols
+        else:
+            limit = len(self.samples) // 2 - cfg.tail_len
+        while self.engine.steps < limit:
+            j = self.engine.steps
+            kind, known = self.step_kind(j)
+            re, im = self.samples[2 * j]
+            self.engine.step(re, im, kind, known)
+            if kind != STEP_TAIL:
+                self.pre_tail_metric = int(self.engine.best_metric[-1][0])
+            self.emit_blocks()
+        if self.tlast:
+            self.finish()
+
+    def emit_blocks(self):
+        cfg = self.cfg
+        done = self.engine.steps - 1
+        end = None if self.n_symbols is None else self.n_symbols - cfg.tail_len
+        while True:
+            first = cfg.pre_len + BLOCK_LEN * self.next_block
+            if end is not None and first >= end:
+                return
+            last = first + BLOCK_LEN - 1
+            if end is not None:
+                last = min(last, end - 1)
+                start = min(last + cfg.tb_depth, self.n_symbols - 1)
+            else:
+                start = last + cfg.tb_depth
+            if start > done:
+                return
+            labels = self.engine.traceback(start, first, self.engine.best_state[start])[0]
+            for label in labels[: last - first + 1]:
+                self.beats.append((data_beat(int(label), cfg.m_log), 0, 0))
+            self.next_block += 1
+
+    def finish(self, short=False, aborted=False):
+        cfg, build = self.cfg, self.build
+        odd = self.tlast and len(self.samples) % 2 == 1
+        if short or self.engine.steps == 0:
+            taps, theta, omega, metric = self.init_taps, self.init_theta, self.init_omega, 0
+            lock = False
+        else:
+            best = int(self.engine.best_state[-1][0])
+            taps, theta, omega, metric = self.engine.survivor(0, best)
+            diff = signed(metric - self.pre_tail_metric, MET_BITS)
+            lock = cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
+        saturated = int(self.engine.saturation[0]) > 0
+        word0 = (metric & (MET_MOD - 1)) | int(lock) << 24 | int(short) << 25 | int(odd) << 26 \
+            | int(aborted) << 27 | int(saturated) << 28
+        status = [word0, theta & 0xFFFFFF, omega & 0xFFFFFFFF]
+        status += [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in taps[: build.taps]]
+        for i, word in enumerate(status):
+            self.beats.append((word, 1, int(i == len(status) - 1)))
+        self.status = dict(metric=metric, lock=lock, short=short, odd=odd, aborted=aborted,
+                           saturated=saturated, saturation_events=int(self.engine.saturation[0]),
+                           taps=list(taps), theta=theta, omega=omega, word0=word0)
+        self.done = True
+
+
+class Context:
+    def __init__(self, build: Build, index: int):
+        self.build, self.index = build, index
+        self.pending: dict[int, int] = {}
+        self.frozen: ContextConfig | None = None
+        self.active: ContextConfig | None = None
+        self.enabled = False
+        self.err = 0
+        self.reasons = 0
+        self.bursts = 0
+        self.symbols = 0
+        self.dropped = 0
+        self.saturation = 0
+        self.last_metric = 0
+        self.last_flags = 0
+        self.saved = None
+        self.input_mid_burst = False
+        self.dropping = False
+        self.runner: BurstRunner | None = None
+        self.outputs: list[tuple[int, int, int]] = []
+
+
+def sat32(value: int) -> int:
+    return min(value, 0xFFFFFFFF)
+
+
+class FmModel:
+    """Registers, contexts and bursts of one build, driven one transaction at a time"""
+
+    def __init__(self, build: str | Build = "large"):
+        self.build = BUILDS[build] if isinstance(build, str) else build
+        self.reset()
+
+    def reset(self):
+        self.glb_err = 0
+        self.irq_en = 0
+        self.drop_count = 0
+        self.contexts = [Context(self.build, c) for c in range(self.build.contexts)]
+
+    # Outputs
+    def take_outputs(self, ctx: int) -> list[tuple[int, int, int]]:
+        context = self.contexts[ctx]
+        out, context.outputs = context.outputs, []
+        return out
+
+    def irq(self) -> bool:
+        return bool(self.glb_err & self.irq_en)
+
+    # AXI4-Lite
+    def _decode(self, addr: int):
+        if addr < CTX_BASE:
+            return None, addr
+        ctx = (addr - CTX_BASE) // CTX_SPAN
+        if ctx >= self.build.contexts:
+            return -1, 0
+        return ctx, (addr - CTX_BASE) % CTX_SPAN
+
+    def write(self, addr: int, data: int, wstrb: int = 0xF) -> int:
+        addr &= 0xFFFFC
+        ctx, offset = self._decode(addr)
+        if ctx == -1:
+            return SLVERR
+        byte_mask = sum(0xFF << (8 * i) for i in range(4) if (wstrb >> i) & 1)
+        if ctx is None:
+            if offset == REG_GLB_ERR:
+                self.glb_err &= ~(data & byte_mask)
+            elif offset == REG_GLB_IRQ_EN:
+                self.irq_en = (self.irq_en & ~byte_mask | data & byte_mask) & 0x3F
+            return OKAY
+        context = self.contexts[ctx]
+        if offset in PENDING_MASKS:
+            if context.frozen is not None:
+                context.err |= ERR_FROZEN_WRITE
+                self.glb_err |= GLB_FROZEN_WRITE
+                return SLVERR
+            old = context.pending.get(offset, 0)
+            context.pending[offset] = (old & ~byte_mask | data & byte_mask) & PENDING_MASKS[offset]
+            return OKAY
+        if offset == ERR:
+            context.err &= ~(data & byte_mask)
+        elif offset == CTRL:
+            if byte_mask & 0xFF:
+                self._ctrl(ctx, data & 0xFF)
+        return OKAY
+
+    def read(self, addr: int) -> tuple[int, int]:
+        addr &= 0xFFFFC
+        ctx, offset = self._decode(addr)
+        if ctx == -1:
+            return 0, SLVERR
+        if ctx is None:
+            value = {REG_ID: ID_VALUE, REG_BUILD0: self.build.build0, REG_BUILD1: self.build.build1,
+                     REG_GLB_ERR: self.glb_err, REG_GLB_IRQ_EN: self.irq_en,
+                     REG_DROP_COUNT: self.drop_count}.get(offset, 0)
+            return value, OKAY
+        context = self.contexts[ctx]
+        if offset in PENDING_MASKS:
+            return context.pending.get(offset, 0), OKAY
+        saved = context.saved
+        if offset == CTRL:
+            value = int(context.enabled)
+        elif offset == STATUS:
+            value = int(context.frozen is not None) | int(context.active is not None) << 1 \
+                | int(context.runner is not None) << 2 | (context.reasons & 0xFF00)
+        elif offset == ERR:
+            value = context.err
+        elif offset == BURSTS:
+            value = context.bursts
+        elif offset == SYMBOLS:
+            value = context.symbols
+        elif offset == DROPPED:
+            value = context.dropped
+        elif offset == SATURATION:
+            value = context.saturation
+        elif offset == LAST_METRIC:
+            value = context.last_metric
+        elif offset == LAST_FLAGS:
+            value = context.last_flags
+        elif offset == SAVED_PHASE:
+            value = saved[1] if saved else 0
+        elif offset == SAVED_FREQ:
+            value = saved[2] & 0xFFFFFF if saved else 0
+        elif SAVED_TAPS <= offset < SAVED_TAPS + 32:
+            i = (offset - SAVED_TAPS) // 4
+            value = 0
+            if saved and i < self.build.taps:
+                re, im = saved[0][i]
+                value = (re & 0xFFFF) | (im & 0xFFFF) << 16
+        else:
+            value = 0
+        return value, OKAY
+
+    # Configuration life cycle
+    def _ranges_of_others(self, ctx: int) -> set[int]:
+        rows = set()
+        for other in self.contexts:
+            if other.index == ctx:
+                continue
+            if other.enabled and other.active is not None:
+                rows.update(pool_rows(other.active, self.build))
+            if other.frozen is not None:
+                rows.update(pool_rows(other.frozen, self.build))
+        return rows
+
+    def _pool_overlap(self, ctx: int, cfg: ContextConfig) -> bool:
+        return bool(set(pool_rows(cfg, self.build)) & self._ranges_of_others(ctx))
+
+    def _refuse(self, context: Context, reasons: int):
+        context.reasons = reasons
+        context.err |= ERR_REFUSED
+        self.glb_err |= GLB_REFUSED
+
+    def _ctrl(self, ctx: int, value: int):
+        context = self.contexts[ctx]
+        if value & CTRL_COMMIT:
+            cfg = ContextConfig.from_words(context.pending)
+            reasons = build_check(cfg, self.build)
+            if not reasons & REASON_TRELLIS and self._pool_overlap(ctx, cfg):
+                reasons |= REASON_POOL
+            if reasons:
+                self._refuse(context, reasons)
+            else:
+                context.frozen = cfg
+        if value & CTRL_RESET:
+            self._abort(ctx)
+        enable = bool(value & CTRL_ENABLE)
+        if enable and not context.enabled:
+            cfg = context.frozen or context.active
+            if cfg is not None and self._pool_overlap(ctx, cfg):
+                self._refuse(context, REASON_POOL)
+            else:
+                context.enabled = True
+                if context.input_mid_burst:
+                    context.dropping = True
+        elif not enable and context.enabled:
+            context.enabled = False
+            self._abort(ctx)
+
+    def _abort(self, ctx: int):
+        context = self.contexts[ctx]
+        runner = context.runner
+        if runner is None:
+            if context.input_mid_burst:
+                context.dropping = True
+            return
+        context.dropped = sat32(context.dropped + runner.queued)
+        if runner.queued:
+            context.err |= ERR_DROPPED
+        runner.finish(aborted=True)
+        self._close_burst(ctx)
+        if context.input_mid_burst:
+            context.dropping = True
+
+    # Stream input
+    def beat(self, ctx: int, tdata: int, tlast: bool):
+        tlast = bool(tlast)
+        if ctx >= self.build.contexts:
+            self.drop_count = sat32(self.drop_count + 1)
+            self.glb_err |= GLB_DROPPED
+            return
+        context = self.contexts[ctx]
+        context.input_mid_burst = not tlast
+        if context.dropping:
+            context.dropped = sat32(context.dropped + 1)
+            context.err |= ERR_DROPPED
+            if tlast:
+                context.dropping = False
+            return
+        if context.runner is None and (not context.enabled
+                                       or (context.frozen is None and context.active is None)):
+            self.drop_count = sat32(self.drop_count + 1)
+            context.dropped = sat32(context.dropped + 1)
+            context.err |= ERR_DROPPED
+            self.glb_err |= GLB_DROPPED
+            return
+        if context.runner is None:
+            self._init_burst(ctx)
+        sample = (signed(tdata, 12), signed(tdata >> 12, 12))
+        context.runner.add(sample, tlast)
+        self._collect(ctx)
+
+    def _init_burst(self, ctx: int):
+        context = self.contexts[ctx]
+        if context.frozen is not None:
+            context.active, context.frozen = context.frozen, None
+        cfg = context.active
+        if cfg.from_saved and context.saved is not None:
+            taps, theta, omega = context.saved
+        else:
+            taps, theta, omega = cfg.init_taps[: self.build.taps], cfg.init_phase, cfg.init_freq
+        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega)
+
+    def _collect(self, ctx: int):
+        context = self.contexts[ctx]
+        runner = context.runner
+        for beat in runner.beats:
+            context.outputs.append(beat)
+            if beat[1] == 0:
+                context.symbols = sat32(context.symbols + 1)
+        runner.beats = []
+        if runner.done:
+            self._close_burst(ctx)
+
+    def _close_burst(self, ctx: int):
+        context = self.contexts[ctx]
+        runner = context.runner
+        for beat in runner.beats:
+            context.outputs.append(beat)
+            if beat[1] == 0:
+                context.symbols = sat32(context.symbols + 1)
+        runner.beats = []
+        status = runner.status
+        context.bursts = sat32(context.bursts + 1)
+        context.last_metric = status["metric"] & (MET_MOD - 1)
+        context.last_flags = (status["word0"] >> 24) & 0xFF
+        context.saturation = sat32(context.saturation + status["saturation_events"])
+        context.saved = (list(status["taps"]), status["theta"], status["omega"])
+        if status["short"] or status["odd"]:
+            context.err |= ERR_SHORT if status["short"] else 0
+            context.err |= ERR_ODD if status["odd"] else 0
+            self.glb_err |= GLB_BURST
+        if status["aborted"]:
+            context.err |= ERR_ABORTED
+            self.glb_err |= GLB_ABORT
+        if status["saturated"]:
+            context.err |= ERR_SATURATION
+            self.glb_err |= GLB_SATURATION
+        context.runner = None
+
+    # Convenience for scripts and tests
+    def configure(self, ctx: int, cfg: ContextConfig, enable=True) -> list[tuple[int, int, int]]:
+        """Load, commit and enable; returns the (address, data, bresp) writes it made"""
+        base = CTX_BASE + ctx * CTX_SPAN
+        writes = [(base + offset, value) for offset, value in cfg.words()]
+        keep = CTRL_ENABLE if self.contexts[ctx].enabled else 0
+        writes.append((base + CTRL, CTRL_COMMIT | keep))
+        if enable:
+            writes.append((base + CTRL, CTRL_ENABLE))
+        return [(addr, value, self.write(addr, value)) for addr, value in writes]
+
+
+def sample_word(re: int, im: int) -> int:
+    return (int(re) & 0xFFF) | (int(im) & 0xFFF) << 12
+
+
+def run_burst(build: str | Build, cfg: ContextConfig, samples, init=None):
+    """Decode one burst on a fresh context: (data labels, status dict, beats)"""
+    build = BUILDS[build] if isinstance(build, str) else build
+    if init is None:
+        init = (cfg.init_taps[: build.taps], cfg.init_phase, cfg.init_freq)
+    runner = BurstRunner(build, cfg, list(init[0]), init[1], init[2])
+    samples = list(samples)
+    for i, (re, im) in enumerate(samples):
+        runner.add((int(re), int(im)), i == len(samples) - 1)
+    labels = [beat[0] & 0xF for beat in runner.beats if beat[1] == 0]
+    return labels, runner.status, runner.beats, runner.engine

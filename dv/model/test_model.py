@@ -1,0 +1,639 @@
+"""Self-checks of the reference model, the channels and the generated cases."""
+
+from __future__ import annotations
+
+import math
+import sys
+from concurrent.futures import ProcessPoolExecutor
+from pathlib import Path
+
+import numpy as np
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import channels as ch  # noqa: E402
+import gen_cases  # noqa: E402
+from fm_float import decode_batch, float_engine  # noqa: E402
+from fm_model import (COS, CTX_BASE, CTX_SPAN, CTRL, DELTA_MAX, DROPPED, ERR, EST_FIXED,  # noqa: E402
+                      EST_LMS, EST_RLS, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
+                      STEP_DATA, STEP_TAIL, STEP_TRAIN, TRELLIS, BurstRunner, ContextConfig, Engine,
+                      FmModel, build_check, point, rnd, run_burst, sat, signed)
+
+
+# Constellation table of the interface specification, section Constellations
+def test_constellation_points():
+    assert [point(1, l) for l in range(2)] == [(24, 0), (-24, 0)]
+    assert [point(2, l) for l in range(4)] == [(17, 17), (-17, 17), (-17, -17), (17, -17)]
+    assert [point(3, l) for l in range(8)] == [(24, 0), (17, 17), (0, 24), (-17, 17), (-24, 0),
+                                              (-17, -17), (0, -24), (17, -17)]
+    # 16-QAM by the formula, a few labels worked by hand
+    assert point(4, 0b0000) == (-24, -24)
+    assert point(4, 0b0001) == (-24, -8)
+    assert point(4, 0b0010) == (-8, -8)
+    assert point(4, 0b0101) == (-24, 24)
+    assert point(4, 0b1000) == (8, 8)
+    assert point(4, 0b1111) == (24, -24)
+    assert len({point(4, l) for l in range(16)}) == 16
+
+
+@pytest.mark.parametrize("m_log", [2, 3, 4])
+def test_set_partition_distances_grow(m_log):
+    """Every partition level by the low label bits raises the minimum distance"""
+    last = 0
+    for z in range(m_log):
+        worst = math.inf
+        for subset in range(1 << z):
+            pts = [complex(*point(m_log, l)) for l in range(1 << m_log) if l & ((1 << z) - 1) == subset]
+            worst = min(worst, min(abs(a - b) for i, a in enumerate(pts) for b in pts[i + 1:]))
+        assert worst > last
+        last = worst
+
+
+def test_trig_table():
+    assert COS[0] == 16384 and SIN[0] == 0
+    assert SIN[256] == 16384 and COS[512] == -16384 and SIN[768] == -16384
+    assert COS[128] == SIN[128] == 11585
+
+
+def test_rounding_helpers():
+    assert rnd(5, 1) == 3 and rnd(-5, 1) == -2 and rnd(-6, 2) == -1
+    assert int(sat(np.int64(40000), 16)) == 32767 and int(sat(np.int64(-40000), 16)) == -32768
+    assert signed(0xFFF, 12) == -1 and signed(0x7FF, 12) == 2047
+
+
+# Independent scalar step, written straight from the interface specification
+def scalar_step(st, cfg, build, r, kind, known):
+    S, U, P = 1 << cfg.n, 1 << cfg.k, 1 << (cfg.m_log - cfg.z)
+    branch = {}
+    for s in range(S):
+        theta = st["theta"][s]
+        idx = ((theta + (1 << 13)) >> 14) % 1024
+        c, si = int(COS[idx]), int(SIN[idx])
+        yr = (r[0] * c + r[1] * si + 2048) >> 12
+        yi = (r[1] * c - r[0] * si + 2048) >> 12
+        isi = [0, 0]
+        for i in range(1, cfg.l + 1):
+            ar, ai = point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
+            fr, fi = st["taps"][s][i]
+            isi[0] += fr * ar - fi * ai
+            isi[1] += fr * ai + fi * ar
+        for x in range(U):
+            sub = x if cfg.nu == 0 else cfg.subset[(s % (1 << cfg.nu)) * U + x]
+            cands = []
+            for p in range(P):
+                label = (sub & ((1 << cfg.z) - 1)) | (p << cfg.z)
+                ar, ai = point(cfg.m_log, label)
+                fr, fi = st["taps"][s][0]
+                er = max(-32768, min(32767, (yr * 2048 - isi[0] - (fr * ar - fi * ai) + 1024) >> 11))
+                ei = max(-32768, min(32767, (yi * 2048 - isi[1] - (fr * ai + fi * ar) + 1024) >> 11))
+                bm = min(4095, (er * er + ei * ei) >> cfg.bm_shift)
+                if kind == STEP_TRAIN:
+                    ok = label == known
+                elif kind == STEP_TAIL:
+                    ok = x == known
+                else:
+                    ok = True
+                cands.append((not ok, bm, p, label, er, ei, ok))
+            cands.sort()
+            allowed = [cand for cand in cands if cand[6]]
+            bm2 = allowed[1][1] if len(allowed) > 1 else 4095
+            branch[s, x] = dict(bm=cands[0][1], p=cands[0][2], label=cands[0][3], e=(cands[0][4], cands[0][5]),
+                                ok=cands[0][6], bm2=bm2, y=(yr, yi))
+    new = {key: [None] * S for key in st}
+    hist = {}
+    for d in range(S):
+        x = d % U
+        cands = []
+        for y in range(U):
+            pred = (d >> cfg.k) | (y << (cfg.n - cfg.k))
+            b = branch[pred, x]
+            valid = st["valid"][pred] and b["ok"]
+            cands.append(dict(y=y, pred=pred, c=(st["metric"][pred] + b["bm"]) % MET_MOD, valid=valid, b=b))
+        valid = [c for c in cands if c["valid"]]
+
+        def precedes(a, b):
+            return (a["c"] - b["c"]) % MET_MOD >= MET_MOD // 2
+
+        order = []
+        for cand in valid:
+            pos = 0
+            while pos < len(order) and not precedes(cand, order[pos]):
+                pos += 1
+            order.insert(pos, cand)
+        win = order[0] if order else cands[0]
+        if len(order) > 1:
+            ru, delta = order[1], min(4095, (order[1]["c"] - win["c"]) % MET_MOD)
+        else:
+            ru, delta = (cands[1 if win["y"] == 0 else 0] if U > 1 else cands[0]), 4095
+        s, b = win["pred"], win["b"]
+        a = point(cfg.m_log, b["label"])
+        taps = [list(t) for t in st["taps"][s]]
+        if cfg.est == EST_LMS:
+            for i in range(cfg.l + 1):
+                ai = a if i == 0 else point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
+                pr = b["e"][0] * ai[0] + b["e"][1] * ai[1]
+                pi = b["e"][1] * ai[0] - b["e"][0] * ai[1]
+                taps[i][0] = max(-32768, min(32767, taps[i][0] + ((cfg.mu * pr + 8192) >> 14)))
+                taps[i][1] = max(-32768, min(32767, taps[i][1] + ((cfg.mu * pi + 8192) >> 14)))
+        yr, yi = b["y"]
+        sr, si = yr - b["e"][0], yi - b["e"][1]
+        phi = max(-32768, min(32767, (yi * sr - yr * si + 32) >> 6))
+        new["theta"][d] = (st["theta"][s] + st["omega"][s] + ((cfg.g1 * phi + 2) >> 2)) % (1 << 24)
+        new["omega"][d] = max(-(1 << 23), min((1 << 23) - 1, st["omega"][s] + ((cfg.g2 * phi + 512) >> 10)))
+        new["taps"][d] = [tuple(t) for t in taps]
+        new["tail"][d] = ((st["tail"][s] << 4) | b["label"]) & ((1 << (4 * build.tail_labels)) - 1)
+        new["metric"][d] = win["c"]
+        new["valid"][d] = bool(order)
+        hist[d] = dict(y=win["y"], label=b["label"], y_ru=ru["y"], delta=delta, delta_p=b["bm2"] - b["bm"])
+    return new, hist
+
+
+def engine_state(engine):
+    S, T = engine.S, engine.T
+    return dict(
+        theta=[int(v) for v in engine.theta[0]], omega=[int(v) for v in engine.omega[0]],
+        taps=[[(int(engine.f_re[0, s, i]), int(engine.f_im[0, s, i])) for i in range(T)] for s in range(S)],
+        tail=[int(v) for v in engine.tail[0]], metric=[int(v) for v in engine.metric[0]],
+        valid=[bool(v) for v in engine.valid[0]])
+
+
+SCALAR_CONFIGS = [
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=3)),
+    ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=0)),
+    ("large", dict(m_log=2, n=3, k=1, z=1, l=2)),
+    ("large", dict(m_log=4, n=4, k=4, z=4, l=1, bm_shift=2)),
+    ("small", dict(m_log=3, n=3, k=1, z=1, nu=2, l=1)),
+    ("small", dict(m_log=1, n=4, k=1, z=1, l=3, bm_shift=0)),
+]
+
+
+@pytest.mark.parametrize("build_name,fields", SCALAR_CONFIGS)
+def test_engine_matches_scalar_reference(build_name, fields):
+    """The vectorized engine against a plain loop over survivors and candidates, with
+    random survivor states so that every rule is exercised, over TRAIN, DATA and TAIL"""
+    build = {"large": LARGE, "small": SMALL}[build_name]
+    rng = np.random.default_rng(7)
+    cfg = ContextConfig(est=EST_LMS, mu=3000, g1=9000, g2=3000, bm_shift=fields.pop("bm_shift", 3), **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0)
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.omega[0] = rng.integers(-20000, 20000, S)
+    engine.f_re[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.f_im[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.tail[0] = rng.integers(0, 1 << (4 * build.tail_labels), S) & int(
+        sum(((1 << cfg.m_log) - 1) << (4 * i) for i in range(build.tail_labels)))
+    engine.metric[0] = (rng.integers(0, 3000, S) + MET_MOD - 1500) % MET_MOD
+    engine.valid[0] = rng.random(S) < 0.7
+    steps = [(STEP_TRAIN, 3), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_TAIL, 1), (STEP_TAIL, 0)]
+    for kind, known in steps:
+        r = (int(rng.integers(-700, 700)), int(rng.integers(-700, 700)))
+        expected, hist = scalar_step(engine_state(engine), cfg, build, r, kind, known)
+        engine.step(r[0], r[1], kind, known)
+        assert engine_state(engine) == expected
+        for d in range(S):
+            got = (int(engine.hist_win[-1][0, d]), int(engine.hist_label[-1][0, d]),
+                   int(engine.hist_ru[-1][0, d]), int(engine.hist_delta[-1][0, d]),
+                   int(engine.hist_delta_p[-1][0, d]))
+            want = (hist[d]["y"], hist[d]["label"], hist[d]["y_ru"], hist[d]["delta"], hist[d]["delta_p"])
+            assert got == want, f"destination {d}"
+        valid = [d for d in range(S) if expected["valid"][d]]
+        ref = expected["metric"][valid[0]] if valid else 0
+        best = min(valid, key=lambda d: (((expected["metric"][d] - ref + MET_MOD // 2) % MET_MOD), d)) if valid else 0
+        assert int(engine.best_state[-1][0]) == best
+
+
+# Noiseless decoding
+def noiseless_burst(cfg, n_symbols, channel, seed, build="large", phase=None):
+    rng = np.random.default_rng(seed)
+    _, labels = gen_cases.make_labels(cfg, n_symbols, rng)
+    words = gen_cases.channel_words(cfg.m_log, labels, channel, None, rng, phase=phase)
+    samples = [(signed(w, 12), signed(w >> 12, 12)) for w in words]
+    out, status, beats, engine = run_burst(build, cfg, samples)
+    return out, gen_cases.data_part(cfg, labels), status, engine
+
+
+@pytest.mark.parametrize("est", [EST_FIXED, EST_LMS])
+def test_noiseless_dfse_qpsk64(est):
+    cfg = gen_cases.dfse_qpsk64()
+    cfg.est = est
+    gen_cases.set_taps(cfg, gen_cases.MULTIPATH5)
+    out, sent, status, _ = noiseless_burst(cfg, 250, gen_cases.MULTIPATH5, 11)
+    assert out == sent and len(out) == 250 - 15
+    assert status["lock"]
+
+
+def test_noiseless_dfse_qam16_small_channel_error_free():
+    cfg = ContextConfig(m_log=4, n=4, k=4, z=4, l=2, est=EST_LMS, mu=gen_cases.mu_word(0.005),
+                        bm_shift=4, pre_len=16, tail_len=1, tb_depth=16)
+    channel = [1.0, 0.3 - 0.1j, 0.1]
+    gen_cases.set_taps(cfg, channel)
+    out, sent, _, _ = noiseless_burst(cfg, 200, channel, 12)
+    assert out == sent
+
+
+def test_noiseless_tcm_with_phase_offset():
+    cfg = ContextConfig(m_log=3, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED, g1=gen_cases.g1_word(0.2),
+                        pre_len=4, tail_len=2, tb_depth=20)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    phase = ch.frequency_offset(300, 0.0005, 0.3)
+    out, sent, status, _ = noiseless_burst(cfg, 300, [1.0], 13, phase=phase)
+    assert out == sent
+    # The loop follows the ramp, so the final phase is near the channel's
+    final = status["theta"] / (1 << 24) * 2 * np.pi
+    assert abs(np.angle(np.exp(1j * (final - phase[-1])))) < 0.1
+
+
+def test_tcm_code_is_the_four_state_ungerboeck_code():
+    """Branches leaving or entering a state share z0, and differ in z1"""
+    sub = gen_cases.TCM4_SUBSET
+    for s in range(4):
+        assert sub[2 * s] & 1 == sub[2 * s + 1] & 1 and sub[2 * s] != sub[2 * s + 1]
+    for d in range(4):
+        preds = [(d >> 1) | (y << 1) for y in range(2)]
+        labels = [sub[2 * p + (d & 1)] for p in preds]
+        assert labels[0] & 1 == labels[1] & 1 and labels[0] != labels[1]
+
+
+def test_trained_start_recovers_the_preamble():
+    """Trained steps allow only the known symbols, even when the samples say otherwise"""
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_FIXED, pre_len=10, tail_len=2, tb_depth=16)
+    gen_cases.set_taps(cfg, [1.0, 0.3])
+    rng = np.random.default_rng(21)
+    _, labels = gen_cases.make_labels(cfg, 80, rng)
+    wrong = list(labels)
+    wrong[:10] = [(l + 1) % 4 for l in labels[:10]]
+    words = gen_cases.channel_words(2, wrong, [1.0, 0.3], 25, rng)
+    samples = [(signed(w, 12), signed(w >> 12, 12)) for w in words]
+    _, _, _, engine = run_burst("large", cfg, samples)
+    end = engine.best_state[-1]
+    path = engine.traceback(engine.steps - 1, 0, end)[0]
+    assert list(path[:10]) == labels[:10]
+    assert list(path[-2:]) == [0, 0]
+
+
+# Ties
+def test_tie_rules_on_equal_metrics():
+    """Zero input with a one-tap channel: every QPSK candidate has the same metric"""
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, est=EST_FIXED, blind=True, bm_shift=2)
+    engine = Engine(LARGE, cfg, 1, [(8192, 0)] + [(0, 0)] * 7, 0, 0)
+    engine.step(0, 0, STEP_DATA, 0)
+    assert np.all(engine.hist_win[0] == 0)
+    assert np.all(engine.hist_ru[0] == 1)
+    assert np.all(engine.hist_delta[0] == 0)
+    assert int(engine.best_state[0][0]) == 0
+    assert np.all(engine.metric[0] == 578 * 16 >> 2)
+
+
+def test_tie_prefers_lower_digit_and_lower_parallel_index():
+    cfg = ContextConfig(m_log=3, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED, blind=True, bm_shift=0)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    engine = Engine(LARGE, cfg, 1, [(8192, 0)] + [(0, 0)] * 7, 0, 0)
+    # Zero input makes both parallel symbols of every subset tie
+    engine.step(0, 0, STEP_DATA, 0)
+    labels = engine.hist_label[0][0]
+    assert all(int(l) < 4 for l in labels)
+    # Metric 100 below on predecessor digit 1 wins despite the higher digit
+    engine.metric[0] = [5, 5, 5, 5]
+    engine.metric[0, 2] = MET_MOD - 95
+    engine.step(0, 0, STEP_DATA, 0)
+    assert int(engine.hist_win[1][0, 0]) == 1 and int(engine.hist_delta[1][0, 0]) == 100
+
+
+def test_best_state_tie_goes_to_lower_state():
+    cfg = ContextConfig(m_log=1, n=3, k=1, z=1, l=0, est=EST_FIXED, blind=True, bm_shift=0)
+    engine = Engine(LARGE, cfg, 1, [(8192, 0)] + [(0, 0)] * 7, 0, 0)
+    # A sample on the imaginary axis is equally far from both BPSK points
+    engine.step(0, 100, STEP_DATA, 0)
+    assert int(engine.best_state[0][0]) == 0
+
+
+def test_invalid_destination_keeps_digit_zero():
+    """Trained start in state 1: only its successors are valid, every other destination
+    has winner 0, no runner-up and the saturated delta"""
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=0, est=EST_FIXED, init_state=1, bm_shift=0)
+    engine = Engine(LARGE, cfg, 1, [(8192, 0)] + [(0, 0)] * 7, 0, 0)
+    engine.step(0, 0, STEP_DATA, 0)
+    for d in range(16):
+        assert bool(engine.valid[0, d]) == (d >> 2 == 1)
+        if d >> 2 != 1:
+            assert int(engine.hist_win[0][0, d]) == 0 and int(engine.hist_delta[0][0, d]) == DELTA_MAX
+
+
+def test_register_fields_round_trip():
+    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, nu=8, l=7, init_state=255, est=3, bm_shift=15,
+                        blind=True, from_saved=True, forget=0xFFFF, mu=0xFFFF, ff_mu=0xFFFF,
+                        g1=0xFFFF, g2=0xFFFF, ff_mode=3, ff_taps=31, ff_base=63, pre_len=127,
+                        tail_len=31, tb_depth=127, sova_win=127, lock_thr=4095, slot_base=511,
+                        rls_base=255, init_phase=0xFFFFFF, init_freq=-(1 << 23))
+    cfg.init_taps = [(-32768, 32767)] * 8
+    cfg.known = [15] * 80
+    cfg.subset = [i % 16 for i in range(256)]
+    model = FmModel("large")
+    for offset, value in cfg.words():
+        model.write(ctx_addr(0, offset), value)
+    assert ContextConfig.from_words(model.contexts[0].pending) == cfg
+
+
+# Modulo metrics
+def test_modulo_compare_over_a_long_run():
+    """256-state BPSK at the largest D with saturating branch metrics: the metrics wrap
+    many times and every decision equals the one on unbounded metrics"""
+    cfg = ContextConfig(m_log=1, n=8, k=1, z=1, l=7, est=EST_FIXED, bm_shift=0)
+    rng = np.random.default_rng(5)
+    engine = Engine(LARGE, cfg, 1, [(8192, 0)] + [(1500, 0)] * 7, 0, 0, check_modulo=True)
+    for _ in range(1500):
+        engine.step(int(rng.integers(-1500, 1500)), int(rng.integers(-1500, 1500)), STEP_DATA, 0)
+    assert int(engine.metric_abs[0].max()) > 4 * MET_MOD
+    saturated = sum(int((d == DELTA_MAX).sum()) for d in engine.hist_delta)
+    assert saturated > 0
+
+
+# Build check
+@pytest.mark.parametrize("build,fields,reasons", [
+    (LARGE, dict(m_log=0), 1 << 8),
+    (LARGE, dict(m_log=5), 1 << 8),
+    (SMALL, dict(m_log=4, z=4, k=2), 1 << 8),
+    (LARGE, dict(n=9), 1 << 8),
+    (LARGE, dict(k=0, z=0), 1 << 8),
+    (LARGE, dict(n=3, k=4, z=4, m_log=4), 1 << 8),
+    (LARGE, dict(nu=0, z=1), 1 << 8),
+    (LARGE, dict(nu=5, n=4, z=1, k=2), 1 << 8),
+    (LARGE, dict(l=7), 0),
+    (SMALL, dict(l=4), 1 << 9),
+    (LARGE, dict(est=3), 1 << 10),
+    (LARGE, dict(est=EST_RLS), 1 << 15),
+    (LARGE, dict(est=EST_RLS, n=8, k=2, z=2), (1 << 10) | (1 << 15)),
+    (SMALL, dict(est=EST_RLS), (1 << 10) | (1 << 15)),
+    (LARGE, dict(ff_mode=3), 1 << 11),
+    (LARGE, dict(ff_mode=FF_SURVIVOR), 1 << 15),
+    (LARGE, dict(ff_mode=FF_SURVIVOR, n=6), (1 << 11) | (1 << 15)),
+    (SMALL, dict(ff_taps=9), 1 << 11),
+    (LARGE, dict(pre_len=65), 1 << 12),
+    (LARGE, dict(tail_len=17), 1 << 12),
+    (LARGE, dict(tb_depth=0), 1 << 12),
+    (LARGE, dict(tb_depth=65), 1 << 12),
+    (LARGE, dict(sova_win=65), (1 << 12) | (1 << 15)),
+    (LARGE, dict(sova_win=8), 1 << 15),
+    (LARGE, dict(m_log=3, n=8, k=2, z=2, nu=7), 1 << 13),
+    (SMALL, dict(m_log=3, n=4, k=3, z=3, nu=4), 1 << 13),
+    (SMALL, dict(m_log=3, n=4, k=2, z=2, nu=4), 0),
+    (LARGE, dict(slot_base=509), 1 << 14),
+    (LARGE, dict(slot_base=508), 0),
+    (SMALL, dict(slot_base=125), 1 << 14),
+])
+def test_build_check_reasons(build, fields, reasons):
+    base = dict(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16)
+    base.update(fields)
+    assert build_check(ContextConfig(**base), build) == reasons
+
+
+def test_pool_rows_follow_the_geometry():
+    from fm_model import pool_rows
+    assert len(pool_rows(ContextConfig(m_log=2, n=6, k=2, z=2), LARGE)) == 8
+    assert len(pool_rows(ContextConfig(m_log=2, n=4, k=2, z=2), LARGE)) == 4
+    assert len(pool_rows(ContextConfig(m_log=3, n=2, k=1, z=2, nu=2), LARGE)) == 1
+    assert len(pool_rows(ContextConfig(m_log=4, n=8, k=4, z=4), LARGE)) == 128
+    assert len(pool_rows(ContextConfig(m_log=2, n=4, k=2, z=2), SMALL)) == 16
+
+
+# Registers and the configuration life cycle
+def ctx_addr(ctx, offset):
+    return CTX_BASE + ctx * CTX_SPAN + offset
+
+
+def test_registers_life_cycle():
+    model = FmModel("small")
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, pre_len=2, tail_len=2, tb_depth=8)
+    for offset, value in cfg.words():
+        assert model.write(ctx_addr(2, offset), value) == 0
+    assert model.write(ctx_addr(2, CTRL), 4) == 0
+    assert model.read(ctx_addr(2, STATUS))[0] & 0xFF0F == 1
+    # Frozen: pending writes refused and unchanged
+    before = model.read(ctx_addr(2, TRELLIS))[0]
+    assert model.write(ctx_addr(2, TRELLIS), 0x12345678) == SLVERR
+    assert model.read(ctx_addr(2, TRELLIS))[0] == before
+    assert model.read(ctx_addr(2, ERR))[0] == 2 and model.read(0x00C)[0] == 1 << 5
+    # Taken at the first INIT
+    assert model.write(ctx_addr(2, CTRL), 1) == 0
+    model.beat(2, 0, 0)
+    assert model.read(ctx_addr(2, STATUS))[0] & 0xFF07 == 0b110
+    assert model.write(ctx_addr(2, TRELLIS), before) == 0
+    # Contexts beyond the build
+    assert model.read(ctx_addr(8, 0))[1] == SLVERR and model.write(ctx_addr(8, 0), 1) == SLVERR
+    assert model.read(0x0FF0) == (0, 0)
+
+
+def test_pool_overlap_refused_at_commit_and_enable():
+    model = FmModel("large")
+    first = ContextConfig(m_log=2, n=6, k=2, z=2, l=1, tb_depth=8, slot_base=0)
+    model.configure(0, first)
+    second = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, tb_depth=8, slot_base=6)
+    model.configure(1, second, enable=False)
+    assert model.read(ctx_addr(1, STATUS))[0] == 1 << 14 and model.read(ctx_addr(1, ERR))[0] == 1
+    # Context 0 takes its configuration, then is disabled and owns no rows
+    for i in range(6):
+        model.beat(0, 0, int(i == 5))
+    model.write(ctx_addr(0, CTRL), 0)
+    model.configure(1, second, enable=True)
+    assert model.contexts[1].enabled and model.contexts[1].frozen is not None
+    # Enabling context 0 again meets context 1's rows
+    model.write(ctx_addr(0, ERR), 0xFF)
+    model.write(ctx_addr(0, CTRL), 1)
+    assert not model.contexts[0].enabled
+    assert model.read(ctx_addr(0, STATUS))[0] & 0xFF00 == 1 << 14
+    assert model.read(ctx_addr(0, ERR))[0] == 1
+
+
+def test_disable_mid_burst_drops_to_tlast_and_keeps_the_next_burst():
+    model = FmModel("large")
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_FIXED, pre_len=2, tail_len=3, tb_depth=4)
+    model.configure(5, cfg)
+    for _ in range(40):
+        model.beat(5, 0x011011, 0)
+    # 20 symbols queued, 17 issued, so tail_len symbols stay queued
+    model.write(ctx_addr(5, CTRL), 0)
+    model.write(ctx_addr(5, CTRL), 1)
+    beats = model.take_outputs(5)
+    status = [b for b in beats if b[1] == 1]
+    assert len(status) == 11 and status[0][0] >> 27 & 1 and status[-1][2] == 1
+    for _ in range(9):
+        model.beat(5, 0x011011, 0)
+    model.beat(5, 0x011011, 1)
+    assert model.read(ctx_addr(5, DROPPED))[0] == 6 + 10
+    for i in range(20):
+        model.beat(5, 0x011011, int(i == 19))
+    beats = model.take_outputs(5)
+    assert sum(1 for b in beats if b[1] == 0) == 10 - 2 - 3
+    assert model.read(ctx_addr(5, ERR))[0] & 0x50 == 0x50
+
+
+# Status beats
+def test_status_beats_of_a_constructed_burst():
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=1, est=EST_FIXED, pre_len=2, tail_len=2, tb_depth=4,
+                        lock_thr=0, init_phase=0x123456, init_freq=-5, g1=0, g2=0)
+    cfg.init_taps = [(8192, 0), (-100, 4000)] + [(0, 0)] * 6
+    cfg.known[:2] = [1, 2]
+    cfg.known[64:66] = [0, 0]
+    labels = [1, 2, 3, 0, 1, 0, 0]
+    channel = [1.0, complex(-100, 4000) / 8192]
+    runner = BurstRunner(LARGE, cfg, cfg.init_taps, cfg.init_phase, cfg.init_freq)
+    # Noiseless samples in the rotated frame of the loop: theta advances by omega every step
+    rng = np.random.default_rng(0)
+    words = []
+    clean = ch.channel_output(2, labels, ch.static_taps(len(labels), channel))
+    for j, v in enumerate(clean):
+        theta = (0x123456 - 5 * j) / (1 << 24) * 2 * np.pi
+        words += [ch.quantize(np.array([v * np.exp(1j * theta)]))[0], 0]
+    for i, v in enumerate(words):
+        runner.add((int(np.real(v)), int(np.imag(v))), i == len(words) - 1)
+    data = [b for b in runner.beats if b[1] == 0]
+    status = [b for b in runner.beats if b[1] == 1]
+    assert [b[0] & 0xF for b in data] == [3, 0, 1]
+    assert data[0][0] == 3 | (0x21 << 4) | (0x21 << 10)
+    assert data[1][0] == 0 | (0x1F << 4) | (0x1F << 10)
+    assert len(status) == 3 + 8 and [b[2] for b in status] == [0] * 10 + [1]
+    word0 = status[0][0]
+    assert word0 & 0x3FFFF == runner.status["metric"] and word0 >> 24 & 1 == 1
+    assert word0 >> 25 == 0
+    assert status[1][0] == (0x123456 - 5 * 7) & 0xFFFFFF
+    assert status[2][0] == 0xFFFFFFFB
+    assert status[3][0] == 8192 and status[4][0] == (-100 & 0xFFFF) | 4000 << 16
+    assert all(b[0] == 0 for b in status[5:])
+
+
+def test_short_and_odd_bursts():
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=1, pre_len=4, tail_len=4, tb_depth=4,
+                        init_phase=77, init_freq=3)
+    runner = BurstRunner(SMALL, cfg, cfg.init_taps[:4], 77, 3)
+    for i in range(7):
+        runner.add((100, 0), i == 6)
+    status = [b for b in runner.beats if b[1] == 1]
+    assert len(runner.beats) == len(status) == 7
+    assert status[0][0] == (1 << 25) | (1 << 26)
+    assert status[1][0] == 77 and status[2][0] == 3 and status[3][0] == 8192
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, pre_len=1, tail_len=1, tb_depth=4)
+    runner = BurstRunner(SMALL, cfg, cfg.init_taps[:4], 0, 0)
+    for i in range(9):
+        runner.add((17 * 4, 17 * 4), i == 8)
+    assert sum(1 for b in runner.beats if b[1] == 0) == 2
+    assert [b for b in runner.beats if b[1] == 1][0][0] >> 26 & 1
+
+
+# Traceback blocks
+def test_traceback_block_rule():
+    """Blocks of 32 DATA symbols leave when step min(j_last + tb_depth, N - 1) is done,
+    traced from the best state after that step"""
+    cfg = ContextConfig(m_log=1, n=3, k=1, z=1, l=2, est=EST_FIXED, blind=True, pre_len=5,
+                        tail_len=0, tb_depth=1, bm_shift=0)
+    cfg.init_taps = [(8192, 0), (7000, 0), (6000, 0)] + [(0, 0)] * 5
+    rng = np.random.default_rng(2)
+    n_symbols = 5 + 32 + 32 + 10
+    runner = BurstRunner(LARGE, cfg, cfg.init_taps, 0, 0)
+    counts = []
+    for j in range(n_symbols):
+        runner.add((int(rng.integers(-60, 60)), 0), False)
+        runner.add((0, 0), j == n_symbols - 1)
+        counts.append(sum(1 for b in runner.beats if b[1] == 0))
+    # First block (symbols 5 .. 36) leaves after step 37, the second after 69
+    assert counts[36] == 0 and counts[37] == 32
+    assert counts[68] == 32 and counts[69] == 64
+    assert counts[-1] == 74
+    engine = runner.engine
+    data = [b[0] & 1 for b in runner.beats if b[1] == 0]
+
+    def walk(start, first, last):
+        state = int(engine.best_state[start][0])
+        out = {}
+        for j in range(start, first - 1, -1):
+            out[j] = int(engine.hist_label[j][0, state])
+            state = (state >> 1) | (int(engine.hist_win[j][0, state]) << 2)
+        return [out[j] for j in range(first, last + 1)]
+
+    assert data[:32] == walk(37, 5, 36)
+    assert data[32:64] == walk(69, 37, 68)
+    assert data[64:] == walk(78, 69, 78)
+    # The start step matters on this trellis: tracing from the end decides otherwise
+    assert walk(78, 5, 36) != walk(37, 5, 36)
+
+
+# Bit-exact against floating point
+def test_bit_exact_agrees_with_float_at_high_snr():
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, mu=gen_cases.mu_word(0.01),
+                        g1=gen_cases.g1_word(0.05), pre_len=10, tail_len=2, tb_depth=24)
+    channel = [0.9 + 0.1j, 0.35 - 0.2j, 0.1j]
+    gen_cases.set_taps(cfg, [1.0, 0.3, 0.0])
+    rng = np.random.default_rng(17)
+    batch, n_symbols = 16, 200
+    samples = np.zeros((batch, n_symbols), dtype=complex)
+    sent = []
+    for b in range(batch):
+        _, labels = gen_cases.make_labels(cfg, n_symbols, rng)
+        sent.append(gen_cases.data_part(cfg, labels))
+        s = ch.burst_samples(2, labels, ch.static_taps(n_symbols, channel), 22, rng,
+                             phase=ch.frequency_offset(n_symbols, 0.0003, 0.1))
+        samples[b] = s[0::2]
+    taps = np.array(cfg.init_taps[:8])
+    exact = Engine(LARGE, cfg, batch, taps, 0, 0)
+    floating = float_engine("large", cfg, batch, taps, 0, 0)
+    out_exact = decode_batch(exact, samples)
+    out_float = decode_batch(floating, samples)
+    assert np.mean(out_exact == out_float) > 0.995
+    assert np.mean(out_exact == np.array(sent)) > 0.995
+    rel = np.abs(exact.best_metric[-1] - floating.best_metric[-1]) / np.maximum(floating.best_metric[-1], 1)
+    assert np.median(rel) < 0.05
+
+
+# Channels
+def test_rayleigh_taps_statistics():
+    rng = np.random.default_rng(ch.SEED_CHANNEL_A)
+    taps = ch.rayleigh_taps(200000, ch.CHANNEL_A_STDS, ch.DOPPLER_250, rng)
+    std = np.sqrt(np.mean(np.abs(taps) ** 2, axis=0))
+    assert np.allclose(std, ch.CHANNEL_A_STDS, rtol=0.1)
+    # Slow fading: neighbouring symbols nearly equal, distant ones uncorrelated
+    c1 = np.abs(np.mean(taps[1:, 1] * np.conj(taps[:-1, 1]))) / std[1] ** 2
+    c500 = np.abs(np.mean(taps[500:, 1] * np.conj(taps[:-500, 1]))) / std[1] ** 2
+    assert c1 > 0.99 and c500 < 0.2
+
+
+def test_wiener_phase_increment_variance():
+    rng = np.random.default_rng(ch.SEED_WIENER_PHASE)
+    phase = ch.wiener_phase(100000, rng)
+    assert abs(np.var(np.diff(phase)) / ch.WIENER_VARIANCE - 1) < 0.03
+
+
+def test_noise_level_and_quantization():
+    rng = np.random.default_rng(ch.SEED_NOISE)
+    std = ch.noise_std(2, 10)
+    noise = ch.add_noise(np.zeros(100000, dtype=complex), std, rng)
+    assert abs(np.mean(np.abs(noise) ** 2) / (578 / 10) - 1) < 0.03
+    q = ch.quantize(np.array([3000 + 0.5j, -3000 - 2.5j, 1.49 - 1.5j]))
+    assert list(q) == [2047 + 1j, -2048 - 2j, 1 - 1j]
+
+
+# Generated cases
+def _generate(name):
+    return name, gen_cases.generate([name])[name]
+
+
+def test_committed_cases_are_reproduced():
+    names = sorted(gen_cases.CASES)
+    committed = sorted(p.stem for p in gen_cases.CASE_DIR.glob("*.vec"))
+    assert committed == names
+    with ProcessPoolExecutor() as pool:
+        for name, text in pool.map(_generate, names):
+            assert (gen_cases.CASE_DIR / f"{name}.vec").read_text() == text, name
+
+
+def test_case_files_follow_the_format():
+    for path in gen_cases.CASE_DIR.glob("*.vec"):
+        lines = path.read_text().splitlines()
+        assert lines[0].startswith("# Generated by dv/model/gen_cases.py")
+        commands = [l for l in lines if l and not l.startswith("#")]
+        assert commands[0] in ("build large", "build small")
+        for line in commands[1:]:
+            word = line.split()
+            assert word[0] in ("W", "WE", "R", "RE", "S", "O", "SYNC", "IDLE", "RESET"), line
+            arity = dict(W=3, WE=4, R=4, RE=3, S=4, O=5, SYNC=1, IDLE=2, RESET=2)[word[0]]
+            assert len(word) == arity, line

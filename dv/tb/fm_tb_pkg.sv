@@ -1,0 +1,947 @@
+// Classes of the top-level testbench
+package fm_tb_pkg;
+
+  localparam int unsigned MaxContexts = 64;
+  localparam real ClockMhz = 320.0;
+
+  // Simulation time is counted in clock periods, not in nanoseconds
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned ResetSkew = 3;
+
+  // Case file commands
+  typedef enum {
+    CmdBuild,
+    CmdWrite,
+    CmdRead,
+    CmdSample,
+    CmdOutput,
+    CmdSync,
+    CmdIdle,
+    CmdReset
+  } fm_cmd_e;
+
+  typedef struct {
+    fm_cmd_e     kind;
+    int          line;
+    string       build;
+    bit [19:0]   addr;
+    bit [31:0]   data;
+    bit [31:0]   mask;
+    bit [1:0]    resp;
+    bit          check_data;
+    int unsigned ctx;
+    bit          tuser;
+    bit          tlast;
+    int unsigned cycles;
+  } fm_command_t;
+
+  typedef struct {
+    bit [31:0] data;
+    bit        tuser;
+    bit        tlast;
+    int        line;
+  } fm_beat_t;
+
+  // Check counts and failure lines
+  class fm_log;
+    static int unsigned checks;
+    static int unsigned failures;
+    static int unsigned max_failures = 200;
+
+    static function void pass();
+      checks++;
+    endfunction
+
+    static function void fail(string text);
+      checks++;
+      failures++;
+      $display("FAIL %s", text);
+      if (failures == max_failures) begin
+        $display("FAIL stopping after %0d failures", failures);
+        $finish;
+      end
+    endfunction
+  endclass
+
+  // Seeded generator, one per component so that adding a draw in one leaves the others alone
+  class fm_rng;
+    local bit [63:0] state;
+
+    function new(string name, int unsigned seed);
+      bit [63:0] hash;
+
+      // FNV-1a of the name, mixed with the test seed
+      hash = 64'hcbf29ce484222325;
+      foreach (name[i]) begin
+        hash ^= 64'(name[i]);
+        hash *= 64'h100000001b3;
+      end
+      state = hash ^ {32'(seed) * 32'h9e3779b9, 32'(seed)};
+      if (state == 0) state = 64'h1;
+    endfunction
+
+    // xorshift64*
+    function bit [31:0] next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return 32'((state * 64'h2545f4914f6cdd1d) >> 32);
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit == 0) return 0;
+      return next() % limit;
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  // Case file reader
+  class fm_case;
+    string path;
+    string name;
+    string build;
+    fm_command_t commands[$];
+    int unsigned outputs;
+    int unsigned data_beats;
+
+    local int unsigned rejects;
+
+    local function void reject(int line, string text);
+      rejects++;
+      fm_log::fail($sformatf("%s line %0d: %s", path, line, text));
+    endfunction
+
+    local function string strip(string text);
+      int first;
+      int last;
+      first = 0;
+      last  = text.len() - 1;
+      for (int i = 0; i < text.len(); i++) begin
+        if (text[i] == "#") begin
+          last = i - 1;
+          break;
+        end
+      end
+      while (first <= last && (text[first] == " " || text[first] == "\t")) first++;
+      while (last >= first && (text[last] == " " || text[last] == "\t" || text[last] == "\n" ||
+                               text[last] == "\r"))
+      last--;
+      if (last < first) return "";
+      return text.substr(first, last);
+    endfunction
+
+    local function string base_name(string file);
+      int start;
+      int stop;
+      start = 0;
+      stop  = file.len() - 1;
+      for (int i = 0; i < file.len(); i++) if (file[i] == "/") start = i + 1;
+      if (file.len() > 4 && file.substr(file.len() - 4, file.len() - 1) == ".vec")
+        stop = file.len() - 5;
+      return file.substr(start, stop);
+    endfunction
+
+    local function void split(string text, ref string words[$]);
+      int first;
+      words.delete();
+      first = -1;
+      for (int i = 0; i <= text.len(); i++) begin
+        if (i == text.len() || text[i] == " " || text[i] == "\t") begin
+          if (first >= 0) words.push_back(text.substr(first, i - 1));
+          first = -1;
+        end else if (first < 0) begin
+          first = i;
+        end
+      end
+    endfunction
+
+    // Hex without 0x, or decimal, at most 32 bits
+    local function bit number(string word, bit hex, output bit [31:0] value);
+      bit [63:0] wide;
+      int digit;
+      wide  = 0;
+      value = 0;
+      if (word.len() == 0) return 0;
+      foreach (word[i]) begin
+        if (word[i] >= "0" && word[i] <= "9") digit = int'(word[i]) - 48;
+        else if (hex && word[i] >= "a" && word[i] <= "f") digit = int'(word[i]) - 87;
+        else if (hex && word[i] >= "A" && word[i] <= "F") digit = int'(word[i]) - 55;
+        else return 0;
+        wide = wide * (hex ? 16 : 10) + 64'(digit);
+        if (wide > 64'hffff_ffff) return 0;
+      end
+      value = wide[31:0];
+      return 1;
+    endfunction
+
+    // Returns 0 when the file is missing or has a line that does not parse
+    function bit load(string file, string expected_build, int unsigned contexts);
+      int fd;
+      int line;
+      string text;
+      string words[$];
+      bit [31:0] field[4];
+      int fields;
+      bit ok;
+      bit line_ok;
+      fm_command_t cmd;
+
+      path = file;
+      name = base_name(file);
+      ok   = 1'b1;
+      fd   = $fopen(file, "r");
+      if (fd == 0) begin
+        fm_log::fail($sformatf("cannot open case file '%s'", file));
+        return 0;
+      end
+
+      line = 0;
+      while (!$feof(
+          fd
+      )) begin
+        text = "";
+        if ($fgets(text, fd) == 0) break;
+        line++;
+        split(strip(text), words);
+        if (words.size() == 0) continue;
+        cmd = '{kind: CmdSync, line: line, build: "", default: 0};
+
+        // Operands after the command word
+        line_ok = 1'b1;
+        fields = words.size() - 1;
+        for (int i = 0; i < fields && i < 4; i++) begin
+          if (!number(words[i+1], !(words[0] inside {"IDLE", "RESET"}), field[i]))
+            line_ok = words[0] == "build";
+        end
+
+        case (words[0])
+          "build": begin
+            cmd.kind = CmdBuild;
+            if (fields == 1) cmd.build = words[1];
+            line_ok = fields == 1 && (cmd.build == "large" || cmd.build == "small");
+          end
+          "W", "WE": begin
+            cmd.kind = CmdWrite;
+            cmd.addr = field[0][19:0];
+            cmd.data = field[1];
+            cmd.resp = (words[0] == "WE") ? field[2][1:0] : 2'd0;
+            line_ok &= fields == ((words[0] == "WE") ? 3 : 2) && field[0] <= 32'hfffff;
+            if (words[0] == "WE") line_ok &= field[2] <= 3;
+          end
+          "R": begin
+            cmd.kind = CmdRead;
+            cmd.addr = field[0][19:0];
+            cmd.data = field[1];
+            cmd.mask = field[2];
+            cmd.check_data = 1'b1;
+            line_ok &= fields == 3 && field[0] <= 32'hfffff;
+          end
+          "RE": begin
+            cmd.kind = CmdRead;
+            cmd.addr = field[0][19:0];
+            cmd.resp = field[1][1:0];
+            line_ok &= fields == 2 && field[0] <= 32'hfffff && field[1] <= 3;
+          end
+          "S": begin
+            cmd.kind  = CmdSample;
+            cmd.ctx   = field[0];
+            cmd.data  = field[1];
+            cmd.tlast = field[2][0];
+            line_ok &= fields == 3 && field[0] < contexts && field[1] <= 32'hffffff &&
+                field[2] <= 1;
+          end
+          "O": begin
+            cmd.kind  = CmdOutput;
+            cmd.ctx   = field[0];
+            cmd.data  = field[1];
+            cmd.tuser = field[2][0];
+            cmd.tlast = field[3][0];
+            line_ok &= fields == 4 && field[0] < contexts && field[2] <= 1 && field[3] <= 1;
+            outputs++;
+            if (!cmd.tuser) data_beats++;
+          end
+          "SYNC": begin
+            cmd.kind = CmdSync;
+            line_ok &= fields == 0;
+          end
+          "IDLE", "RESET": begin
+            cmd.kind   = (words[0] == "IDLE") ? CmdIdle : CmdReset;
+            cmd.cycles = field[0];
+            line_ok &= fields == 1 && (cmd.kind == CmdIdle || field[0] != 0);
+          end
+          default: line_ok = 1'b0;
+        endcase
+
+        if (!line_ok) reject(line, $sformatf("cannot parse '%s'", strip(text)));
+        if (line_ok && cmd.kind == CmdBuild && commands.size() != 0)
+          reject(line, "build must be the first command");
+        if (line_ok && cmd.kind != CmdBuild && commands.size() == 0)
+          reject(line, "the first command must be build");
+        ok &= line_ok && ((cmd.kind == CmdBuild) == (commands.size() == 0));
+        commands.push_back(cmd);
+
+        if (cmd.kind == CmdBuild && line_ok && cmd.build != expected_build) begin
+          reject(line, $sformatf(
+                 "the case is for the %s build, the testbench runs the %s build",
+                 cmd.build,
+                 expected_build
+                 ));
+          ok = 1'b0;
+          break;
+        end
+        if (rejects == 10) begin
+          fm_log::fail($sformatf("%s: further lines not read", path));
+          break;
+        end
+      end
+      $fclose(fd);
+
+      if (commands.size() == 0) begin
+        reject(line, "no commands");
+        ok = 1'b0;
+      end else begin
+        build = commands[0].build;
+      end
+      return ok;
+    endfunction
+  endclass
+
+  // AXI4-Lite master with random valid and ready delays
+  class fm_axil_driver;
+    virtual fm_tb_if vif;
+    fm_rng rng;
+    int unsigned max_delay;
+
+    // Set by reset so that the next access starts in the first cycle after it
+    bit quick;
+    int unsigned checks;
+
+    function new(virtual fm_tb_if vif, int unsigned seed);
+      this.vif = vif;
+      rng = new("axil", seed);
+      max_delay = 3;
+    endfunction
+
+    function void park();
+      vif.cb.s_axil_awvalid <= 1'b0;
+      vif.cb.s_axil_wvalid  <= 1'b0;
+      vif.cb.s_axil_bready  <= 1'b0;
+      vif.cb.s_axil_arvalid <= 1'b0;
+      vif.cb.s_axil_rready  <= 1'b0;
+      vif.cb.s_axil_awaddr  <= 20'(rng.next());
+      vif.cb.s_axil_wdata   <= rng.next();
+      vif.cb.s_axil_wstrb   <= 4'(rng.next());
+      vif.cb.s_axil_araddr  <= 20'(rng.next());
+    endfunction
+
+    local function int unsigned delay();
+      if (quick) return 0;
+      return rng.below(max_delay + 1);
+    endfunction
+
+    local task send_address(bit [19:0] addr, int unsigned wait_cycles);
+      repeat (wait_cycles) @(vif.cb);
+      vif.cb.s_axil_awaddr  <= addr;
+      vif.cb.s_axil_awvalid <= 1'b1;
+      do @(vif.cb); while (!vif.cb.s_axil_awready);
+      vif.cb.s_axil_awvalid <= 1'b0;
+      vif.cb.s_axil_awaddr  <= 20'(rng.next());
+    endtask
+
+    local task send_data(bit [31:0] data, int unsigned wait_cycles);
+      repeat (wait_cycles) @(vif.cb);
+      vif.cb.s_axil_wdata  <= data;
+      vif.cb.s_axil_wstrb  <= 4'hf;
+      vif.cb.s_axil_wvalid <= 1'b1;
+      do @(vif.cb); while (!vif.cb.s_axil_wready);
+      vif.cb.s_axil_wvalid <= 1'b0;
+      vif.cb.s_axil_wdata  <= rng.next();
+      vif.cb.s_axil_wstrb  <= 4'(rng.next());
+    endtask
+
+    // Ready is raised either ahead of valid or some cycles after it
+    local task take_write_response(output bit [1:0] resp);
+      bit early;
+      int unsigned lag;
+      early = rng.chance(50);
+      lag   = rng.below(max_delay + 1);
+      if (early) vif.cb.s_axil_bready <= 1'b1;
+      do @(vif.cb); while (!vif.cb.s_axil_bvalid);
+      if (!early) begin
+        repeat (lag) @(vif.cb);
+        vif.cb.s_axil_bready <= 1'b1;
+        @(vif.cb);
+      end
+      resp = vif.cb.s_axil_bresp;
+      vif.cb.s_axil_bready <= 1'b0;
+    endtask
+
+    task write(bit [19:0] addr, bit [31:0] data, bit [1:0] expected, int line);
+      bit [1:0] resp;
+      int unsigned order;
+      int unsigned first_wait;
+      int unsigned second_wait;
+
+      order = rng.below(3);
+      first_wait = delay();
+      second_wait = rng.below(max_delay + 1);
+      quick = 1'b0;
+      case (order)
+        0: begin
+          send_address(addr, first_wait);
+          send_data(data, second_wait);
+        end
+        1: begin
+          send_data(data, first_wait);
+          send_address(addr, second_wait);
+        end
+        default: begin
+          fork
+            send_address(addr, first_wait);
+            send_data(data, first_wait);
+          join
+        end
+      endcase
+      take_write_response(resp);
+
+      if (resp != expected)
+        fm_log::fail($sformatf(
+                     "line %0d: write %05x data %08x: bresp %0d, expected %0d",
+                     line,
+                     addr,
+                     data,
+                     resp,
+                     expected
+                     ));
+      else fm_log::pass();
+      checks++;
+    endtask
+
+    task read(bit [19:0] addr, bit check_data, bit [31:0] data, bit [31:0] mask, bit [1:0] expected,
+              int line);
+      bit early;
+      int unsigned lag;
+      bit [1:0] resp;
+      bit [31:0] seen;
+
+      repeat (delay()) @(vif.cb);
+      quick = 1'b0;
+      vif.cb.s_axil_araddr  <= addr;
+      vif.cb.s_axil_arvalid <= 1'b1;
+      do @(vif.cb); while (!vif.cb.s_axil_arready);
+      vif.cb.s_axil_arvalid <= 1'b0;
+      vif.cb.s_axil_araddr  <= 20'(rng.next());
+
+      early = rng.chance(50);
+      lag   = rng.below(max_delay + 1);
+      if (early) vif.cb.s_axil_rready <= 1'b1;
+      do @(vif.cb); while (!vif.cb.s_axil_rvalid);
+      if (!early) begin
+        repeat (lag) @(vif.cb);
+        vif.cb.s_axil_rready <= 1'b1;
+        @(vif.cb);
+      end
+      resp = vif.cb.s_axil_rresp;
+      seen = vif.cb.s_axil_rdata;
+      vif.cb.s_axil_rready <= 1'b0;
+
+      if (resp != expected)
+        fm_log::fail($sformatf(
+                     "line %0d: read %05x: rresp %0d, expected %0d", line, addr, resp, expected));
+      else if (check_data && (seen & mask) != data)
+        fm_log::fail(
+            $sformatf(
+            "line %0d: read %05x: data %08x mask %08x, expected %08x", line, addr, seen, mask, data
+            ));
+      else fm_log::pass();
+      checks++;
+    endtask
+  endclass
+
+  // Sample source, interleaving contexts at random with gaps
+  class fm_stream_source;
+    virtual fm_tb_if vif;
+    fm_rng rng;
+    int unsigned contexts;
+    int unsigned gap_percent;
+    bit ignore_room;
+
+    fm_beat_t pending[MaxContexts][$];
+    int unsigned queued;
+    bit quick;
+    bit flushing;
+
+    // Beat on the bus
+    bit offering;
+    bit held;
+    int unsigned offer_ctx;
+    fm_beat_t offer;
+    int unsigned high_edges;
+
+    longint unsigned accepted;
+    time first_accept;
+    bit accepted_any;
+
+    function new(virtual fm_tb_if vif, int unsigned seed, int unsigned contexts);
+      this.vif = vif;
+      this.contexts = contexts;
+      rng = new("stream", seed);
+    endfunction
+
+    function void push(int unsigned ctx, bit [23:0] data, bit tlast, int line);
+      pending[ctx].push_back('{data: 32'(data), tuser: 1'b0, tlast: tlast, line: line});
+      queued++;
+    endfunction
+
+    // Drop every beat not yet accepted, including the one on the bus
+    function void flush();
+      foreach (pending[ctx]) pending[ctx].delete();
+      queued   = 0;
+      flushing = 1'b1;
+    endfunction
+
+    function bit idle();
+      return queued == 0;
+    endfunction
+
+    local function void drive_idle();
+      vif.cb.s_axis_tvalid <= 1'b0;
+      vif.cb.s_axis_tdata  <= 24'(rng.next());
+      vif.cb.s_axis_tuser  <= 6'(rng.next());
+      vif.cb.s_axis_tlast  <= 1'(rng.next());
+    endfunction
+
+    task run();
+      int unsigned ready_ctx[MaxContexts];
+      int unsigned ready_count;
+      int unsigned pick;
+
+      drive_idle();
+      forever begin
+        @(vif.cb);
+        high_edges = vif.cb.rst_n ? high_edges + 1 : 0;
+
+        // Handshake of the beat offered since the last edge
+        if (offering && vif.cb.rst_n && vif.cb.s_axis_tready && !flushing) begin
+          if (!accepted_any) first_accept = $time;
+          accepted_any = 1'b1;
+          accepted++;
+          void'(pending[offer_ctx].pop_front());
+          queued--;
+          offering = 1'b0;
+        end else if (offering && !flushing && !ignore_room && high_edges > 3 && !held) begin
+          held = 1'b1;
+          fm_log::fail($sformatf(
+                       "s_axis_tready low for a beat of context %0d offered with room (line %0d)",
+                       offer_ctx,
+                       offer.line
+                       ));
+        end
+
+        if (flushing) begin
+          offering = 1'b0;
+          flushing = 1'b0;
+        end
+        if (high_edges > 3) quick = 1'b0;
+
+        // Next beat, context chosen at random among those allowed to send
+        if (!offering && queued != 0 && (quick || !rng.chance(gap_percent))) begin
+          ready_count = 0;
+          for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+            if (pending[ctx].size() != 0 && (ignore_room || quick || vif.cb.s_axis_room[ctx])) begin
+              ready_ctx[ready_count] = ctx;
+              ready_count++;
+            end
+          end
+          if (ready_count != 0) begin
+            pick = rng.below(ready_count);
+            offer_ctx = ready_ctx[pick];
+            offer = pending[offer_ctx][0];
+            offering = 1'b1;
+            held = 1'b0;
+            quick = 1'b0;
+          end
+        end
+
+        if (offering) begin
+          vif.cb.s_axis_tvalid <= 1'b1;
+          vif.cb.s_axis_tdata  <= offer.data[23:0];
+          vif.cb.s_axis_tuser  <= 6'(offer_ctx);
+          vif.cb.s_axis_tlast  <= offer.tlast;
+        end else begin
+          drive_idle();
+        end
+      end
+    endtask
+  endclass
+
+  // Expected beats per context, compared in order within each context
+  class fm_scoreboard;
+    int unsigned contexts;
+    fm_beat_t expected[MaxContexts][$];
+    int unsigned index[MaxContexts];
+    int unsigned waiting;
+    longint unsigned compared;
+    longint unsigned mismatches;
+    time last_beat;
+
+    function new(int unsigned contexts);
+      this.contexts = contexts;
+    endfunction
+
+    function void expect_beat(int unsigned ctx, bit [31:0] data, bit tuser, bit tlast, int line);
+      expected[ctx].push_back('{data: data, tuser: tuser, tlast: tlast, line: line});
+      waiting++;
+    endfunction
+
+    function void flush();
+      foreach (expected[ctx]) expected[ctx].delete();
+      waiting = 0;
+    endfunction
+
+    function bit empty();
+      return waiting == 0;
+    endfunction
+
+    function void observe(int unsigned ctx, bit [31:0] data, bit tuser, bit tlast);
+      fm_beat_t want;
+      last_beat = $time;
+      if (ctx >= contexts || expected[ctx].size() == 0) begin
+        fm_log::fail($sformatf(
+                     "ctx %0d beat %0d: extra beat tdata %08x tuser %0d tlast %0d",
+                     ctx,
+                     index[ctx],
+                     data,
+                     tuser,
+                     tlast
+                     ));
+        mismatches++;
+        if (ctx < contexts) index[ctx]++;
+        return;
+      end
+      want = expected[ctx].pop_front();
+      waiting--;
+      compared++;
+      if (want.data != data || want.tuser != tuser || want.tlast != tlast) begin
+        fm_log::fail($sformatf(
+                     "ctx %0d beat %0d (line %0d): expected tdata %08x tuser %0d tlast %0d, seen tdata %08x tuser %0d tlast %0d",
+                     ctx,
+                     index[ctx],
+                     want.line,
+                     want.data,
+                     want.tuser,
+                     want.tlast,
+                     data,
+                     tuser,
+                     tlast
+                     ));
+        mismatches++;
+      end else begin
+        fm_log::pass();
+      end
+      index[ctx]++;
+    endfunction
+
+    // One line per context still waiting for beats
+    function void report_missing();
+      for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+        if (expected[ctx].size() != 0)
+          fm_log::fail($sformatf(
+                       "ctx %0d beat %0d (line %0d): expected tdata %08x tuser %0d tlast %0d, seen nothing (%0d beats missing)",
+                       ctx,
+                       index[ctx],
+                       expected[ctx][0].line,
+                       expected[ctx][0].data,
+                       expected[ctx][0].tuser,
+                       expected[ctx][0].tlast,
+                       expected[ctx].size()
+                       ));
+      end
+    endfunction
+  endclass
+
+  // Output sink with random backpressure, and the monitor feeding the scoreboard
+  class fm_stream_sink;
+    virtual fm_tb_if vif;
+    fm_rng rng;
+    fm_scoreboard scoreboard;
+    int unsigned stall_percent;
+    bit ready;
+
+    function new(virtual fm_tb_if vif, int unsigned seed, fm_scoreboard scoreboard);
+      this.vif = vif;
+      this.scoreboard = scoreboard;
+      rng = new("sink", seed);
+    endfunction
+
+    task run();
+      ready = !rng.chance(stall_percent);
+      vif.cb.m_axis_tready <= ready;
+      forever begin
+        @(vif.cb);
+        if (vif.cb.rst_n && vif.cb.m_axis_tvalid && ready)
+          scoreboard.observe(int'(vif.cb.m_axis_tdest), vif.cb.m_axis_tdata, vif.cb.m_axis_tuser,
+                             vif.cb.m_axis_tlast);
+        ready = !rng.chance(stall_percent);
+        vif.cb.m_axis_tready <= ready;
+      end
+    endtask
+  endclass
+
+  // Runs one case file against the engine
+  class fm_env;
+    virtual fm_tb_if vif;
+    string build;
+    int unsigned contexts;
+
+    int unsigned seed;
+    int unsigned timeout_cycles;
+    int unsigned stall_cycles;
+    int unsigned drain_cycles;
+    int unsigned reset_cycles;
+    real throughput_target;
+    bit measure;
+
+    // Injected reset: cycles after the first accepted sample, then the case runs again
+    int unsigned reset_after;
+    bit inject;
+    bit reset_due;
+    bit injected;
+
+    fm_case test_case;
+    fm_axil_driver axil;
+    fm_stream_source source;
+    fm_stream_sink sink;
+    fm_scoreboard scoreboard;
+    int current_line;
+
+    function new(virtual fm_tb_if vif, string build, int unsigned contexts);
+      this.vif = vif;
+      this.build = build;
+      this.contexts = contexts;
+    endfunction
+
+    local function void read_plusargs(output string case_path);
+      int unsigned percent;
+      seed = 1;
+      timeout_cycles = 2000000;
+      stall_cycles = 50000;
+      drain_cycles = 1000;
+      reset_cycles = 8;
+      case_path = "";
+      void'($value$plusargs("case=%s", case_path));
+      void'($value$plusargs("seed=%d", seed));
+      void'($value$plusargs("timeout_cycles=%d", timeout_cycles));
+      void'($value$plusargs("stall_cycles=%d", stall_cycles));
+      void'($value$plusargs("drain_cycles=%d", drain_cycles));
+      measure = $value$plusargs("throughput=%f", throughput_target);
+      inject = $value$plusargs("reset_after=%d", reset_after);
+
+      axil = new(vif, seed);
+      scoreboard = new(contexts);
+      source = new(vif, seed, contexts);
+      sink = new(vif, seed, scoreboard);
+      source.gap_percent = 20;
+      if ($value$plusargs("gap=%d", percent)) source.gap_percent = percent;
+      source.ignore_room = $test$plusargs("ignore_room");
+      sink.stall_percent = 0;
+      if ($value$plusargs("bp=%d", percent)) sink.stall_percent = percent;
+    endfunction
+
+    local function string where();
+      if (current_line == 0) return "the end of the case";
+      return $sformatf("line %0d", current_line);
+    endfunction
+
+    local function string pending_summary();
+      string text;
+      text = $sformatf("%0d input beats pending, %0d output beats expected", source.queued,
+                       scoreboard.waiting);
+      for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+        if (source.pending[ctx].size() != 0 || scoreboard.expected[ctx].size() != 0)
+          text = {
+            text,
+            $sformatf(
+                "; ctx %0d: %0d in, %0d out",
+                ctx,
+                source.pending[ctx].size(),
+                scoreboard.expected[ctx].size()
+            )
+          };
+      end
+      return text;
+    endfunction
+
+    // Ends the run and never returns
+    local task finish();
+      real rate;
+      if (measure) begin
+        if (source.accepted_any && scoreboard.compared != 0 && scoreboard.last_beat >= source.first_accept) begin
+          rate = real'(test_case.data_beats) * ClockMhz /
+              (real'((scoreboard.last_beat - source.first_accept) / time'(ClockPeriod)) + 1.0);
+          $display("THROUGHPUT %s %0.2f Msym/s target %0.2f", test_case.name, rate,
+                   throughput_target);
+          if (rate < throughput_target)
+            fm_log::fail(
+                $sformatf(
+                "throughput %0.2f Msym/s below the target of %0.2f", rate, throughput_target));
+          else fm_log::pass();
+          if (scoreboard.mismatches != 0 || !scoreboard.empty())
+            fm_log::fail("throughput measured on a case whose outputs mismatch or are missing");
+        end else begin
+          fm_log::fail("throughput could not be measured: no input accepted or no output seen");
+        end
+      end
+
+      // A case without O lines expects silence on the output, so its register checks count
+      if (test_case.outputs != 0 && scoreboard.compared == 0)
+        fm_log::fail("no output beat was compared");
+      if (test_case.outputs == 0 && axil.checks == 0) fm_log::fail("no check ran");
+      $display("case %s: %0d checks, %0d output beats compared, %0d failures", test_case.name,
+               fm_log::checks, scoreboard.compared, fm_log::failures);
+      if (fm_log::failures == 0) $display("TEST PASSED");
+      $finish;
+      forever @(vif.cb);
+    endtask
+
+    local task watchdog();
+      repeat (timeout_cycles) @(vif.cb);
+      fm_log::fail(
+          $sformatf(
+          "watchdog: %0d cycles passed, at %s; %s", timeout_cycles, where(), pending_summary()));
+      scoreboard.report_missing();
+      finish();
+    endtask
+
+    // Waits until every sample is accepted and every expected beat seen
+    local task settle();
+      longint unsigned last_in;
+      longint unsigned last_out;
+      int unsigned quiet;
+      quiet = 0;
+      while (!(source.idle() && scoreboard.empty()) && !reset_due) begin
+        last_in  = source.accepted;
+        last_out = scoreboard.compared;
+        @(vif.cb);
+        if (source.accepted == last_in && scoreboard.compared == last_out) quiet++;
+        else quiet = 0;
+        if (quiet >= stall_cycles) begin
+          fm_log::fail(
+              $sformatf(
+              "no progress for %0d cycles at %s; %s", stall_cycles, where(), pending_summary()));
+          scoreboard.report_missing();
+          finish();
+        end
+      end
+    endtask
+
+    task apply_reset(int unsigned cycles);
+      @(vif.cb);
+      #(ResetSkew);
+      vif.rst_n = 1'b0;
+      source.flush();
+      scoreboard.flush();
+      axil.park();
+      repeat (cycles) @(vif.cb);
+      vif.rst_n <= 1'b1;
+      axil.quick   = 1'b1;
+      source.quick = 1'b1;
+    endtask
+
+    local task wait_cycles(int unsigned cycles);
+      for (int unsigned i = 0; i < cycles && !reset_due; i++) @(vif.cb);
+    endtask
+
+    local task reset_trigger();
+      wait (source.accepted_any);
+      repeat (reset_after) @(vif.cb);
+      reset_due = 1'b1;
+    endtask
+
+    // Runs the commands in file order until the end or an injected reset
+    local task execute();
+      fm_command_t cmd;
+      foreach (test_case.commands[i]) begin
+        if (reset_due) break;
+        cmd = test_case.commands[i];
+        current_line = cmd.line;
+        case (cmd.kind)
+          CmdWrite:  axil.write(cmd.addr, cmd.data, cmd.resp, cmd.line);
+          CmdRead:   axil.read(cmd.addr, cmd.check_data, cmd.data, cmd.mask, cmd.resp, cmd.line);
+          CmdSample: source.push(cmd.ctx, cmd.data[23:0], cmd.tlast, cmd.line);
+          CmdOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);
+          CmdSync:   settle();
+          CmdIdle:   wait_cycles(cmd.cycles);
+          CmdReset:  apply_reset(cmd.cycles);
+          default:   ;
+        endcase
+      end
+      if (!reset_due) begin
+        current_line = 0;
+        settle();
+      end
+    endtask
+
+    task run();
+      string case_path;
+
+      // Power-up reset, asserted after time 0 so that every flop sees the edge
+      vif.rst_n = 1'b1;
+      #1;
+      vif.rst_n = 1'b0;
+
+      read_plusargs(case_path);
+      axil.park();
+      $display("case %s, build %s, seed %0d, gap %0d%%, backpressure %0d%%, room %s", case_path,
+               build, seed, source.gap_percent, sink.stall_percent,
+               source.ignore_room ? "ignored" : "respected");
+
+      test_case = new();
+      if (case_path == "") begin
+        fm_log::fail("no case file given (+case=<file>)");
+        test_case.name = "none";
+        finish();
+      end
+      if (!test_case.load(case_path, build, contexts)) finish();
+
+      fork
+        watchdog();
+        source.run();
+        sink.run();
+      join_none
+
+      // Power-up reset, then an access may start in the first cycle after it
+      repeat (reset_cycles) @(vif.cb);
+      vif.rst_n <= 1'b1;
+      axil.quick   = 1'b1;
+      source.quick = 1'b1;
+
+      if (inject)
+        fork
+          reset_trigger();
+        join_none
+
+      // A reset in mid-traffic discards what is pending, and the whole case runs again on the
+      // freshly reset engine, so every output of the second run is checked.
+      execute();
+      if (reset_due) begin
+        $display("reset injected at line %0d, %0d output beats compared so far", current_line,
+                 scoreboard.compared);
+        apply_reset(reset_cycles);
+        reset_due = 1'b0;
+        injected  = 1'b1;
+        execute();
+      end
+      if (inject && !injected)
+        fm_log::fail($sformatf("the case ended before the reset at %0d cycles", reset_after));
+
+      // Everything delivered, then nothing extra may follow
+      repeat (drain_cycles) @(vif.cb);
+      finish();
+    endtask
+  endclass
+
+endpackage

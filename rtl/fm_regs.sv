@@ -1,0 +1,833 @@
+// Register block: pending, frozen and active configuration, tables, status and statistics
+//
+// Software writes the pending copy of each context (fm_regs_pending). A commit freezes it
+// while fm_regs_check runs the build check, and a take from burst control copies the frozen
+// rows in one cycle to the active record, which sits in flops, and to the active tables
+// (fm_regs_active). Pending and frozen share storage, because writes are refused from the
+// commit until the take. Software accesses run one at a time through a small sequencer.
+module fm_regs
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    localparam int unsigned CW = $clog2(CFG.contexts),
+    localparam int unsigned SatCountW = ColW + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite slave
+    input  logic [19:0] s_axil_awaddr,
+    input  logic        s_axil_awvalid,
+    output logic        s_axil_awready,
+    input  logic [31:0] s_axil_wdata,
+    input  logic [ 3:0] s_axil_wstrb,
+    input  logic        s_axil_wvalid,
+    output logic        s_axil_wready,
+    output logic [ 1:0] s_axil_bresp,
+    output logic        s_axil_bvalid,
+    input  logic        s_axil_bready,
+    input  logic [19:0] s_axil_araddr,
+    input  logic        s_axil_arvalid,
+    output logic        s_axil_arready,
+    output logic [31:0] s_axil_rdata,
+    output logic [ 1:0] s_axil_rresp,
+    output logic        s_axil_rvalid,
+    input  logic        s_axil_rready,
+    output logic        irq,
+
+    // Context state towards control
+    output logic        [CFG.contexts-1:0] ctx_enable,
+    output logic        [CFG.contexts-1:0] ctx_reset,
+    output logic        [CFG.contexts-1:0] active_valid,
+    output logic        [CFG.contexts-1:0] frozen,
+    output fm_ctx_cfg_t                    active_cfg  [CFG.contexts],
+
+    // Take of the frozen copy
+    input  logic          take_valid,
+    input  logic [CW-1:0] take_ctx,
+    output logic          take_done,
+    output logic [CW-1:0] take_done_ctx,
+
+    // Active table reads
+    input  logic                                known_rd_en,
+    input  logic     [      CW-1:0]             known_rd_ctx,
+    input  logic     [         6:0]             known_rd_index,
+    output logic     [  LabelW-1:0]             known_rd_label,
+    input  logic                                table_rd_en,
+    input  logic     [      CW-1:0]             table_rd_ctx,
+    output logic     [TableAll-1:0][LabelW-1:0] table_rd_data,
+    input  logic                                init_rd_en,
+    input  logic     [      CW-1:0]             init_rd_ctx,
+    output fm_init_t                            init_rd_data,
+
+    // Events from control and datapath
+    input logic                          saved_wr_en,
+    input logic       [          CW-1:0] saved_wr_ctx,
+    input fm_init_t                      saved_wr_data,
+    input logic                          burst_ev_valid,
+    input logic       [          CW-1:0] burst_ev_ctx,
+    // The registers keep only the metric and the flags of the status record.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input fm_status_t                    burst_ev_status,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          drop_ev_valid,
+    input logic       [          CW-1:0] drop_ev_ctx,
+    input logic                          drop_ev_disabled,
+    input logic       [CFG.contexts-1:0] busy,
+    input logic       [CFG.contexts-1:0] in_burst,
+    input logic                          sat_valid,
+    input logic       [        CtxW-1:0] sat_ctx,
+    input logic       [   SatCountW-1:0] sat_count,
+    input logic                          sym_ev_valid,
+    input logic       [          CW-1:0] sym_ev_ctx
+);
+
+  localparam int unsigned Contexts = int'(CFG.contexts);
+  localparam int unsigned HiW = RowW + 1;
+  localparam int unsigned ReasonW = 8;
+  localparam int unsigned NLogMax = $clog2(CFG.states);
+  localparam int unsigned TableEntries = (NLogMax + 2 < 8) ? 1 << (NLogMax + 2) : 256;
+
+  // Pending rows
+  localparam int unsigned RecordWords = 10;
+  localparam int unsigned KnownWords = 10;
+  localparam int unsigned RowWords = 4;
+  localparam int unsigned SubsetWords = TableEntries / 8;
+
+  typedef logic [RecordWords-1:0][31:0] record_row_t;
+  typedef logic [TapsAll-1:0][31:0] taps_row_t;
+  typedef logic [KnownWords-1:0][31:0] known_row_t;
+  typedef logic [RowWords-1:0][31:0] subset_row_t;
+
+  // Word offsets inside a context block
+  localparam logic [7:0] WordCtrl = 8'(CtxCtrl >> 2);
+  localparam logic [7:0] WordStatus = 8'(CtxStatus >> 2);
+  localparam logic [7:0] WordErr = 8'(CtxErr >> 2);
+  localparam logic [7:0] WordRecord = 8'(CtxTrellis >> 2);
+  localparam logic [7:0] WordTaps = 8'(CtxInitTaps >> 2);
+  localparam logic [7:0] WordKnown = 8'(CtxKnown >> 2);
+  localparam logic [7:0] WordSubset = 8'(CtxSubset >> 2);
+  localparam logic [7:0] WordStats = 8'(CtxStats >> 2);
+  localparam logic [7:0] WordSaved = 8'(CtxSaved >> 2);
+  localparam int unsigned StatsWords = 6;
+  localparam int unsigned SavedWords = 2 + TapsAll;
+
+  // Global registers, as in the interface specification
+  localparam logic [9:0] GlobalId = 10'd0;
+  localparam logic [9:0] GlobalBuild0 = 10'd1;
+  localparam logic [9:0] GlobalBuild1 = 10'd2;
+  localparam logic [9:0] GlobalErr = 10'd3;
+  localparam logic [9:0] GlobalIrqEn = 10'd4;
+  localparam logic [9:0] GlobalDropCount = 10'd5;
+  localparam logic [31:0] IdValue = 32'h464D_4C01;
+  localparam logic [31:0] Build0Value = {8'(CFG.lanes), 8'(CFG.contexts), 16'(CFG.states)};
+  localparam logic [31:0] Build1Value = {
+    7'd0, CFG.rls, 3'd0, CFG.m_max, 7'd0, CFG.ff_taps, CFG.taps
+  };
+
+  // ERR bits
+  localparam int unsigned ErrW = 7;
+  localparam int unsigned ErrRefused = 0;
+  localparam int unsigned ErrFrozenWrite = 1;
+  localparam int unsigned ErrShort = 2;
+  localparam int unsigned ErrOdd = 3;
+  localparam int unsigned ErrAborted = 4;
+  localparam int unsigned ErrSaturation = 5;
+  localparam int unsigned ErrDropped = 6;
+
+  // GLB_ERR bits
+  localparam int unsigned GlbW = 6;
+  localparam int unsigned GlbRefused = 0;
+  localparam int unsigned GlbDropped = 1;
+  localparam int unsigned GlbBurst = 2;
+  localparam int unsigned GlbAborted = 3;
+  localparam int unsigned GlbSaturation = 4;
+  localparam int unsigned GlbFrozenWrite = 5;
+
+  // CTRL bits
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlReset = 1;
+  localparam int unsigned CtrlCommit = 2;
+
+  typedef enum logic [2:0] {
+    CoreIdle,
+    CoreExec,
+    CoreRam,
+    CoreEnable,
+    CoreReply
+  } core_state_e;
+
+  typedef enum logic [3:0] {
+    TgtUnused,
+    TgtGlobal,
+    TgtCtrl,
+    TgtStatus,
+    TgtErr,
+    TgtRecord,
+    TgtTaps,
+    TgtKnown,
+    TgtSubset,
+    TgtStats,
+    TgtSaved
+  } target_e;
+
+  function automatic fm_ctx_cfg_t decode_record(logic [7:0][31:0] row);
+    fm_ctx_cfg_t cfg;
+    cfg.m_log = row[0][2:0];
+    cfg.n = row[0][7:4];
+    cfg.k = row[0][10:8];
+    cfg.z = row[0][14:12];
+    cfg.nu = row[0][19:16];
+    cfg.l = row[0][22:20];
+    cfg.init_state = row[0][31:24];
+    cfg.est = fm_est_e'(row[1][1:0]);
+    cfg.bm_shift = row[1][7:4];
+    cfg.blind = row[1][8];
+    cfg.from_saved = row[1][9];
+    cfg.forget = row[1][31:16];
+    cfg.mu = row[2][15:0];
+    cfg.ff_mu = row[2][31:16];
+    cfg.g1 = row[3][15:0];
+    cfg.g2 = row[3][31:16];
+    cfg.ff_mode = fm_ff_e'(row[4][1:0]);
+    cfg.ff_len = row[4][8:4];
+    cfg.ff_base = row[4][21:16];
+    cfg.pre_len = row[5][6:0];
+    cfg.tail_len = row[5][12:8];
+    cfg.tb_depth = row[5][22:16];
+    cfg.sova_win = row[5][30:24];
+    cfg.lock_thr = row[6][11:0];
+    cfg.slot_base = row[7][8:0];
+    cfg.rls_base = row[7][23:16];
+    return cfg;
+  endfunction
+
+  // Front end
+  logic acc_valid;
+  logic acc_write;
+  logic acc_global;
+  logic acc_bad;
+  logic [CW-1:0] acc_ctx;
+  logic [9:0] acc_word;
+  logic [31:0] acc_wdata;
+  logic [3:0] acc_wstrb;
+  logic acc_done;
+  logic [31:0] acc_rdata;
+  logic acc_slverr;
+
+  fm_regs_axil #(
+      .CFG(CFG)
+  ) u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .acc_valid     (acc_valid),
+      .acc_write     (acc_write),
+      .acc_global    (acc_global),
+      .acc_bad       (acc_bad),
+      .acc_ctx       (acc_ctx),
+      .acc_word      (acc_word),
+      .acc_wdata     (acc_wdata),
+      .acc_wstrb     (acc_wstrb),
+      .acc_done      (acc_done),
+      .acc_rdata     (acc_rdata),
+      .acc_slverr    (acc_slverr)
+  );
+
+  // Context state
+  logic [Contexts-1:0] enable_q;
+  logic [Contexts-1:0] enable_want_q;
+  logic [Contexts-1:0] reset_q;
+  logic [Contexts-1:0] active_valid_q;
+  logic [Contexts-1:0] frozen_q;
+  logic [Contexts-1:0] saved_exists_q;
+  logic [ErrW-1:0] err_q[Contexts];
+  logic [ReasonW-1:0] reasons_q[Contexts];
+  logic [RowW-1:0] active_lo_q[Contexts];
+  logic [HiW-1:0] active_hi_q[Contexts];
+  logic [RowW-1:0] frozen_lo_q[Contexts];
+  logic [HiW-1:0] frozen_hi_q[Contexts];
+  fm_ctx_cfg_t active_cfg_q[Contexts];
+  logic [GlbW-1:0] glb_err_q;
+  logic [GlbW-1:0] irq_en_q;
+  logic irq_q;
+
+  // Core
+  core_state_e core_q;
+  target_e target;
+  target_e target_q;
+  logic [7:0] ctx_word;
+  logic [7:0] word_index_q;
+  logic [31:0] rdata_q;
+  logic slverr_q;
+  logic core_ram_req;
+  logic core_ram_grant;
+  logic [31:0] byte_mask;
+  logic [31:0] saved_word;
+  logic pending_refused;
+  logic core_pending_write;
+  logic [1:0] core_group;
+  logic [7:0] core_word;
+  logic pending_grant;
+  logic [31:0] pending_word;
+  logic saved_grant;
+
+  // One-cycle pulses from the core
+  logic ctrl_write;
+  logic err_write;
+  logic glb_err_write;
+  logic irq_en_write;
+  logic refused_pulse;
+  logic commit_set;
+  logic enable_set;
+  logic enable_cancel;
+
+  // Check engine
+  logic [Contexts-1:0] check_busy;
+  logic record_rd_req;
+  logic [CW-1:0] record_rd_ctx;
+  logic record_rd_grant;
+  fm_ctx_cfg_t record_cfg;
+  logic check_done;
+  logic [CW-1:0] check_ctx;
+  logic check_commit;
+  logic check_pass;
+  logic [ReasonW-1:0] check_reasons;
+  logic [RowW-1:0] check_lo;
+  logic [HiW-1:0] check_hi;
+
+  // Pending rows and take
+  logic take_read;
+  record_row_t record_row;
+  taps_row_t taps_row;
+  known_row_t known_row;
+  subset_row_t subset_row;
+  logic take_q;
+  logic take_copy_q;
+  logic [CW-1:0] take_ctx_q;
+  fm_init_t take_init;
+  fm_init_t saved_data;
+  logic [Contexts-1:0] use_saved;
+
+  // Statistics
+  logic [31:0] stats_data;
+  logic [31:0] drop_count;
+
+  fm_regs_stats #(
+      .CFG(CFG)
+  ) u_stats (
+      .clk(clk),
+      .rst_n(rst_n),
+      .burst_ev_valid(burst_ev_valid),
+      .burst_ev_ctx(burst_ev_ctx),
+      .burst_ev_metric(burst_ev_status.metric),
+      .burst_ev_flags({
+        burst_ev_status.saturated,
+        burst_ev_status.aborted,
+        burst_ev_status.odd,
+        burst_ev_status.short_burst,
+        burst_ev_status.lock
+      }),
+      .sym_ev_valid(sym_ev_valid),
+      .sym_ev_ctx(sym_ev_ctx),
+      .drop_ev_valid(drop_ev_valid),
+      .drop_ev_ctx(drop_ev_ctx),
+      .drop_ev_disabled(drop_ev_disabled),
+      .sat_valid(sat_valid),
+      .sat_ctx(sat_ctx[CW-1:0]),
+      .sat_count(sat_count),
+      .rd_ctx(acc_ctx),
+      .rd_index(3'(ctx_word - WordStats)),
+      .rd_data(stats_data),
+      .drop_count(drop_count)
+  );
+
+  fm_regs_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .commit_set     (commit_set),
+      .enable_set     (enable_set),
+      .enable_cancel  (enable_cancel),
+      .set_ctx        (acc_ctx),
+      .check_busy     (check_busy),
+      .record_rd_req  (record_rd_req),
+      .record_rd_ctx  (record_rd_ctx),
+      .record_rd_grant(record_rd_grant),
+      .record_cfg     (record_cfg),
+      .ctx_enable     (enable_q),
+      .busy           (busy),
+      .active_valid   (active_valid_q),
+      .frozen         (frozen_q),
+      .active_lo      (active_lo_q),
+      .active_hi      (active_hi_q),
+      .frozen_lo      (frozen_lo_q),
+      .frozen_hi      (frozen_hi_q),
+      .done_valid     (check_done),
+      .done_ctx       (check_ctx),
+      .done_commit    (check_commit),
+      .done_pass      (check_pass),
+      .done_reasons   (check_reasons),
+      .done_lo        (check_lo),
+      .done_hi        (check_hi)
+  );
+
+  // Access decode
+  assign ctx_word = acc_word[7:0];
+
+  always_comb begin
+    target = TgtUnused;
+    if (acc_global) begin
+      target = TgtGlobal;
+    end else if (ctx_word == WordCtrl) begin
+      target = TgtCtrl;
+    end else if (ctx_word == WordStatus) begin
+      target = TgtStatus;
+    end else if (ctx_word == WordErr) begin
+      target = TgtErr;
+    end else if (ctx_word >= WordRecord && ctx_word < WordRecord + 8'(RecordWords)) begin
+      target = TgtRecord;
+    end else if (ctx_word >= WordTaps && ctx_word < WordTaps + 8'(TapsAll)) begin
+      target = TgtTaps;
+    end else if (ctx_word >= WordKnown && ctx_word < WordKnown + 8'(KnownWords)) begin
+      target = TgtKnown;
+    end else if (ctx_word >= WordSubset && ctx_word < WordSubset + 8'(SubsetWords)) begin
+      target = TgtSubset;
+    end else if (ctx_word >= WordStats && ctx_word < WordStats + 8'(StatsWords)) begin
+      target = TgtStats;
+    end else if (ctx_word >= WordSaved && ctx_word < WordSaved + 8'(SavedWords)) begin
+      target = TgtSaved;
+    end
+  end
+
+  assign byte_mask = {{8{acc_wstrb[3]}}, {8{acc_wstrb[2]}}, {8{acc_wstrb[1]}}, {8{acc_wstrb[0]}}};
+
+  // RAM-backed targets wait in CoreExec for a read slot
+  always_comb begin
+    core_ram_req = 1'b0;
+    if (core_q == CoreExec && !acc_bad) begin
+      unique case (target)
+        TgtRecord, TgtTaps, TgtKnown, TgtSubset: core_ram_req = 1'b1;
+        TgtSaved: core_ram_req = !acc_write && saved_exists_q[acc_ctx];
+        default: core_ram_req = 1'b0;
+      endcase
+    end
+    unique case (target)
+      TgtTaps: begin
+        core_group = 2'd1;
+        core_word  = ctx_word - WordTaps;
+      end
+      TgtKnown: begin
+        core_group = 2'd2;
+        core_word  = ctx_word - WordKnown;
+      end
+      TgtSubset: begin
+        core_group = 2'd3;
+        core_word  = ctx_word - WordSubset;
+      end
+      default: begin
+        core_group = 2'd0;
+        core_word  = ctx_word - WordRecord;
+      end
+    endcase
+  end
+
+  assign core_ram_grant = (target == TgtSaved) ? saved_grant : pending_grant;
+  assign take_read = take_valid && frozen_q[take_ctx];
+
+  // The refusal is decided in the cycle that forms the response, which is where a take meets it
+  assign pending_refused = frozen_q[acc_ctx] || check_busy[acc_ctx]
+      || (take_valid && take_ctx == acc_ctx);
+  assign core_pending_write = core_q == CoreRam && acc_write && target_q != TgtSaved;
+
+  fm_regs_pending #(
+      .CFG(CFG)
+  ) u_pending (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .take_read      (take_read),
+      .take_ctx       (take_ctx),
+      .record_rd_req  (record_rd_req),
+      .record_rd_ctx  (record_rd_ctx),
+      .record_rd_grant(record_rd_grant),
+      .core_req       (core_ram_req && target != TgtSaved),
+      .core_group     (core_group),
+      .core_ctx       (acc_ctx),
+      .core_word      (core_word),
+      .core_grant     (pending_grant),
+      .core_write     (core_pending_write && !pending_refused),
+      .core_wdata     (acc_wdata),
+      .core_wstrb     (acc_wstrb),
+      .core_rdata     (pending_word),
+      .record_row     (record_row),
+      .taps_row       (taps_row),
+      .known_row      (known_row),
+      .subset_row     (subset_row)
+  );
+
+  assign record_cfg = decode_record(record_row[7:0]);
+
+  // Saved state words
+  always_comb begin
+    if (word_index_q == 8'd0) begin
+      saved_word = 32'(saved_data.phase);
+    end else if (word_index_q == 8'd1) begin
+      saved_word = 32'(unsigned'(saved_data.freq));
+    end else begin
+      saved_word = saved_data.taps[3'(word_index_q-8'd2)];
+    end
+  end
+
+  // Core sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_q <= CoreIdle;
+    end else begin
+      unique case (core_q)
+        CoreIdle: begin
+          if (acc_valid) begin
+            core_q <= CoreExec;
+          end
+        end
+        CoreExec: begin
+          if (core_ram_req && core_ram_grant) begin
+            core_q <= CoreRam;
+          end else if (!core_ram_req) begin
+            core_q <= enable_set ? CoreEnable : CoreReply;
+          end
+        end
+        CoreRam:   core_q <= CoreReply;
+        // An enable is answered once its pool check has finished, so samples sent after
+        // the response find the context enabled.
+        CoreEnable: begin
+          if (!enable_want_q[acc_ctx]) begin
+            core_q <= CoreReply;
+          end
+        end
+        CoreReply: core_q <= CoreIdle;
+        default:   core_q <= CoreIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (core_q == CoreExec) begin
+      target_q <= target;
+      slverr_q <= acc_bad;
+      rdata_q <= '0;
+      word_index_q <= ctx_word - WordSaved;
+      if (!acc_bad && !acc_write) begin
+        unique case (target)
+          TgtGlobal: begin
+            unique case (acc_word)
+              GlobalId: rdata_q <= IdValue;
+              GlobalBuild0: rdata_q <= Build0Value;
+              GlobalBuild1: rdata_q <= Build1Value;
+              GlobalErr: rdata_q <= 32'(glb_err_q);
+              GlobalIrqEn: rdata_q <= 32'(irq_en_q);
+              GlobalDropCount: rdata_q <= drop_count;
+              default: rdata_q <= '0;
+            endcase
+          end
+          TgtCtrl:  rdata_q <= 32'(enable_q[acc_ctx]);
+          TgtStatus: begin
+            rdata_q <= {
+              16'd0,
+              reasons_q[acc_ctx],
+              4'd0,
+              check_busy[acc_ctx],
+              in_burst[acc_ctx],
+              active_valid_q[acc_ctx],
+              frozen_q[acc_ctx]
+            };
+          end
+          TgtErr:   rdata_q <= 32'(err_q[acc_ctx]);
+          TgtStats: rdata_q <= stats_data;
+          default:  rdata_q <= '0;
+        endcase
+      end
+    end else if (core_q == CoreRam) begin
+      if (acc_write) begin
+        slverr_q <= pending_refused;
+      end else begin
+        rdata_q <= (target_q == TgtSaved) ? saved_word : pending_word;
+      end
+    end
+  end
+
+  assign acc_done   = core_q == CoreReply;
+  assign acc_rdata  = rdata_q;
+  assign acc_slverr = slverr_q;
+
+  // Register write pulses
+  logic core_write_now;
+  assign core_write_now = core_q == CoreExec && acc_write && !acc_bad;
+  assign ctrl_write = core_write_now && target == TgtCtrl && acc_wstrb[0];
+  assign err_write = core_write_now && target == TgtErr;
+  assign glb_err_write = core_write_now && target == TgtGlobal && acc_word == GlobalErr;
+  assign irq_en_write = core_write_now && target == TgtGlobal && acc_word == GlobalIrqEn;
+  assign refused_pulse = core_pending_write && pending_refused;
+
+  // CTRL actions
+  assign commit_set = ctrl_write && acc_wdata[CtrlCommit] && !frozen_q[acc_ctx]
+      && !check_busy[acc_ctx];
+  assign enable_set = ctrl_write && acc_wdata[CtrlEnable] && !enable_q[acc_ctx]
+      && !enable_want_q[acc_ctx];
+  assign enable_cancel = ctrl_write && !acc_wdata[CtrlEnable];
+
+  // Take pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+      take_done <= 1'b0;
+    end else begin
+      take_q <= take_valid;
+      take_done <= take_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    take_copy_q <= take_read;
+    take_ctx_q <= take_ctx;
+    take_done_ctx <= take_ctx_q;
+  end
+
+  always_comb begin
+    take_init.taps  = taps_row;
+    take_init.phase = record_row[8][PhaseW-1:0];
+    take_init.freq  = record_row[9][FreqW-1:0];
+  end
+
+  fm_regs_active #(
+      .CFG(CFG)
+  ) u_active (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .take_copy       (take_copy_q),
+      .take_ctx        (take_ctx_q),
+      .take_known      (known_row),
+      .take_table      (subset_row),
+      .take_init       (take_init),
+      .known_rd_en     (known_rd_en),
+      .known_rd_ctx    (known_rd_ctx),
+      .known_rd_index  (known_rd_index),
+      .known_rd_label  (known_rd_label),
+      .table_rd_en     (table_rd_en),
+      .table_rd_ctx    (table_rd_ctx),
+      .table_rd_data   (table_rd_data),
+      .init_rd_en      (init_rd_en),
+      .init_rd_ctx     (init_rd_ctx),
+      .init_rd_data    (init_rd_data),
+      .use_saved       (use_saved),
+      .saved_wr_en     (saved_wr_en),
+      .saved_wr_ctx    (saved_wr_ctx),
+      .saved_wr_data   (saved_wr_data),
+      .core_saved_req  (core_ram_req && target == TgtSaved),
+      .core_ctx        (acc_ctx),
+      .core_saved_grant(saved_grant),
+      .saved_data      (saved_data)
+  );
+
+  // Per-context state
+  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
+    logic here;
+    logic [ErrW-1:0] err_set;
+    logic [ErrW-1:0] err_clear;
+    logic check_here;
+    logic take_here;
+
+    assign here = acc_ctx == CW'(c);
+    assign check_here = check_done && check_ctx == CW'(c);
+    assign take_here = take_copy_q && take_ctx_q == CW'(c);
+
+    always_comb begin
+      err_set = '0;
+      if (burst_ev_valid && burst_ev_ctx == CW'(c)) begin
+        err_set[ErrShort] = burst_ev_status.short_burst;
+        err_set[ErrOdd] = burst_ev_status.odd;
+        err_set[ErrAborted] = burst_ev_status.aborted;
+        err_set[ErrSaturation] = burst_ev_status.saturated;
+      end
+      if (sat_valid && sat_count != '0 && sat_ctx[CW-1:0] == CW'(c)) begin
+        err_set[ErrSaturation] = 1'b1;
+      end
+      if (drop_ev_valid && !drop_ev_disabled && drop_ev_ctx == CW'(c)) begin
+        err_set[ErrDropped] = 1'b1;
+      end
+      if (check_here && !check_pass && (check_commit || enable_want_q[c])) begin
+        err_set[ErrRefused] = 1'b1;
+      end
+      if (refused_pulse && here) begin
+        err_set[ErrFrozenWrite] = 1'b1;
+      end
+      err_clear = (err_write && here) ? ErrW'(acc_wdata & byte_mask) : '0;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_q[c] <= '0;
+        reasons_q[c] <= '0;
+        enable_q[c] <= 1'b0;
+        enable_want_q[c] <= 1'b0;
+        reset_q[c] <= 1'b0;
+        frozen_q[c] <= 1'b0;
+        active_valid_q[c] <= 1'b0;
+        saved_exists_q[c] <= 1'b0;
+        active_lo_q[c] <= '0;
+        active_hi_q[c] <= '0;
+        frozen_lo_q[c] <= '0;
+        frozen_hi_q[c] <= '0;
+        active_cfg_q[c] <= '0;
+      end else begin
+        err_q[c]   <= (err_q[c] & ~err_clear) | err_set;
+        reset_q[c] <= ctrl_write && here && acc_wdata[CtrlReset];
+
+        // Check results
+        if (check_here && !check_pass && (check_commit || enable_want_q[c])) begin
+          reasons_q[c] <= check_reasons;
+        end
+        if (check_here && check_commit && check_pass) begin
+          frozen_q[c] <= 1'b1;
+          frozen_lo_q[c] <= check_lo;
+          frozen_hi_q[c] <= check_hi;
+        end
+        if (check_here && !check_commit) begin
+          enable_q[c] <= enable_q[c] || (check_pass && enable_want_q[c]);
+          enable_want_q[c] <= 1'b0;
+        end
+
+        // Software enable and disable, after the check so that a disable wins
+        if (ctrl_write && here) begin
+          if (!acc_wdata[CtrlEnable]) begin
+            enable_q[c] <= 1'b0;
+            enable_want_q[c] <= 1'b0;
+          end else if (!enable_q[c]) begin
+            enable_want_q[c] <= 1'b1;
+          end
+        end
+
+        // Take
+        if (take_here) begin
+          frozen_q[c] <= 1'b0;
+          active_valid_q[c] <= 1'b1;
+          active_lo_q[c] <= frozen_lo_q[c];
+          active_hi_q[c] <= frozen_hi_q[c];
+          active_cfg_q[c] <= record_cfg;
+        end
+
+        if (saved_wr_en && saved_wr_ctx == CW'(c)) begin
+          saved_exists_q[c] <= 1'b1;
+        end
+      end
+    end
+
+    assign use_saved[c] = active_cfg_q[c].from_saved && saved_exists_q[c];
+  end
+
+  // Global error and interrupt
+  logic [GlbW-1:0] glb_set;
+  logic [GlbW-1:0] glb_clear;
+
+  always_comb begin
+    glb_set = '0;
+    glb_set[GlbRefused] = check_done && !check_pass && (check_commit || enable_want_q[check_ctx]);
+    glb_set[GlbDropped] = drop_ev_valid && drop_ev_disabled;
+    glb_set[GlbBurst] = burst_ev_valid && (burst_ev_status.short_burst || burst_ev_status.odd);
+    glb_set[GlbAborted] = burst_ev_valid && burst_ev_status.aborted;
+    glb_set[GlbSaturation] = (burst_ev_valid && burst_ev_status.saturated)
+        || (sat_valid && sat_count != '0);
+    glb_set[GlbFrozenWrite] = refused_pulse;
+    glb_clear = glb_err_write ? GlbW'(acc_wdata & byte_mask) : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      glb_err_q <= '0;
+      irq_en_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      glb_err_q <= (glb_err_q & ~glb_clear) | glb_set;
+      if (irq_en_write) begin
+        irq_en_q <= (irq_en_q & ~GlbW'(byte_mask)) | GlbW'(acc_wdata & byte_mask);
+      end
+      irq_q <= |(glb_err_q & irq_en_q);
+    end
+  end
+
+  assign irq = irq_q;
+  assign ctx_enable = enable_q;
+  assign ctx_reset = reset_q;
+  assign active_valid = active_valid_q;
+  assign frozen = frozen_q;
+  assign active_cfg = active_cfg_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Checks start one cycle after reset, so disable iff never samples rst_n itself.
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  a_take_done_pulse :
+  assert property (@(posedge clk) disable iff (!checks_on) take_valid |-> ##2 take_done);
+
+  a_take_done_has_request :
+  assert property (@(posedge clk) disable iff (!checks_on) take_done |-> $past(take_valid, 2));
+
+  a_no_pending_write_while_frozen :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    core_pending_write && !pending_refused |-> !frozen_q[acc_ctx] && !check_busy[acc_ctx]);
+
+  a_frozen_not_taken_twice :
+  assert property (@(posedge clk) disable iff (!checks_on) take_copy_q |-> frozen_q[take_ctx_q]);
+
+  a_core_reply_once :
+  assert property (@(posedge clk) disable iff (!checks_on) acc_done |=> !acc_done);
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_ctx_assert
+    a_enable_needs_check :
+    assert property (@(posedge clk) disable iff (!checks_on) $rose(
+        enable_q[c]
+    ) |-> $past(
+        check_done && check_ctx == CW'(c) && check_pass
+    ));
+
+    a_frozen_needs_check :
+    assert property (@(posedge clk) disable iff (!checks_on) $rose(
+        frozen_q[c]
+    ) |-> $past(
+        check_done && check_ctx == CW'(c) && check_pass
+    ));
+  end
+
+  a_sat_ctx_range :
+  assert property (@(posedge clk) disable iff (!checks_on) sat_valid |-> 32'(sat_ctx) < Contexts);
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !checks_on |-> !irq);
+`endif
+
+endmodule

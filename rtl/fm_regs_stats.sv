@@ -1,0 +1,190 @@
+// Per-context statistics counters and last burst result
+//
+// Every event port is registered first and then updates its own context through one shared
+// saturating adder, so each port can deliver an event every cycle. Counters are flops
+// because they reset to zero.
+module fm_regs_stats
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    localparam int unsigned CW = $clog2(CFG.contexts),
+    localparam int unsigned SatCountW = ColW + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 burst_ev_valid,
+    input logic [       CW-1:0] burst_ev_ctx,
+    input logic [     MetW-1:0] burst_ev_metric,
+    input logic [          4:0] burst_ev_flags,
+    input logic                 sym_ev_valid,
+    input logic [       CW-1:0] sym_ev_ctx,
+    input logic                 drop_ev_valid,
+    input logic [       CW-1:0] drop_ev_ctx,
+    input logic                 drop_ev_disabled,
+    input logic                 sat_valid,
+    input logic [       CW-1:0] sat_ctx,
+    input logic [SatCountW-1:0] sat_count,
+
+    input  logic [CW-1:0] rd_ctx,
+    input  logic [   2:0] rd_index,
+    output logic [  31:0] rd_data,
+    output logic [  31:0] drop_count
+);
+
+  localparam int unsigned Contexts = int'(CFG.contexts);
+  localparam int unsigned CountW = 32;
+  localparam int unsigned FlagsW = 5;
+
+  typedef logic [CountW-1:0] count_t;
+
+  // Read indices
+  localparam logic [2:0] StatBursts = 3'd0;
+  localparam logic [2:0] StatSymbols = 3'd1;
+  localparam logic [2:0] StatDropped = 3'd2;
+  localparam logic [2:0] StatSaturation = 3'd3;
+  localparam logic [2:0] StatMetric = 3'd4;
+  localparam logic [2:0] StatFlags = 3'd5;
+
+  function automatic count_t add_saturating(count_t value, count_t step);
+    logic [CountW:0] sum;
+    sum = {1'b0, value} + {1'b0, step};
+    return sum[CountW] ? '1 : sum[CountW-1:0];
+  endfunction
+
+  count_t bursts_q[Contexts];
+  count_t symbols_q[Contexts];
+  count_t dropped_q[Contexts];
+  count_t saturation_q[Contexts];
+  logic [MetW-1:0] metric_q[Contexts];
+  logic [FlagsW-1:0] flags_q[Contexts];
+  count_t drop_count_q;
+
+  // Registered events
+  logic burst_q;
+  logic [CW-1:0] burst_ctx_q;
+  logic [MetW-1:0] burst_metric_q;
+  logic [FlagsW-1:0] burst_flags_q;
+  logic sym_q;
+  logic [CW-1:0] sym_ctx_q;
+  logic drop_q;
+  logic [CW-1:0] drop_ctx_q;
+  logic drop_disabled_q;
+  logic sat_q;
+  logic [CW-1:0] sat_ctx_q;
+  logic [SatCountW-1:0] sat_count_q;
+
+  count_t bursts_next;
+  count_t symbols_next;
+  count_t dropped_next;
+  count_t saturation_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_q <= 1'b0;
+      sym_q   <= 1'b0;
+      drop_q  <= 1'b0;
+      sat_q   <= 1'b0;
+    end else begin
+      burst_q <= burst_ev_valid;
+      sym_q   <= sym_ev_valid;
+      drop_q  <= drop_ev_valid;
+      sat_q   <= sat_valid && sat_count != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    burst_ctx_q <= burst_ev_ctx;
+    burst_metric_q <= burst_ev_metric;
+    burst_flags_q <= burst_ev_flags;
+    sym_ctx_q <= sym_ev_ctx;
+    drop_ctx_q <= drop_ev_ctx;
+    drop_disabled_q <= drop_ev_disabled;
+    sat_ctx_q <= sat_ctx;
+    sat_count_q <= sat_count;
+  end
+
+  // Shared adders
+  assign bursts_next = add_saturating(bursts_q[burst_ctx_q], count_t'(1));
+  assign symbols_next = add_saturating(symbols_q[sym_ctx_q], count_t'(1));
+  assign dropped_next = add_saturating(dropped_q[drop_ctx_q], count_t'(1));
+  assign saturation_next = add_saturating(saturation_q[sat_ctx_q], count_t'(sat_count_q));
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bursts_q[c] <= '0;
+        symbols_q[c] <= '0;
+        dropped_q[c] <= '0;
+        saturation_q[c] <= '0;
+        metric_q[c] <= '0;
+        flags_q[c] <= '0;
+      end else begin
+        if (burst_q && burst_ctx_q == CW'(c)) begin
+          bursts_q[c] <= bursts_next;
+          metric_q[c] <= burst_metric_q;
+          flags_q[c]  <= burst_flags_q;
+        end
+        if (sym_q && sym_ctx_q == CW'(c)) begin
+          symbols_q[c] <= symbols_next;
+        end
+        if (drop_q && drop_ctx_q == CW'(c)) begin
+          dropped_q[c] <= dropped_next;
+        end
+        if (sat_q && sat_ctx_q == CW'(c)) begin
+          saturation_q[c] <= saturation_next;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_count_q <= '0;
+    end else if (drop_q && drop_disabled_q) begin
+      drop_count_q <= add_saturating(drop_count_q, count_t'(1));
+    end
+  end
+
+  assign drop_count = drop_count_q;
+
+  // Read mux
+  always_comb begin
+    unique case (rd_index)
+      StatBursts: rd_data = bursts_q[rd_ctx];
+      StatSymbols: rd_data = symbols_q[rd_ctx];
+      StatDropped: rd_data = dropped_q[rd_ctx];
+      StatSaturation: rd_data = saturation_q[rd_ctx];
+      StatMetric: rd_data = 32'(metric_q[rd_ctx]);
+      StatFlags: rd_data = 32'(flags_q[rd_ctx]);
+      default: rd_data = '0;
+    endcase
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Checks start one cycle after reset, so disable iff never samples rst_n itself.
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  a_sat_count_range :
+  assert property (@(posedge clk) disable iff (!checks_on) sat_valid |-> sat_count <= SatCountW'(GMaxAll));
+
+  a_counter_never_wraps :
+  assert property (@(posedge clk) disable iff (!checks_on) burst_q |=> bursts_q[$past(
+      burst_ctx_q
+  )] != '0);
+
+  a_drop_count_never_wraps :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    drop_q && drop_disabled_q |=> drop_count_q != '0);
+`endif
+
+endmodule
