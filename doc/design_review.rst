@@ -27,9 +27,10 @@ First review
      - high
      - Per-state valid flags replace the large initial metric. The width rule is
        (D_max + 1)·4095 < 2^17 with an 18-bit metric.
-     - ``fm_acs_tb`` (maximum branch metrics at the largest D), the candidate-difference
-       assertion in ``fm_acs``, top-level case ``r1_trained_start_max_d``
-     - see known issues
+     - ``fm_acs_tb`` and ``fm_acs_small_tb`` (maximum branch metrics at the largest D),
+       the candidate-difference assertion in ``fm_acs``, ``top_trained_max_d_large``,
+       ``top_trained_max_d_small``
+     - passes
    * - R2
      - A new configuration taken at INIT while the previous burst's last traceback still
        waits decodes the old burst with the new trellis. A half-written pending copy could
@@ -38,45 +39,48 @@ First review
      - Commit freezes the pending copy (writes refused with SLVERR until INIT takes it).
        INIT waits until every traceback job of the previous burst has started, and every
        job carries its own geometry.
-     - ``fm_regs_tb`` (frozen write), top-level case ``r2_reconfigure_between_bursts``
-     - see known issues
+     - ``fm_regs_tb`` (frozen write), ``top_frozen_write``,
+       ``top_reconfigure_while_running``
+     - passes
    * - R3
      - RLS and front-filter memories smaller than the slot pool aliased between contexts.
      - high
      - Separate RLS and filter bases, each checked against its own pool and for overlap.
      - ``fm_regs_tb`` (pool end and overlap refusals)
-     - see known issues
+     - passes for the slot pool, the other pools belong to refused features
    * - R4
      - A context reset in mid-burst turned the rest of the burst into a phantom burst, or
        a flush deleted the next burst's preamble.
      - high
      - Samples are dropped up to and including the interrupted burst's TLAST, later ones
        are kept, and the drop is counted.
-     - ``fm_control_tb``, top-level case ``r4_disable_mid_burst``
-     - see known issues
+     - ``fm_control_tb``, ``top_disable_mid_burst``, ``top_enable_mid_burst``,
+       ``top_reset_context_mid_burst``
+     - passes, see the known issues for two top-level vectors
    * - R5
      - Queue pointers and burst state in RAM survived a reset, and X reached the ports at
        power-up.
      - high
      - Every per-context control field is a flop reset by ``rst_n``. RAMs hold data only.
-     - ``fm_control_tb`` (reset in mid-traffic), top-level case ``reset_mid_traffic``,
-       every test runs from random initial state
-     - see known issues
+     - ``fm_control_tb`` (reset in mid-traffic), ``top_reset_mid_traffic``,
+       ``top_interleaved_8ctx_reset``, every test runs from random initial state
+     - passes
    * - R6
      - The digit-sum column map was not conflict-free (64-state QPSK, 4-state TCM).
      - high
      - ``fm_column`` and ``fm_source`` in ``fm_pkg`` (XOR map with butterfly pairing).
-     - ``fm_pkg_tb`` (exhaustive over every legal S, U and G of both builds), throughput
-       case ``throughput_large_8ctx``
-     - ``fm_pkg_tb`` passes
+     - ``fm_pkg_tb`` (exhaustive over every legal S, U and G of both builds),
+       ``top_throughput_large_8ctx``
+     - passes
    * - R7
      - The select bus carried only a winning column, so units could not tell which source
        of a multi-cycle butterfly won, and the estimator lacked the winner's tail.
      - high
      - The select bus carries ``win_pos`` and y. ``fm_survivor_buf`` holds a whole
        butterfly group, and the estimator buffers each source's tail with its taps.
-     - ``fm_est_tb`` (G < U in both builds)
-     - see known issues
+     - ``fm_est_tb`` and ``fm_est_small_tb`` (G < U in both builds),
+       ``top_qam16_256state``, ``top_small_qpsk16``
+     - passes
    * - R8
      - The front-filter update used the rotated-frame error and diverged past π/2.
      - high
@@ -97,8 +101,9 @@ First review
      - medium
      - C·U is capped at 256 (large) and 64 (small) by the build check. This release
        carries 32 entries per step and refuses larger coded tables with reason 15.
-     - ``fm_regs_tb`` (table-size refusal)
-     - see known issues
+     - ``fm_regs_tb`` (table-size refusal), ``top_config_refused_large``,
+       ``top_config_refused_small``
+     - unit test passes, see the known issues for two top-level vectors
    * - R11
      - SOVA could not follow the competitor for U > 2, and the parallel metric difference
        was never stored.
@@ -127,8 +132,8 @@ Second review
      - high
      - TAIL steps force the branch label x and leave the parallel symbol free. TRAIN
        steps still force the symbol.
-     - model self-test, top-level case ``tcm8psk_phase``
-     - see known issues
+     - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
+     - passes
    * - S2
      - With U > 2 one stored runner-up leaves some label bits with saturated LLRs.
      - medium
@@ -151,11 +156,62 @@ Second review
        enabled, frozen or still busy. A disabled context keeps its rows until its last
        write and traceback job have finished.
      - ``fm_regs_tb`` (enable re-check)
-     - see known issues
+     - passes
    * - S5
      - A full ingress queue held the shared input and starved every other context.
      - high
      - ``s_axis_room`` reports per-context room, and a sender that respects it never sees
        ``s_axis_tready`` low.
-     - ``fm_control_tb`` (one full queue), top-level case ``interleaved_8ctx``
-     - see known issues
+     - ``fm_control_tb`` (one full queue), ``top_interleaved_8ctx``,
+       ``top_interleaved_8ctx_ignore_room``
+     - passes
+
+Found during integration
+------------------------
+
+These cases came up while the units were put together. They are kept here because each
+one changed the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - I1
+     - A step whose butterfly groups leave the ACS over several select cycles (G < U)
+       was followed at once by another context's step with shorter groups, and both
+       drove the select bus in the same cycle.
+     - high
+     - The scheduler starts the next step no earlier than
+       1 + max(0, 2^out_prev - 2^grp_next) cycles after the previous step's last issue
+       cycle. The round-robin winner waits instead of being overtaken.
+     - ``a_select_free`` in ``fm_acs``, ``fm_control_tb``, ``top_interleaved_8ctx``
+     - passes
+   * - I2
+     - Software enabled a context and started sending at once. The enable waited for its
+       pool check, so the first samples were dropped as if the context were disabled and
+       the rest of the burst was discarded as a mid-burst enable.
+     - high
+     - The write response of a CTRL write that sets enable comes after the check.
+     - ``top_one_ctx_qpsk64_lms_phase`` and every top-level case that enables a context
+     - passes
+   * - I3
+     - Under long output backpressure a third status record of one context could
+       overwrite one whose end-of-burst marker was still waiting in egress.
+     - medium
+     - Egress reports per-context room for status records, and burst control issues FINAL
+       only while there is room.
+     - ``a_record_not_overwritten`` in ``fm_egress``
+     - assertion only, no directed test yet
+   * - I4
+     - In the small build a tail of 16 symbols needs 17 queued symbol pairs, but the queue
+       holds 16, so such a burst waited forever.
+     - medium
+     - The small build refuses tail_len above 15 with reason 12.
+     - ``fm_regs_small_tb``
+     - check in place, no directed test yet

@@ -645,7 +645,7 @@ effect.
    * - 0x284
      - SAVED_FREQ
      - RO
-     - ω of the saved state, sign-extended
+     - ω of the saved state in bits 23:0
    * - 0x288 .. 0x2A4
      - SAVED_TAPS
      - RO

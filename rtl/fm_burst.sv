@@ -76,15 +76,16 @@ module fm_burst
     input  logic                    tb_done_valid,
     input  logic       [CtxIdW-1:0] tb_done_ctx,
 
-    output logic                    status_wr_en,
-    output logic       [CtxIdW-1:0] status_wr_ctx,
-    output fm_status_t              status_wr_data,
-    output logic                    saved_wr_en,
-    output logic       [CtxIdW-1:0] saved_wr_ctx,
-    output fm_init_t                saved_wr_data,
-    output logic                    burst_ev_valid,
-    output logic       [CtxIdW-1:0] burst_ev_ctx,
-    output fm_status_t              burst_ev_status,
+    input  logic       [Contexts-1:0] status_room,
+    output logic                      status_wr_en,
+    output logic       [  CtxIdW-1:0] status_wr_ctx,
+    output fm_status_t                status_wr_data,
+    output logic                      saved_wr_en,
+    output logic       [  CtxIdW-1:0] saved_wr_ctx,
+    output fm_init_t                  saved_wr_data,
+    output logic                      burst_ev_valid,
+    output logic       [  CtxIdW-1:0] burst_ev_ctx,
+    output fm_status_t                burst_ev_status,
 
     output logic [Contexts-1:0] busy,
     output logic [Contexts-1:0] in_burst
@@ -193,8 +194,8 @@ module fm_burst
           q_count[c] != '0 && fed && !due_q[c] && (started_q[c] || jobs_q[c] == '0) &&
           (!started_q[c] || live_q[c] < RingRows);
       cand_init[c] = state_q[c] == BInit;
-      cand_short[c] = state_q[c] == BRun && short_now;
-      cand_final[c] = state_q[c] == BRun && !short_now && final_now;
+      cand_short[c] = state_q[c] == BRun && short_now && status_room[c];
+      cand_final[c] = state_q[c] == BRun && !short_now && final_now && status_room[c];
       cand_sym[c] = state_q[c] == BRun && !short_now && !final_now && sym_now;
       head_active[c] = (state_q[c] == BTake || state_q[c] == BSettle || state_q[c] == BInit ||
                         state_q[c] == BRun) && !consumed_q[c];

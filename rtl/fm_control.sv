@@ -53,9 +53,10 @@ module fm_control
     input logic            sat_valid,
     input logic [CtxW-1:0] sat_ctx,
 
-    output logic                    status_wr_en,
-    output logic       [CtxIdW-1:0] status_wr_ctx,
-    output fm_status_t              status_wr_data,
+    input  logic       [Contexts-1:0] status_room,
+    output logic                      status_wr_en,
+    output logic       [  CtxIdW-1:0] status_wr_ctx,
+    output fm_status_t                status_wr_data,
 
     output fm_issue_t issue,
     input  fm_done_t  done,
@@ -241,6 +242,7 @@ module fm_control
       .tb_done_ctx     (tb_done_ctx),
       .status_wr_en    (status_wr_en),
       .status_wr_ctx   (status_wr_ctx),
+      .status_room     (status_room),
       .status_wr_data  (status_wr_data),
       .saved_wr_en     (saved_wr_en),
       .saved_wr_ctx    (saved_wr_ctx),

@@ -20,9 +20,10 @@ module fm_egress
     input  fm_sym_t sym,
 
     // Status records from burst control
-    input logic                status_wr_en,
-    input logic       [CW-1:0] status_wr_ctx,
-    input fm_status_t          status_wr_data,
+    input  logic                      status_wr_en,
+    input  logic       [      CW-1:0] status_wr_ctx,
+    input  fm_status_t                status_wr_data,
+    output logic       [Contexts-1:0] status_room,
 
     // AXI4-Stream master
     output logic [31:0] m_axis_tdata,
@@ -262,7 +263,10 @@ module fm_egress
     logic written;
     logic consumed;
 
-    assign written  = status_wr_en && status_wr_ctx == CW'(c);
+    // Burst control issues FINAL only while a slot is free, so no record is overwritten.
+    assign status_room[c] = status_count_q[c] != 2'd2;
+
+    assign written = status_wr_en && status_wr_ctx == CW'(c);
     assign consumed = pop && beat_status && head.ctx[CW-1:0] == CW'(c);
 
     always_ff @(posedge clk or negedge rst_n) begin

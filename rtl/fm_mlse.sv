@@ -118,6 +118,7 @@ module fm_mlse
   logic                                            sym_ready;
   fm_sym_t                                         sym;
   logic                                            status_wr_en;
+  logic        [         Contexts-1:0]             status_room;
   logic        [          CtxBits-1:0]             status_wr_ctx;
   fm_status_t                                      status_wr_data;
   logic                                            sym_ev_valid;
@@ -242,7 +243,8 @@ module fm_mlse
       .tb_done_ctx     (tb_done_ctx[CtxBits-1:0]),
       .status_wr_en    (status_wr_en),
       .status_wr_ctx   (status_wr_ctx),
-      .status_wr_data  (status_wr_data)
+      .status_wr_data  (status_wr_data),
+      .status_room     (status_room)
   );
 
   fm_phase #(
@@ -346,6 +348,7 @@ module fm_mlse
       .status_wr_en  (status_wr_en),
       .status_wr_ctx (status_wr_ctx),
       .status_wr_data(status_wr_data),
+      .status_room   (status_room),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tdest  (m_axis_tdest),
       .m_axis_tuser  (m_axis_tuser),

@@ -120,6 +120,7 @@ module fm_control_tb;
       .status_wr_en    (status_wr_en),
       .status_wr_ctx   (status_wr_ctx),
       .status_wr_data  (status_wr_data),
+      .status_room     ({Contexts{1'b1}}),
       .issue           (issue),
       .done            (done),
       .final_bus       (final_bus),

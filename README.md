@@ -2,50 +2,72 @@
 
 Fennimore-MLSE is a multi-context per-survivor-processing sequence detector in
 SystemVerilog. Every survivor of the Viterbi recursion carries its own channel estimate
-and phase loop, and up to 64 carriers share one fixed-latency pipeline step by step. The
-algorithm follows "Per-Survivor Processing: A General Approach to MLSE in Uncertain
-Environments" (Raheli, Polydoros and Tzou).
+and phase loop, each new state copies its winning predecessor's state and updates it with
+the winning branch's error, and up to 64 carriers share one fixed-latency pipeline step by
+step. The algorithm follows "Per-Survivor Processing: A General Approach to MLSE in
+Uncertain Environments" (Raheli, Polydoros and Tzou).
 
 ```
- s_axis (T/2 samples, ctx in tuser)                               m_axis (symbols, LLRs, status)
+ s_axis: T/2 samples, context in tuser                      m_axis: symbols, LLRs, status
         |                                                                  ^
-   +---------+    +---------+    issue bus    +-------+  +--------+  +---------+
-   | ingress |--->|  sched  |---------------->| phase |  |  est   |  |  smu    |
-   | queues  |    |  burst  |<-- done --+     +-------+  +--------+  | ring,   |
-   +---------+    +---------+           |         \  y'   / isi,f0   | tb      |
-        ^              ^                |      +----------------+    +---------+
-        |              |                |      | branch lanes   |        |
-   +---------+         |                |      +----------------+    +---------+
-   |  regs   |<--------+                |               | bm          | egress  |
-   | AXI-Lite|                          +------+----------------+    +---------+
-   +---------+                                 |      ACS       |-- select bus --> phase, est, smu
-                                               +----------------+
+   +---------+    +---------+    issue bus     +-------+ +-------+ +-------------+
+   | ingress |--->|  sched  |----------------->| phase | |  est  | |     smu     |
+   | queues  |    |  burst  |<-- done --+      +-------+ +-------+ | tails, ring |
+   +---------+    +---------+           |          y' \   / isi    | traceback   |
+        ^              ^   traceback jobs ------------------------>+-------------+
+        |              |                |       +-------------+           |
+   +---------+         |                |       | branch lanes|      +---------+
+   |  regs   |<--------+                |       +-------------+      | egress  |
+   | AXI-Lite|                          |              | bm          +---------+
+   +---------+                          +------+-------------+
+                                               |     ACS     |-- select bus --> phase, est, smu
+                                               +-------------+
 ```
 
-## Status
+## Features
 
-This repository holds the specification, the shared definitions and the build flow.
-The units land one by one, and this file lists only what runs.
-
-| item | state |
+| feature | state |
 |---|---|
-| `doc/interface.rst`, `doc/architecture.rst`, `doc/design_review.rst` | written |
-| `rtl/fm_pkg.sv`: build configurations, buses, column map, stage numbers | in place, column map tested exhaustively (`fm_pkg_tb`) |
-| RAM and reset-synchronizer wrappers | in place |
-| datapath, control and I/O units, top level | not yet in this repository |
+| two builds: `fm_mlse_large` (256 states, M up to 16, 8 taps, 64 contexts, 32 lanes) and `fm_mlse_small` (16 states, M up to 8, 4 taps, 8 contexts, 4 lanes) | in place |
+| uncoded DFSE and RSSE, coded contexts with up to 32 table entries | in place |
+| per-survivor LMS channel estimator with copy-on-select | in place |
+| per-survivor phase rotator and second-order loop | in place |
+| trained and blind start, preamble, tail termination by branch label, saved state | in place |
+| block traceback with hard LLRs | in place |
+| registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
+| per-context input room signal, mid-burst drop rules, output backpressure | in place |
+| RLS estimator, T/2 front filter, SOVA soft output | not built, refused by the build check |
+
+The ports, registers, stream formats and the exact arithmetic are specified in
+`doc/interface.rst`. `doc/architecture.rst` describes the units and the pipeline,
+`doc/design_review.rst` the review findings, and `doc/verification.rst` the testbench and
+test plan. `sw/fm_mlse_regs.h` is the register header.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| large build, 64 states, M = 4, 5 taps, 8 contexts | at least 36 Msym/s | 36.35 Msym/s | `make test` (`top_throughput_large_8ctx`) |
+| large build, same configuration, one context | at least 10 Msym/s | 11.01 Msym/s | `make test` (`top_throughput_large_1ctx`) |
+| small build, 16 states, M = 4 | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_throughput_small_16state`) |
+
+The figures count data symbols from the first accepted input beat to the last output beat
+at a 320 MHz clock in simulation. No synthesis or layout has been run, so the 320 MHz
+clock itself is not yet shown.
 
 ## Running the checks
 
 Everything runs from the repository root. The test command is `make test`.
 
-| target | what it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) |
-| `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every test in `dv/tests.list`, ending with `N passed, N failed` |
-| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each on a copy |
-| `make synth`, `make pnr` | OpenROAD flow from `syn/`, not run in CI |
+| target | what it does | in CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
+| `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
+| `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` | yes |
+| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy | yes |
+| `make formal`, `make coverage` | SymbiYosys proofs and Verilator coverage | not yet |
+| `make synth`, `make pnr` | OpenROAD flow from `syn/` | not yet run |
 
-CI runs `.ci/run`, which installs the Python packages it needs and then runs
-`make lint elab` and `make test`. Tests that fail for a known reason are listed in
+CI runs `.ci/run`, which installs the Python packages it needs and then runs these
+targets. Tests that fail for a known reason are listed with the reason in
 `dv/known_issues.list` and do not fail CI.
