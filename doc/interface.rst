@@ -387,8 +387,8 @@ tail_len symbols, or the burst's last sample has arrived. The type of every step
 therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
 its TLAST is queued no further step issues, its remaining samples are dropped, and it
 sends no data beats. Because a short burst may have run some TRAIN steps before
-its end was known, its status beats carry metric 0, the INIT values of phase, frequency
-and taps, lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
+its end was known, its status beats carry metric 0, the phase, frequency and taps that
+its INIT step wrote, lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
 flag. Neither case hangs the context.
 
 INIT of a burst waits until every traceback block of the previous burst of the same
@@ -617,7 +617,7 @@ effect.
    * - 0x200
      - BURSTS
      - RO
-     - bursts completed
+     - bursts ended, including short and aborted ones
    * - 0x204
      - SYMBOLS
      - RO
@@ -645,7 +645,7 @@ effect.
    * - 0x284
      - SAVED_FREQ
      - RO
-     - ω of the saved state in bits 23:0
+     - ω of the saved state in bits 23:0, bits 31:24 read 0
    * - 0x288 .. 0x2A4
      - SAVED_TAPS
      - RO

@@ -142,7 +142,7 @@ module fm_regs_check
     reasons = '0;
     reasons[ReasonTrellis] = cfg_q.m_log == 3'd0 || 32'(cfg_q.m_log) > MLogMax
         || 32'(cfg_q.n) > NLogMax || cfg_q.k == 3'd0 || 32'(cfg_q.k) > 32'(cfg_q.n)
-        || cfg_q.k > 3'd4 || cfg_q.z > cfg_q.m_log || cfg_q.nu > cfg_q.n
+        || cfg_q.k > 3'd4 || cfg_q.z > cfg_q.m_log || cfg_q.z < cfg_q.k || cfg_q.nu > cfg_q.n
         || (cfg_q.nu == 4'd0 && cfg_q.z != cfg_q.k);
     reasons[ReasonTaps] = 32'(cfg_q.l) + 1 > 32'(CFG.taps);
     reasons[ReasonEstimator] = cfg_q.est == fm_est_e'(2'd3)

@@ -19,6 +19,7 @@ DELTA_MAX = 4095
 PHASE_MOD = 1 << 24
 LLR_MAX = 31
 BLOCK_LEN = 32
+TABLE_RELEASE = 32
 KNOWN_TAIL_BASE = 64
 STATUS_BEATS = 3
 
@@ -112,6 +113,7 @@ class Build:
     table: int
     queue: int
     tail_labels: int
+    tail_max: int
 
     @property
     def lanes_log(self) -> int:
@@ -135,8 +137,8 @@ class Build:
             | (int(self.rls) << 24)
 
 
-LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7)
-SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3)
+LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16)
+SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15)
 BUILDS = {"large": LARGE, "small": SMALL}
 
 
@@ -327,8 +329,8 @@ def build_check(cfg: ContextConfig, build: Build) -> int:
     reasons = 0
     trellis_ok = not (
         cfg.m_log == 0 or cfg.m_log > build.m_log_max or cfg.n > build.n_max
-        or cfg.k == 0 or cfg.k > min(cfg.n, 4) or cfg.z > cfg.m_log or cfg.nu > cfg.n
-        or (cfg.nu == 0 and cfg.z != cfg.k))
+        or cfg.k == 0 or cfg.k > min(cfg.n, 4) or cfg.z > cfg.m_log or cfg.z < cfg.k
+        or cfg.nu > cfg.n or (cfg.nu == 0 and cfg.z != cfg.k))
     if not trellis_ok:
         reasons |= REASON_TRELLIS
     if cfg.l + 1 > build.taps:
@@ -337,14 +339,16 @@ def build_check(cfg: ContextConfig, build: Build) -> int:
         reasons |= REASON_ESTIMATOR
     if cfg.ff_mode == 3 or cfg.ff_taps > build.ff_taps or (cfg.ff_mode == FF_SURVIVOR and cfg.n > 4):
         reasons |= REASON_FILTER
-    if cfg.pre_len > 64 or cfg.tail_len > 16 or cfg.tb_depth == 0 or cfg.tb_depth > 64 \
-            or cfg.sova_win > 64:
+    if cfg.pre_len > 64 or cfg.tail_len > build.tail_max or cfg.tb_depth == 0 \
+            or cfg.tb_depth > 64 or cfg.sova_win > 64:
         reasons |= REASON_BURST
-    if (1 << cfg.nu) << cfg.k > build.table:
+    table = (1 << cfg.nu) << cfg.k
+    if table > build.table:
         reasons |= REASON_TABLE
     if trellis_ok and pool_rows(cfg, build).stop > build.pool_rows:
         reasons |= REASON_POOL
-    if cfg.est == EST_RLS or cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) or cfg.sova_win > 0:
+    if cfg.est == EST_RLS or cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) or cfg.sova_win > 0 \
+            or (cfg.nu > 0 and table > TABLE_RELEASE):
         reasons |= REASON_RELEASE
     return reasons
 
@@ -739,7 +743,7 @@ class BurstRunner:
             best = int(self.engine.best_state[-1][0])
             taps, theta, omega, metric = self.engine.survivor(0, best)
             diff = signed(metric - self.pre_tail_metric, MET_BITS)
-            lock = cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
+            lock = not aborted and cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
         saturated = int(self.engine.saturation[0]) > 0
         word0 = (metric & (MET_MOD - 1)) | int(lock) << 24 | int(short) << 25 | int(odd) << 26 \
             | int(aborted) << 27 | int(saturated) << 28
@@ -1009,7 +1013,8 @@ class FmModel:
         context.last_metric = status["metric"] & (MET_MOD - 1)
         context.last_flags = (status["word0"] >> 24) & 0xFF
         context.saturation = sat32(context.saturation + status["saturation_events"])
-        context.saved = (list(status["taps"]), status["theta"], status["omega"])
+        if not (status["short"] or status["aborted"]):
+            context.saved = (list(status["taps"]), status["theta"], status["omega"])
         if status["short"] or status["odd"]:
             context.err |= ERR_SHORT if status["short"] else 0
             context.err |= ERR_ODD if status["odd"] else 0

@@ -359,7 +359,8 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(k=0, z=0), 1 << 8),
     (LARGE, dict(n=3, k=4, z=4, m_log=4), 1 << 8),
     (LARGE, dict(nu=0, z=1), 1 << 8),
-    (LARGE, dict(nu=5, n=4, z=1, k=2), 1 << 8),
+    (LARGE, dict(nu=5, n=4, z=1, k=2), (1 << 8) | (1 << 15)),
+    (LARGE, dict(m_log=3, n=4, k=2, z=1, nu=2), 1 << 8),
     (LARGE, dict(l=7), 0),
     (SMALL, dict(l=4), 1 << 9),
     (LARGE, dict(est=3), 1 << 10),
@@ -372,13 +373,19 @@ def test_modulo_compare_over_a_long_run():
     (SMALL, dict(ff_taps=9), 1 << 11),
     (LARGE, dict(pre_len=65), 1 << 12),
     (LARGE, dict(tail_len=17), 1 << 12),
+    (LARGE, dict(tail_len=16), 0),
+    (SMALL, dict(tail_len=16), 1 << 12),
+    (SMALL, dict(tail_len=15), 0),
     (LARGE, dict(tb_depth=0), 1 << 12),
     (LARGE, dict(tb_depth=65), 1 << 12),
     (LARGE, dict(sova_win=65), (1 << 12) | (1 << 15)),
     (LARGE, dict(sova_win=8), 1 << 15),
-    (LARGE, dict(m_log=3, n=8, k=2, z=2, nu=7), 1 << 13),
-    (SMALL, dict(m_log=3, n=4, k=3, z=3, nu=4), 1 << 13),
-    (SMALL, dict(m_log=3, n=4, k=2, z=2, nu=4), 0),
+    (LARGE, dict(m_log=3, n=8, k=2, z=2, nu=7), (1 << 13) | (1 << 15)),
+    (SMALL, dict(m_log=3, n=4, k=3, z=3, nu=4), (1 << 13) | (1 << 15)),
+    (SMALL, dict(m_log=3, n=4, k=2, z=2, nu=4), 1 << 15),
+    (LARGE, dict(m_log=3, n=4, k=2, z=2, nu=4), 1 << 15),
+    (LARGE, dict(m_log=3, n=4, k=1, z=2, nu=4), 0),
+    (LARGE, dict(m_log=4, n=4, k=4, z=4), 0),
     (LARGE, dict(slot_base=509), 1 << 14),
     (LARGE, dict(slot_base=508), 0),
     (SMALL, dict(slot_base=125), 1 << 14),
@@ -387,6 +394,21 @@ def test_build_check_reasons(build, fields, reasons):
     base = dict(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16)
     base.update(fields)
     assert build_check(ContextConfig(**base), build) == reasons
+
+
+def test_commit_sets_every_reason_and_keeps_the_active_configuration():
+    model = FmModel("small")
+    good = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, tb_depth=8)
+    model.configure(3, good)
+    model.beat(3, 0, 0)
+    active = model.contexts[3].active
+    bad = ContextConfig(m_log=3, n=4, k=3, z=3, nu=4, l=1, tb_depth=8, tail_len=16)
+    for offset, value in bad.words():
+        model.write(ctx_addr(3, offset), value)
+    model.write(ctx_addr(3, CTRL), 5)
+    assert model.read(ctx_addr(3, STATUS))[0] & 0xFF00 == (1 << 12) | (1 << 13) | (1 << 15)
+    assert model.read(ctx_addr(3, ERR))[0] == 1 and model.read(0x00C)[0] & 1
+    assert model.contexts[3].active is active and model.contexts[3].frozen is None
 
 
 def test_pool_rows_follow_the_geometry():
@@ -467,6 +489,111 @@ def test_disable_mid_burst_drops_to_tlast_and_keeps_the_next_burst():
     beats = model.take_outputs(5)
     assert sum(1 for b in beats if b[1] == 0) == 10 - 2 - 3
     assert model.read(ctx_addr(5, ERR))[0] & 0x50 == 0x50
+
+
+def lms_cfg(**fields):
+    base = dict(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, mu=gen_cases.mu_word(0.02),
+                g1=gen_cases.g1_word(0.1), g2=gen_cases.g2_word(0.002), pre_len=6, tail_len=3,
+                tb_depth=8, lock_thr=4095)
+    base.update(fields)
+    cfg = ContextConfig(**base)
+    gen_cases.set_taps(cfg, [1.0, 0.3, 0.1])
+    return cfg
+
+
+def burst_words(cfg, n_symbols, seed):
+    rng = np.random.default_rng(seed)
+    _, labels = gen_cases.make_labels(cfg, n_symbols, rng)
+    channel = [0.9 + 0.2j, 0.35 - 0.1j, 0.1j]
+    return gen_cases.channel_words(2, labels, channel, 18, rng,
+                                   phase=ch.frequency_offset(n_symbols, 0.002, 0.3))
+
+
+def saved_registers(model, ctx):
+    return [model.read(ctx_addr(ctx, offset))[0] for offset in [0x280, 0x284] +
+            [0x288 + 4 * i for i in range(8)]]
+
+
+def status_of(model, beats):
+    words = [b[0] for b in beats if b[1] == 1]
+    assert len(words) == 3 + model.build.taps
+    return words
+
+
+def test_aborted_burst_reports_lock_0_and_keeps_the_saved_state():
+    """A disable and then a CTRL.reset in mid-burst: the status gives the best survivor
+    after the last step that ran with lock 0, and the saved state of the first burst stays"""
+    model = FmModel("large")
+    cfg = lms_cfg()
+    model.configure(9, cfg)
+    for i, word in enumerate(burst_words(cfg, 60, 1)):
+        model.beat(9, word, int(i == 119))
+    first = status_of(model, model.take_outputs(9))
+    assert first[0] >> 24 & 1
+    saved = saved_registers(model, 9)
+    assert saved[0] == first[1] and saved[1] == first[2] & 0xFFFFFF and saved[2:] == first[3:]
+
+    for abort in (0, 3):
+        for word in burst_words(cfg, 60, 2)[:80]:
+            model.beat(9, word, 0)
+        engine = model.contexts[9].runner.engine
+        assert engine.steps == 40 - cfg.tail_len
+        best = int(engine.best_state[-1][0])
+        taps, theta, omega, metric = engine.survivor(0, best)
+        if abort == 3:
+            # A frozen configuration survives the reset as well
+            model.write(ctx_addr(9, CTRL), 5)
+        model.write(ctx_addr(9, CTRL), abort)
+        status = status_of(model, model.take_outputs(9))
+        assert status[0] == metric | 1 << 27
+        assert status[1] == theta and status[2] == omega & 0xFFFFFFFF
+        assert status[3:6] == [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in taps[:3]]
+        assert status[1:] != first[1:]
+        assert saved_registers(model, 9) == saved
+        assert model.read(ctx_addr(9, 0x214))[0] == 1 << 3
+        assert model.read(ctx_addr(9, ERR))[0] & 0x10
+        assert model.contexts[9].enabled == bool(abort & 1)
+        if abort == 0:
+            model.write(ctx_addr(9, CTRL), 1)
+        # The rest of the burst is dropped up to TLAST
+        model.beat(9, 0, 1)
+        assert model.contexts[9].runner is None and not model.take_outputs(9)
+        assert saved_registers(model, 9) == saved
+    assert model.contexts[9].frozen is not None and model.contexts[9].active is not None
+
+
+@pytest.mark.parametrize("from_saved", [False, True])
+def test_short_burst_after_train_steps_reports_the_init_values(from_saved):
+    """TRAIN steps run before TLAST shows the burst is short: the status carries metric 0,
+    the values INIT wrote and lock 0, and the saved state stays"""
+    model = FmModel("small")
+    cfg = lms_cfg(from_saved=from_saved, init_phase=0x345678, init_freq=-77)
+    model.configure(2, cfg)
+    for i, word in enumerate(burst_words(cfg, 60, 3)):
+        model.beat(2, word, int(i == 119))
+    first = status_of(model, model.take_outputs(2))
+    saved = saved_registers(model, 2)
+    init = first[1:]
+    if not from_saved:
+        init = [0x345678, -77 & 0xFFFFFFFF]
+        init += [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in cfg.init_taps[:4]]
+        assert init != first[1:]
+
+    words = burst_words(cfg, 9, 4)
+    for word in words[:-1]:
+        model.beat(2, word, 0)
+    engine = model.contexts[2].runner.engine
+    assert engine.steps == 8 - cfg.tail_len
+    best = int(engine.best_state[-1][0])
+    assert engine.survivor(0, best)[1:3] != (init[0], signed(init[1], 32))
+    model.beat(2, words[-1], 1)
+    beats = model.take_outputs(2)
+    assert all(b[1] == 1 for b in beats)
+    status = status_of(model, beats)
+    assert status[0] == 1 << 25
+    assert status[1:] == init
+    assert saved_registers(model, 2) == saved
+    assert model.read(ctx_addr(2, 0x210))[0] == 0 and model.read(ctx_addr(2, 0x214))[0] == 1 << 1
 
 
 # Status beats
