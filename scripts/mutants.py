@@ -244,7 +244,7 @@ def test_entry(root, name):
 
 
 def run_test(copy, entry, timeout):
-    env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS="1")
+    env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS="2", VL_OPT="-O0")
     subprocess.run(["scripts/run_test.sh", *entry], cwd=copy, env=env, check=False,
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     result = copy / "build" / "test" / entry[0] / "result"
