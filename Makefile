@@ -57,10 +57,49 @@ synth pnr:
 	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) \
 	  FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK) $(if $(filter synth,$@),synth,finish)
 
-# Not yet provided, so they fail
-coverage formal:
-	@echo "make $@: not yet provided"
-	@exit 1
+# Line, branch and cover point coverage of every Verilator test
+coverage:
+	@python3 scripts/coverage.py
+
+# SymbiYosys proofs at small sizes: name:file:task, the file in dv/formal, - for no task
+FORMAL_PROOFS := \
+  survivor_buf_small:fm_survivor_buf:small \
+  survivor_buf_two_columns:fm_survivor_buf:two_columns \
+  sched_fairness_small:fm_sched:fairness_small \
+  sched_spacing_small:fm_sched:spacing_small \
+  sched_spacing_tiny:fm_sched:spacing_tiny \
+  ingress_accounting:fm_ingress:accounting \
+  ingress_order:fm_ingress:order
+FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(p))))
+
+formal:
+	@rm -f $(FORMAL_NAMES:%=build/formal/%.result)
+	@$(MAKE) -j$${FORMAL_JOBS:-8} -k $(FORMAL_NAMES:%=formal.%) || true
+	@failed=0; \
+	for name in $(FORMAL_NAMES); do \
+	  [[ -f build/formal/$$name.result ]] || echo "FAIL  $$name: no result" >build/formal/$$name.result; \
+	  cat build/formal/$$name.result; \
+	  grep -q '^PASS' build/formal/$$name.result || failed=$$((failed + 1)); \
+	done; \
+	echo "formal: $$failed failed"; \
+	[[ $$failed -eq 0 ]]
+
+# One proof. The kind comes from the file: prove mode is unbounded, bmc states its depth.
+formal.%:
+	@proof=$$(printf '%s\n' $(FORMAL_PROOFS) | grep "^$*:"); \
+	file=dv/formal/$$(cut -d: -f2 <<<"$$proof").sby; \
+	task=$$(cut -d: -f3 <<<"$$proof"); [[ $$task == - ]] && task=; \
+	mode=$$(sed -n -E "s/^($${task:-none}: *)?mode +//p" $$file | tail -1); \
+	depth=$$(sed -n -E "s/^($${task:-none}: *)?depth +//p" $$file | tail -1); \
+	if [[ $$mode == prove ]]; then kind=proof; else kind="bounded, depth $$depth"; fi; \
+	mkdir -p build/formal; \
+	sby -f -d build/formal/$* $$file $$task >build/formal/$*.log 2>&1 || true; \
+	status=$$(awk '{ print $$1; exit }' build/formal/$*/status 2>/dev/null); \
+	if [[ $$status == PASS ]]; then \
+	  echo "PASS  $* ($$kind)" >build/formal/$*.result; \
+	else \
+	  echo "FAIL  $* ($$kind): $${status:-no status}, see build/formal/$*/logfile.txt" >build/formal/$*.result; \
+	fi
 
 clean:
 	rm -rf build

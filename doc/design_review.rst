@@ -215,3 +215,11 @@ one changed the design.
      - The small build refuses tail_len above 15 with reason 12.
      - ``fm_regs_small_tb``
      - check in place, no directed test yet
+   * - I5
+     - A short-burst pick moved the round-robin pointer past a context that waited for
+       the issue window, so that context could wait longer than contexts - 1 steps.
+       Found by the bounded fairness proof.
+     - medium
+     - Short picks, which issue nothing, leave the round-robin pointer alone.
+     - ``make formal`` (``sched_fairness_small``), ``a_round_robin_bound`` in ``fm_sched``
+     - passes

@@ -385,3 +385,224 @@ build with ``--coverage-user`` counts them in ``coverage.dat``.
    * - ``c_irq``
      - ``fm_tb``
      - interrupt raised
+
+Formal
+------
+
+The properties that simulation misses most easily are checked with SymbiYosys at small
+sizes. Each check has a wrapper in ``dv/formal`` that drives the unit from free inputs,
+constrains them to what the neighbouring units may legally do, and keeps a small shadow
+model of the property. Every assumption carries a comment that names the contract it comes
+from. The same property is also written as concurrent SVA in the unit itself, so it runs
+in every Verilator test.
+
+``make formal`` runs every check in parallel, each in ``build/formal/<name>``, and prints
+one line per check with its result and kind. A bounded check holds for every input
+sequence up to its depth in cycles from reset. A failing check stays in the list, and the
+target then exits non-zero.
+
+Copy-on-select is checked against one source that the solver chooses. The wrapper records
+the state presented for that source at ``InStage`` and the source's place in its butterfly
+group (the column when G is at least U, otherwise the digit y). In every select cycle of
+that group, each lane whose ``win_pos`` names the place must return the recorded state one
+cycle later. The queue order check works the same way on one written pair and the pop at
+which the pair must come back. The beat accounting check keeps a balance per context:
+accepted beats, less the samples written in pairs and the dropped samples, must equal the
+beats held in the skid register and as first halves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - module
+     - configuration
+     - kind
+     - depth
+     - result
+   * - ``a_copy_on_select``
+     - ``fm_survivor_buf``
+     - small build, ``InStage`` 2
+     - bounded
+     - 30
+     - pass
+   * - ``a_copy_on_select``
+     - ``fm_survivor_buf``
+     - small build with two columns, ``InStage`` 6
+     - bounded
+     - 26
+     - pass
+   * - ``a_round_robin_bound``
+     - ``fm_sched``
+     - small build, 8 contexts
+     - bounded
+     - 20
+     - pass
+   * - ``a_select_spacing``
+     - ``fm_sched``
+     - small build, 8 contexts
+     - bounded
+     - 16
+     - pass
+   * - ``a_select_spacing``
+     - ``fm_sched``
+     - 4 contexts, 4 states, two columns
+     - bounded
+     - 20
+     - pass
+   * - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
+     - ``fm_ingress``
+     - 2 contexts, 4 pairs each
+     - bounded
+     - 18
+     - pass
+   * - ``a_queue_order``
+     - ``fm_ingress``
+     - 2 contexts, 4 pairs each
+     - bounded
+     - 16
+     - pass
+
+Unbounded runs (``abc pdr`` and k-induction) were tried on every check and did not finish
+within the time of the target, so all checks are bounded for now. The round-robin check
+first failed at cycle 14 on a real starvation case: while the issue window was busy, a
+short-burst pick moved the round-robin pointer past a context that waited for the window,
+so that context could be passed over more than contexts - 1 times. Short picks issue
+nothing and now leave the pointer alone, and the bound counts issued steps, as the
+specification states it. The wrapper also holds ``a_step_spacing``, but a
+context's second step can issue no earlier than about cycle 27, beyond both depths, so that
+property is checked in simulation only. The metric spread of ``fm_acs`` and the slot range of
+its metric writes have no formal check yet.
+
+Coverage
+--------
+
+``make coverage`` builds every Verilator test of ``dv/tests.list`` a second time with
+``--coverage-line --coverage-user``, in ``build/coverage`` so that it never meets the
+builds of ``make test``. Each test writes its own data file, the files of the passing tests
+are merged with ``verilator_coverage``, and the script prints the figures of ``rtl/`` per
+file and in total, then every cover point with its hits. It also leaves
+``build/coverage/coverage.info``, annotated sources in ``build/coverage/annotate`` and
+every missed point in ``build/coverage/uncovered.txt``. After an edit of the exclusions,
+``python3 scripts/coverage.py --report`` reprints the figures from the last run's data.
+
+The target fails when a test fails, when line or branch coverage of ``rtl/`` is below
+90 % in total, or when a cover point is never hit. A test listed in
+``dv/known_issues.list`` that fails is reported, and its data is not merged. The pytest
+test carries no RTL and is left to ``make test``. Files below 90 % are listed but do not
+fail the target alone. The run takes about 25 minutes on 8 cores, most of it the coverage
+build of the large ``fm_tb``.
+
+We report what Verilator measures. A line point is one statement block, and every case
+arm is one. A branch point is one arm of an ``if`` or of a ``?:``. A point of a module
+with several instances, or of both builds, counts as hit when any of them hit it.
+Continuous assignments carry no points, and code in a generate branch that neither build
+elaborates has none. Toggle coverage is not collected because it is not part of sign-off
+and it roughly doubled the run time of the ACS unit test.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage_exclusions.list`` holds every exclusion with its reason, and the script
+fails on an exclusion that no longer matches a point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - excluded
+     - points
+     - reason
+   * - ```ifndef SYNTHESIS`` regions without an ```else``, every RTL file
+     - 107
+     - assertions, cover properties and their bookkeeping flops, which are not taped out
+   * - arms that only ``return``, in functions
+     - 1068
+     - Verilator 5.052 never counts such a point, even when the arm runs. This holds the
+       case arms of ``fm_trig_table`` (1,024 points), the record masks of ``fm_regs_pending`` and the
+       early returns of the saturation and compare functions.
+   * - the read-write collision arm of ``fm_ram_1r1w``
+     - 2
+     - simulation model of the macro. The design never reads an address in the cycle it
+       writes it (``a_no_collision``).
+   * - ``default`` arms of the state machines in ``fm_egress``, ``fm_regs`` and
+       ``fm_regs_check``
+     - 3
+     - the state register is reset and only written with declared states
+
+Note that the ``return`` exclusion hides real holes as well as tool noise. A missed arm of
+the trig table or of a saturation function will not show up here, and a test that needs
+one must check it directly.
+
+Results
+~~~~~~~
+
+Measured with ``make coverage``, all 46 Verilator tests passing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - line points
+     - branch points
+   * - ``fm_burst.sv``
+     - 30/30
+     - 104/106 (98.1 %)
+   * - ``fm_ingress.sv``
+     - 29/29
+     - 57/58 (98.3 %)
+   * - ``fm_regs_check.sv``
+     - 23/23
+     - 24/26 (92.3 %)
+   * - the other 22 files with points
+     - 393/393
+     - 488/488
+   * - total
+     - 475/475 (100 %)
+     - 673/678 (99.3 %)
+
+No file is below 90 %. Without the exclusions the totals are 31.2 % of line points
+(nearly all of the gap is the trig table) and 97.3 % of branch points. ``fm_control``,
+``fm_mlse_large``, ``fm_mlse_small`` and ``fm_pkg`` have no procedural code, and
+``fm_ram_1p`` is in the file lists but has no instance.
+
+The five missed branch points are:
+
+- ``fm_burst`` line 417, a tail step for a burst that saw no data
+- ``fm_burst`` line 448, an unterminated burst whose last block is partly full at its
+  final step
+- ``fm_ingress`` line 301, a queue that takes the head burst's TLAST in the cycle the
+  previous burst is consumed
+- ``fm_regs_check`` line 139, a configuration with fewer trellis rows than one group
+- ``fm_regs_check`` line 208, a record read that waits for its grant
+
+Cover points
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - hits
+   * - ``c_held``: input, output, AXI4-Lite address (both), write data, read data, write response
+     - 10070, 23927, 57, 75, 605, 4969
+   * - ``c_back_to_back``: input, output
+     - 29605, 19139
+   * - ``c_back_to_back``: every AXI4-Lite channel
+     - 0
+   * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
+     - 2661, 2661, 1273
+   * - ``c_write_slverr``, ``c_read_slverr``
+     - 8, 4
+   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
+     - 17, 0
+   * - ``c_sample_held``, ``c_status_end``, ``c_irq``
+     - 10070, 140, 177
+   * - ``c_reset_with_output_waiting``
+     - 0
+   * - ``c_back_to_back`` of ``fm_sched``, top level and ``fm_control_tb``
+     - 15050, 3790
+
+Verilator merges the two AXI4-Lite address channels into one point
+(``u_*_address``). Six cover points are never hit, so ``make coverage`` fails. The
+AXI4-Lite driver waits for each response before it starts the next access, so no channel
+can carry two transfers in consecutive cycles. No case offers a sample in the first cycle
+after a reset, and no reset falls on a cycle with an output beat waiting.

@@ -20,10 +20,10 @@ module fm_egress
     input  fm_sym_t sym,
 
     // Status records from burst control
-    input  logic                      status_wr_en,
-    input  logic       [      CW-1:0] status_wr_ctx,
-    input  fm_status_t                status_wr_data,
-    output logic       [Contexts-1:0] status_room,
+    input  logic                          status_wr_en,
+    input  logic       [          CW-1:0] status_wr_ctx,
+    input  fm_status_t                    status_wr_data,
+    output logic       [CFG.contexts-1:0] status_room,
 
     // AXI4-Stream master
     output logic [31:0] m_axis_tdata,

@@ -518,6 +518,84 @@ module fm_ingress
     assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
         !(flush_open[c] && pop_valid && pop_ctx == CtxIdW'(c) && tlasts_q[c] == '0));
   end
+
+  a_ready_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alive_q && !s_axis_tready |-> skid_valid_q && count_q[skid_ctx_q] == FullCount);
+
+  // Beat accounting: every accepted beat is in the skid, waits as a first half, was written
+  // in a pair or was dropped, and only one of these
+  logic [Contexts-1:0][3:0] balance_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      balance_q <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        logic write_here;
+        write_here = beat_write && skid_ctx_q == CtxIdW'(c);
+        balance_q[c] <= balance_q[c] +
+            4'(s_axis_tvalid && s_axis_tready && s_axis_tuser == CtxIdW'(c)) -
+            (write_here ? (half_valid_q[c] ? 4'd2 : 4'd1) : 4'd0) -
+            4'(skid_done && beat_dropped && skid_ctx_q == CtxIdW'(c)) -
+            4'(half_valid_q[c] && !half_valid_d[c] && !write_here);
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_accounting
+    a_beat_accounting :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        balance_q[c] == 4'(skid_valid_q && skid_ctx_q == CtxIdW'(c)) + 4'(half_valid_q[c]));
+  end
+
+  // Queue order: one written pair at a time is followed, and it must come back at the pop
+  // that its place gives it, unless a skip or a flush takes its burst first
+  logic                    order_tracking_q;
+  logic       [CtxIdW-1:0] order_ctx_q;
+  logic       [  CountW:0] order_ahead_q;
+  fm_sample_t              order_sample_q;
+  logic                    order_expect_q;
+  logic                    order_pop;
+  logic                    order_removed;
+
+  assign order_pop = pop_valid && pop_ctx == order_ctx_q;
+  assign order_removed = (skip_valid && skip_ctx == order_ctx_q) || flush_head[order_ctx_q] ||
+      flush_all[order_ctx_q] || flush_open[order_ctx_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_tracking_q <= 1'b0;
+      order_ctx_q <= '0;
+      order_ahead_q <= '0;
+      order_expect_q <= 1'b0;
+    end else begin
+      order_expect_q <= 1'b0;
+      if (!order_tracking_q) begin
+        if (beat_write && !(skip_valid && skip_ctx == skid_ctx_q) && !flush_head[skid_ctx_q] &&
+            !flush_all[skid_ctx_q] && !flush_open[skid_ctx_q]) begin
+          order_tracking_q <= 1'b1;
+          order_ctx_q <= skid_ctx_q;
+          order_ahead_q <= (CountW + 1)'(count_q[skid_ctx_q]) -
+              (CountW + 1)'(pop_valid && pop_ctx == skid_ctx_q);
+          order_sample_q <= q_wr_data.sample0;
+        end
+      end else if (order_removed) begin
+        order_tracking_q <= 1'b0;
+      end else if (order_pop) begin
+        if (order_ahead_q == '0) begin
+          order_tracking_q <= 1'b0;
+          order_expect_q   <= 1'b1;
+        end else begin
+          order_ahead_q <= order_ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_expect_q |-> pop_sample == order_sample_q);
 `endif
 
 endmodule

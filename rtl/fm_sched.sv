@@ -228,7 +228,8 @@ module fm_sched
           timer_q[arb_ctx] <= PipeLead;
         end
       end
-      if (arb_valid) begin
+      // Short picks issue nothing, so they leave the round-robin pointer where it is.
+      if (arb_valid && !arb_short) begin
         rr_last_q <= arb_ctx;
       end
       pick_valid <= arb_valid;
@@ -526,7 +527,7 @@ module fm_sched
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       issue.valid && issue.step_first |-> cycle_count >= free_at[issue.ctx[CtxIdW-1:0]]);
 
-  // Every waiting context is picked within contexts - 1 picks of others
+  // Every waiting context issues within contexts - 1 steps of others. Short picks issue nothing.
   int unsigned passed_over[Contexts];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -539,7 +540,7 @@ module fm_sched
         if (inflight[c] || !(cand_init[c] || cand_sym[c] || cand_final[c]) ||
             (arb_valid && arb_ctx == CtxIdW'(c))) begin
           passed_over[c] <= 0;
-        end else if (arb_valid && eligible[c]) begin
+        end else if (arb_valid && !arb_short && eligible[c]) begin
           passed_over[c] <= passed_over[c] + 1;
         end
       end
@@ -550,6 +551,33 @@ module fm_sched
     a_round_robin_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) passed_over[c] <= Contexts - 1);
   end
+
+  // A group holds the select bus for 2^out_log cycles from StSel after its last issue cycle,
+  // so the next group's last issue cycle must come that much later
+  logic       spacing_seen_q;
+  logic [6:0] spacing_since_q;
+  logic [4:0] spacing_out_q;
+  logic       spacing_end;
+
+  assign spacing_end = issue.valid && issue.step != StepFinal && issue.grp_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spacing_seen_q  <= 1'b0;
+      spacing_since_q <= '0;
+      spacing_out_q   <= '0;
+    end else if (spacing_end) begin
+      spacing_seen_q  <= 1'b1;
+      spacing_since_q <= 7'd1;
+      spacing_out_q   <= issue.geom.out_log;
+    end else if (spacing_since_q != '1) begin
+      spacing_since_q <= spacing_since_q + 1'b1;
+    end
+  end
+
+  a_select_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      spacing_end && spacing_seen_q |-> spacing_since_q >= (7'd1 << spacing_out_q));
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n || !checks_on)

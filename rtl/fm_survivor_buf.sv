@@ -284,6 +284,81 @@ module fm_survivor_buf
       group_end
   ) |-> captured_q[fill_buf_q] == '0);
 
+  // Copy-on-select: one source at a time is followed from issue to the select cycles of its
+  // group, and every lane that names its position must return its state. The position is
+  // taken from the rule (column when G >= U, else digit y), not from the buffer's own logic.
+  localparam int unsigned TrackAgeW = 6;
+
+  logic                   track_arm;
+  logic                   track_armed_q;
+  logic   [     ColW-1:0] track_column_q;
+  logic   [  InStage-1:0] track_capture_q;
+  pos_t                   track_pos_q;
+  state_t                 track_state_q;
+  logic                   track_ended_q;
+  logic   [          4:0] track_out_q;
+  logic   [TrackAgeW-1:0] track_age_q;
+  logic                   track_window;
+  logic                   track_done;
+  logic   [  Columns-1:0] track_expect_q;
+  pos_t                   track_spec_pos;
+
+  assign track_spec_pos = (issue.geom.g_log >= issue.cfg.k) ? pos_t'(track_column_q) :
+      pos_t'(issue.src[track_column_q].state >> (issue.cfg.n - 4'(issue.cfg.k)));
+  assign track_arm = !track_armed_q && issue.valid && issue.step != StepFinal &&
+      issue.src[track_column_q].valid;
+  assign track_window = track_ended_q && track_age_q >= TrackAgeW'(StSel) &&
+      track_age_q < TrackAgeW'(StSel) + (TrackAgeW'(1) << track_out_q);
+  assign track_done = track_ended_q && track_age_q >= TrackAgeW'(StSel) +
+      (TrackAgeW'(1) << track_out_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_armed_q <= 1'b0;
+      track_column_q <= '0;
+      track_capture_q <= '0;
+      track_ended_q <= 1'b0;
+      track_out_q <= '0;
+      track_age_q <= '0;
+      track_expect_q <= '0;
+    end else begin
+      track_capture_q <= InStage'({track_capture_q, track_arm});
+      if (!track_armed_q && !track_arm) begin
+        track_column_q <= (32'(track_column_q) + 1 < Columns) ? track_column_q + 1'b1 : '0;
+      end
+      if (track_arm) begin
+        track_armed_q <= 1'b1;
+        track_pos_q   <= track_spec_pos;
+      end else if (track_done) begin
+        track_armed_q <= 1'b0;
+        track_ended_q <= 1'b0;
+      end
+      if (track_capture_q[InStage-1]) begin
+        track_state_q <= src_state[track_column_q];
+      end
+      if ((track_arm || (track_armed_q && !track_ended_q)) && issue.valid &&
+          issue.step != StepFinal && issue.grp_last) begin
+        track_ended_q <= 1'b1;
+        track_out_q   <= issue.geom.out_log;
+        track_age_q   <= TrackAgeW'(1);
+      end else if (track_ended_q && track_age_q != '1) begin
+        track_age_q <= track_age_q + 1'b1;
+      end
+      for (int i = 0; i < Columns; i++) begin
+        track_expect_q[i] <= track_window && select_cycle && sel.step != StepInit &&
+            sel.lane[i].valid && sel.lane[i].win_pos == track_pos_q;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < GMaxAll; i++) begin : g_check_copy
+    if (i < Columns) begin : g_used
+      a_copy_on_select :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          track_expect_q[i] |-> win_state[i] == track_state_q);
+    end
+  end
+
 `endif
 
 endmodule

@@ -9,7 +9,8 @@ sources=$4
 shift 4
 plusargs=("$@")
 
-dir=build/test/$name
+root=${TEST_ROOT:-build/test}
+dir=$root/$name
 rm -rf "$dir"
 mkdir -p "$dir"
 build_timeout=${BUILD_TIMEOUT:-1200}
@@ -37,11 +38,21 @@ done
 # Seed fixed per test so that a failure reproduces
 seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
 
+# Coverage variant for make coverage, with its own build key
+coverage_args=()
+coverage_file=()
+variant=
+if [[ ${VL_COVERAGE:-0} == 1 ]]; then
+  coverage_args=(--coverage-line --coverage-user)
+  coverage_file=("+verilator+coverage+file+$dir/coverage.dat")
+  variant=" coverage"
+fi
+
 case $kind in
   verilator)
     # Tests with the same top and sources share one build, made by whichever runs first
-    key=$(printf '%s %s %s' "$top" "$sources" "${VL_OPT:-}" | cksum | cut -d' ' -f1)
-    bindir=build/test/_sim/$top-$key
+    key=$(printf '%s %s %s' "$top" "$sources" "${VL_OPT:-}$variant" | cksum | cut -d' ' -f1)
+    bindir=$root/_sim/$top-$key
     mkdir -p "$bindir"
     exec 9>"$bindir/lock"
     flock 9
@@ -49,7 +60,7 @@ case $kind in
       vl_args=()
       for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
       timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
-        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" \
+        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" "${coverage_args[@]}" \
         -MAKEFLAGS "OPT_FAST=${VL_OPT:--O1} OPT_SLOW=-O0" \
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
         rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1 ||
@@ -59,7 +70,7 @@ case $kind in
     cp "$bindir/build.log" "$dir/build.log" 2>/dev/null || true
     [[ -e $bindir/failed ]] && verdict "fail (build, see $bindir/build.log)"
     timeout --kill-after=10 "$run_timeout" "$bindir/obj/sim" +verilator+rand+reset+2 \
-      "+verilator+seed+$((seed % 1000000 + 1))" "${plusargs[@]}" >"$dir/run.log" 2>&1
+      "+verilator+seed+$((seed % 1000000 + 1))" "${coverage_file[@]}" "${plusargs[@]}" >"$dir/run.log" 2>&1
     rc=$?
     ;;
   icarus)

@@ -1,0 +1,26 @@
+# fm_sched: round-robin bound, select-bus spacing and step spacing. abc pdr did not finish
+# within the target's time, so every task is bounded.
+[tasks]
+fairness_small
+spacing_small
+spacing_tiny
+
+[options]
+mode bmc
+fairness_small: depth 20
+spacing_small: depth 16
+spacing_tiny: depth 20
+
+[engines]
+abc bmc3
+
+[script]
+fairness_small: read_slang -D FORMAL -G ContextCount=8 -G StateCount=16 -G Columns=1 -G CheckSpacing=0 fm_pkg.sv fm_sched.sv fm_sched_formal.sv --top fm_sched_formal
+spacing_small: read_slang -D FORMAL -G ContextCount=8 -G StateCount=16 -G Columns=1 -G CheckFairness=0 fm_pkg.sv fm_sched.sv fm_sched_formal.sv --top fm_sched_formal
+spacing_tiny: read_slang -D FORMAL -G ContextCount=4 -G StateCount=4 -G Columns=2 -G CheckFairness=0 fm_pkg.sv fm_sched.sv fm_sched_formal.sv --top fm_sched_formal
+prep -top fm_sched_formal
+
+[files]
+rtl/fm_pkg.sv
+rtl/fm_sched.sv
+dv/formal/fm_sched_formal.sv

@@ -1,0 +1,24 @@
+# Copy-on-select of fm_survivor_buf against one tracked source. Unbounded runs (abc pdr,
+# k-induction) did not finish within the target's time, so both tasks are bounded.
+[tasks]
+small
+two_columns
+
+[options]
+mode bmc
+small: depth 30
+two_columns: depth 26
+
+[engines]
+abc bmc3
+
+[script]
+small: read_slang -D FORMAL -G GMax=1 -G InStage=2 -G StateBits=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
+two_columns: read_slang -D FORMAL -G GMax=2 -G InStage=6 -G StateBits=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
+prep -top fm_survivor_buf_formal
+
+[files]
+rtl/fm_pkg.sv
+rtl/fm_ram_1r1w.sv
+rtl/fm_survivor_buf.sv
+dv/formal/fm_survivor_buf_formal.sv

@@ -64,10 +64,25 @@ Everything runs from the repository root. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
 | `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` | yes |
+| `make formal` | bounded SymbiYosys checks of copy-on-select, scheduler fairness and select spacing, and ingress accounting and order | yes |
 | `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy | yes |
-| `make formal`, `make coverage` | SymbiYosys proofs and Verilator coverage | not yet |
-| `make synth`, `make pnr` | OpenROAD flow from `syn/` | not yet run |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the test plan's cover points | no, six cover points are never hit |
+| `make synth`, `make pnr` | OpenROAD flow from `syn/` | not run in CI |
 
-CI runs `.ci/run`, which installs the Python packages it needs and then runs these
-targets. Tests that fail for a known reason are listed with the reason in
+`make coverage` measured 100% of line points and 99.3% of branch points of `rtl/` after
+the exclusions listed with their reasons in `dv/coverage_exclusions.list`. The statistical
+targets are measured on the bit-exact and floating-point models by
+`python3 dv/model/stats.py --quick` (not in CI), whose last run gave:
+
+| figure | target | measured |
+|---|---|---|
+| SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB |
+| SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | 0.14 dB |
+| blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts | at most 20% above floating point | 304 against 310 symbols |
+| LMS acquisition to MSE 0.0015, center-tap start, step 0.01 | at most 20% above floating point | 2944 against 2974 symbols, only 10% of bursts acquire (listed as a known issue) |
+
+The full mode of `stats.py` has not been run.
+
+CI runs `.ci/run`, which installs the Python packages it needs and then runs the targets
+marked above. Tests that fail for a known reason are listed with the reason in
 `dv/known_issues.list` and do not fail CI.
