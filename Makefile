@@ -13,6 +13,7 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 FM_BUILD ?= large
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)
+ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK)
 
 .PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops
 
@@ -53,9 +54,10 @@ mutants:
 synth pnr:
 	@[[ -n "$${FLOW_HOME:-}" && -d "$${FLOW_HOME}" ]] || { echo "FLOW_HOME is not set"; exit 1; }
 	@[[ -f rtl/fm_mlse_$(FM_BUILD).sv ]] || { echo "rtl/fm_mlse_$(FM_BUILD).sv does not exist yet"; exit 1; }
-	@[[ -f syn/fm_ram_macros.sv ]] || { echo "syn/fm_ram_macros.sv does not exist yet, see syn/README.rst"; exit 1; }
-	$(MAKE) -C $$FLOW_HOME DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) \
-	  FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK) $(if $(filter synth,$@),synth,finish)
+	$(MAKE) -C $$FLOW_HOME $(ORFS_ARGS) $(if $(filter synth,$@),synth,finish)
+	$(if $(filter synth,$@),FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  FM_NETLIST=$(ORFS_WORK)/results/asap7/fm_mlse_$(FM_BUILD)/base/1_2_yosys.v FM_TOP=fm_mlse_$(FM_BUILD) \
+	  FM_SDC=syn/constraint.sdc sta -no_init -no_splash -exit syn/timing.tcl >$(ORFS_WORK)/timing_wc.rpt)
 
 # Line, branch and cover point coverage of every Verilator test
 coverage:

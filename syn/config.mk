@@ -5,18 +5,20 @@ export DESIGN_NICKNAME = fm_mlse_$(FM_BUILD)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(FM_ROOT)/,$(shell grep -vE '^[[:space:]]*($$|\#|//)' $(FM_ROOT)/rtl/fm_$(FM_BUILD).f)) \
-                       $(FM_ROOT)/syn/fm_ram_macros.sv
+                       $(FM_ROOT)/syn/fm_ram_1r1w_macro.sv \
+                       $(FM_ROOT)/syn/fm_ram_1p_macro.sv
 export VERILOG_DEFINES = -D FM_SYNTH_MACROS
 export SDC_FILE = $(FM_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# fm_egress declares Contexts after the port list that uses it, which slang refuses by default.
 
 # Memory macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+FM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+            fakeram7_64x21 fakeram7_256x32 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(FM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(FM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

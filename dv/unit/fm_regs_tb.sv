@@ -175,6 +175,20 @@ module fm_regs_tb;
   int unsigned cycle;
   string where = "start";
 
+  // CTRL.reset pulses only after a write, never as a leftover of the block reset
+  int unsigned cycles_since_reset = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset = 0;
+    end else begin
+      if (cycles_since_reset < 8) begin
+        check(ctx_reset == '0, "ctx_reset pulsed right after reset");
+      end
+      cycles_since_reset++;
+    end
+  end
+
   function automatic void check(bit condition, string what);
     checks++;
     if (!condition) begin
@@ -1158,6 +1172,27 @@ module fm_regs_tb;
         err_m[c][1] = 1'b1;
         glb_m[5] = 1'b1;
       end
+      reg_check(c, WOutput);
+    end
+
+    // A take of another context never refuses a write
+    for (int offset = 0; offset < 12; offset++) begin
+      int other;
+      other = (c + 1 + offset % (Contexts - 1)) % Contexts;
+      if (frozen_m[other]) continue;
+      fork
+        reg_write(c, WOutput, $urandom & 32'hFFF);
+        begin
+          repeat (offset) @(negedge clk);
+          repeat (4) begin
+            take_valid = 1'b1;
+            take_ctx   = CW'(other);
+            @(negedge clk);
+          end
+          take_valid = 1'b0;
+        end
+      join
+      repeat (3) @(negedge clk);
       reg_check(c, WOutput);
     end
     reg_check(c, WErr);

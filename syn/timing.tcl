@@ -1,0 +1,16 @@
+# Setup timing of the synthesized netlist at the WC corner, for OpenSTA
+
+foreach lib $::env(FM_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(FM_NETLIST)
+link_design $::env(FM_TOP)
+read_sdc $::env(FM_SDC)
+
+# Resets are not buffered before placement, so only data pins are timed here.
+set sta_recovery_removal_checks_enabled 0
+
+report_tns -digits 1
+report_wns -digits 1
+report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
+  -slack_max 0 -fields {fanout} -digits 1
