@@ -52,8 +52,11 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 | small build, 16 states, M = 4 | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_throughput_small_16state`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
-at a 320 MHz clock in simulation. No synthesis or layout has been run, so the 320 MHz
-clock itself is not yet shown.
+at a 320 MHz clock in simulation. The clock itself is not yet shown: `make synth` stops at
+the flow's 4,096-bit memory limit on two arrays, and with that limit raised by hand the
+small build synthesized with a setup slack of -2,851 ps at the WC corner before placement,
+all on one unbuffered high-fanout net of the survivor ring (`syn/README.rst`). Placement
+and routing have not been run.
 
 ## Running the checks
 
