@@ -345,6 +345,14 @@ Review findings
      - ``top_config_refused_large``, ``top_config_refused_small``
    * - S5 one full queue must not block the others
      - the room check in every test, ``top_interleaved_8ctx_ignore_room``
+   * - R8 and S3 front filter (planned with the filter)
+     - a per-survivor filter context with a carrier offset of 3π/4 and a frequency offset,
+       and a one-tap channel at 10 dB over 10,000 symbols whose gain must stay near 1.0
+       while the filter adapts
+   * - R11 and S2 SOVA (planned with SOVA)
+     - uncoded QPSK with K = 1 and the received value 0.10+0.15j, where bit 1 must get the
+       reliability of label 11 (0.6 of the metric unit) rather than a saturated LLR, and a
+       4-state TCM 8-PSK case with P above 2 for the parallel bits
 
 Cover points
 ------------
