@@ -11,7 +11,11 @@ export VERILOG_DEFINES = -D FM_SYNTH_MACROS
 export SDC_FILE = $(FM_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
+# FSM extraction is off because it does not finish on the large build. It takes the traceback
+# round-robin pointer of fm_burst (job_rr_q) for a state machine with 66 control inputs, one per
+# context and two more, and enumerates their combinations. The pointer of fm_sched (rr_last_q) has
+# the same form. Our state machines are hand-encoded, so re-encoding them gains nothing.
+export SYNTH_ARGS = -noabc -nofsm
 # fm_egress declares Contexts after the port list that uses it, which slang refuses by default.
 
 # Memory macros
