@@ -525,8 +525,9 @@ fails on an exclusion that no longer matches a point.
    * - arms that only ``return``, in functions
      - 1068
      - Verilator 5.052 never counts such a point, even when the arm runs. This holds the
-       case arms of ``fm_trig_table`` (1,024 points), the record masks of ``fm_regs_pending`` and the
-       early returns of the saturation and compare functions.
+       case arms of ``fm_trig_table`` (1,024 points when measured, 256 since the table holds a
+       quarter wave), the record masks of ``fm_regs_pending`` and the early returns of the
+       saturation and compare functions.
    * - the read-write collision arm of ``fm_ram_1r1w``
      - 2
      - simulation model of the macro. The design never reads an address in the cycle it
@@ -538,7 +539,8 @@ fails on an exclusion that no longer matches a point.
 
 Note that the ``return`` exclusion hides real holes as well as tool noise. A missed arm of
 the trig table or of a saturation function will not show up here, and a test that needs
-one must check it directly.
+one must check it directly. The trig table has such a test (``fm_trig_table_tb``), which
+compares the cosine and sine of all 1,024 indices with values computed in real arithmetic.
 
 Results
 ~~~~~~~
