@@ -41,6 +41,24 @@ class FloatArith:
     def add_metric(self, metric, bm):
         return metric + bm
 
+    def forget_factor(self, forget):
+        return forget / (1 << 16)
+
+    def rls_update(self, p_re, p_im, f_re, f_im, a_re, a_im, active, e_re, e_im, forget, w):
+        p = (p_re + 1j * p_im) / 2.0 ** 36
+        a = a_re + 1j * a_im
+        u = np.einsum("bsij,bsj->bsi", p, a)
+        d = w + np.real(np.sum(np.conj(a) * u, axis=2))
+        k = np.where(active, u / d[..., None], 0)
+        update = active[:, None] & active[None, :]
+        p = np.where(update, (p - k[..., :, None] * np.conj(u[..., None, :])) / w, p)
+        f = (f_re + 1j * f_im) / 8192
+        e = (e_re + 1j * e_im) / 4
+        f = np.where(active, f + e[..., None] * np.conj(k), f)
+        p = p * 2.0 ** 36
+        f = f * 8192
+        return p.real, p.imag, f.real, f.imag, np.zeros(np.shape(e_re), dtype=bool)
+
     def relative(self, value, ref):
         return value - ref
 

@@ -92,6 +92,9 @@ REASON_POOL = 1 << 14
 REASON_RELEASE = 1 << 15
 
 EST_FIXED, EST_LMS, EST_RLS = 0, 1, 2
+RLS_TAPS = 4
+RLS_G_LOG = 2
+FORGET_MIN, FORGET_MAX = 0xE000, 0xFFC0
 FF_BYPASS, FF_SURVIVOR, FF_SHARED = 0, 1, 2
 STEP_TRAIN, STEP_DATA, STEP_TAIL = 1, 2, 3
 
@@ -114,6 +117,7 @@ class Build:
     queue: int
     tail_labels: int
     tail_max: int
+    rls_rows: int
 
     @property
     def lanes_log(self) -> int:
@@ -137,9 +141,16 @@ class Build:
             | (int(self.rls) << 24)
 
 
-LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16)
-SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15)
+LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256)
+SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15, 0)
 BUILDS = {"large": LARGE, "small": SMALL}
+
+# Features that the build check still refuses with reason 15. Cases of a feature that the
+# RTL does not have yet are generated with it added to the model's features.
+FEATURE_RLS = "rls"
+FEATURE_FRONT_FILTER = "front_filter"
+RELEASE_FEATURES = frozenset()
+ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER})
 
 
 # Integer helpers
@@ -150,6 +161,20 @@ def rnd(x, s):
 
 def sat(x, width):
     return np.minimum(np.maximum(x, -(1 << (width - 1))), (1 << (width - 1)) - 1)
+
+
+def rnd_sum2(x1, y1, x2, y2, s):
+    """rnd(x1·y1 + x2·y2, s) without the 64-bit overflow of 32-bit operands"""
+    mask = (1 << s) - 1
+    high = x1 * (y1 >> s) + x2 * (y2 >> s)
+    low = x1 * (y1 & mask) + x2 * (y2 & mask)
+    return high + ((low + (1 << (s - 1))) >> s)
+
+
+def mul_rnd(x, y, s):
+    """rnd(x·y, s) without the 64-bit overflow of a wide x"""
+    low = x & ((1 << s) - 1)
+    return (x >> s) * y + ((low * y + (1 << (s - 1))) >> s)
 
 
 def signed(value: int, width: int) -> int:
@@ -317,6 +342,8 @@ def geometry_g_log(cfg: ContextConfig, build: Build) -> int:
     g_log = min(build.lanes_log - up_log, build.gmax_log, n)
     if k < g_log < n and n < 2 * k + (g_log - k):
         g_log = k
+    if cfg.est == EST_RLS:
+        g_log = min(g_log, RLS_G_LOG)
     return g_log
 
 
@@ -324,7 +351,19 @@ def pool_rows(cfg: ContextConfig, build: Build) -> range:
     return range(cfg.slot_base, cfg.slot_base + (1 << (cfg.n - geometry_g_log(cfg, build))))
 
 
-def build_check(cfg: ContextConfig, build: Build) -> int:
+def pool_ranges(cfg: ContextConfig, build: Build) -> dict[str, range]:
+    """Rows that a configuration owns in each pool"""
+    out = {"slot": pool_rows(cfg, build)}
+    if cfg.est == EST_RLS and build.rls:
+        count = 1 << (cfg.n - geometry_g_log(cfg, build))
+        out["rls"] = range(cfg.rls_base, cfg.rls_base + count)
+    return out
+
+
+POOL_SIZES = {"slot": lambda build: build.pool_rows, "rls": lambda build: build.rls_rows}
+
+
+def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> int:
     """Reasons of the build check without the pool overlap, as STATUS bits 15:8"""
     reasons = 0
     trellis_ok = not (
@@ -335,7 +374,9 @@ def build_check(cfg: ContextConfig, build: Build) -> int:
         reasons |= REASON_TRELLIS
     if cfg.l + 1 > build.taps:
         reasons |= REASON_TAPS
-    if cfg.est == 3 or (cfg.est == EST_RLS and (not build.rls or cfg.l + 1 > 4 or cfg.n > 6)):
+    if cfg.est == 3 or (cfg.est == EST_RLS and (
+            not build.rls or cfg.l + 1 > RLS_TAPS or cfg.n > 6
+            or not FORGET_MIN <= cfg.forget <= FORGET_MAX)):
         reasons |= REASON_ESTIMATOR
     if cfg.ff_mode == 3 or cfg.ff_taps > build.ff_taps or (cfg.ff_mode == FF_SURVIVOR and cfg.n > 4):
         reasons |= REASON_FILTER
@@ -345,12 +386,60 @@ def build_check(cfg: ContextConfig, build: Build) -> int:
     table = (1 << cfg.nu) << cfg.k
     if table > build.table:
         reasons |= REASON_TABLE
-    if trellis_ok and pool_rows(cfg, build).stop > build.pool_rows:
+    if trellis_ok and any(rows.stop > POOL_SIZES[pool](build)
+                          for pool, rows in pool_ranges(cfg, build).items()):
         reasons |= REASON_POOL
-    if cfg.est == EST_RLS or cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) or cfg.sova_win > 0 \
-            or (cfg.nu > 0 and table > TABLE_RELEASE):
+    if (cfg.est == EST_RLS and FEATURE_RLS not in features) \
+            or (cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and FEATURE_FRONT_FILTER not in features) \
+            or cfg.sova_win > 0 or (cfg.nu > 0 and table > TABLE_RELEASE):
         reasons |= REASON_RELEASE
     return reasons
+
+
+# RLS reciprocal: 64-entry seed table and two Newton steps
+RECIP_TABLE = np.array([(2 * (1 << 23) + 129 + 2 * i) // (2 * (129 + 2 * i)) for i in range(64)],
+                       dtype=np.int64)
+P_DIAG_MAX = (1 << 31) - 1
+
+
+def recip(d):
+    """RECIP(d): mantissa y with 24 fraction bits and the leading-one position t"""
+    d = np.asarray(d, dtype=np.int64)
+    assert np.all(d > 0) and np.all(d < (1 << 53))
+    t = np.frexp(d.astype(np.float64))[1].astype(np.int64) - 1
+    x = d >> (t - 23)
+    y = RECIP_TABLE[(x >> 17) - 64] << 8
+    for _ in range(2):
+        h = rnd(x * y, 23)
+        y = rnd(y * ((1 << 25) - h), 24)
+    return y, t
+
+
+def forget_reciprocal(forget: int) -> int:
+    return int(recip(np.int64(forget) << 20)[0])
+
+
+def rls_active(cfg) -> np.ndarray:
+    """Taps that RLS adapts: 0 .. L, without f_0 while the front filter adapts"""
+    held = cfg.ff_mode in (FF_SURVIVOR, FF_SHARED)
+    return np.array([i <= cfg.l and not (held and i == 0) for i in range(RLS_TAPS)])
+
+
+def rls_init_p(mu: int) -> tuple[list, list]:
+    """δ·I with p_ii = μ·2^15, as (re, im) rows of the full Hermitian matrix"""
+    re = [[(mu << 15) if i == j else 0 for j in range(RLS_TAPS)] for i in range(RLS_TAPS)]
+    return re, [[0] * RLS_TAPS for _ in range(RLS_TAPS)]
+
+
+def hermitian_from_upper(new_re, new_im, old_re, old_im, update):
+    """Entries i <= j where update holds take the new value, the rest keep the old one,
+    and the lower triangle mirrors the upper"""
+    upper = np.triu(np.ones((RLS_TAPS, RLS_TAPS), dtype=bool))
+    strict = np.triu(upper, 1)
+    re = np.where(update & upper, new_re, old_re)
+    im = np.where(update & strict, new_im, np.where(strict, old_im, 0))
+    re = np.where(upper, re, np.swapaxes(re, -1, -2))
+    return re, im - np.swapaxes(im, -1, -2)
 
 
 # Arithmetic of the bit-exact model; fm_float.FloatArith mirrors it without rounding
@@ -385,6 +474,51 @@ class IntArith:
     def add_metric(self, metric, bm):
         return (metric + bm) % MET_MOD
 
+    def forget_factor(self, forget):
+        return forget_reciprocal(forget)
+
+    def rls_update(self, p_re, p_im, f_re, f_im, a_re, a_im, active, e_re, e_im, forget, v):
+        """One RLS update per destination. p (B, S, 4, 4) is the full Hermitian matrix, f and
+        a (B, S, 4) with a zero outside the active set, e (B, S). Returns p, f and a flag per
+        destination for a saturated tap or clamped entry."""
+        u_re = np.einsum("bsij,bsj->bsi", p_re, a_re) - np.einsum("bsij,bsj->bsi", p_im, a_im)
+        u_im = np.einsum("bsij,bsj->bsi", p_re, a_im) + np.einsum("bsij,bsj->bsi", p_im, a_re)
+        s = (a_re * u_re + a_im * u_im).sum(axis=2)
+        d = (np.int64(forget) << 20) + np.maximum(s, 0)
+        y, t = recip(d)
+        uh_re, uh_im = rnd(u_re, 8), rnd(u_im, 8)
+        shift = (t - 12)[..., None]
+        half = np.int64(1) << (shift - 1)
+        k_re = np.where(active, (uh_re * y[..., None] + half) >> shift, 0)
+        k_im = np.where(active, (uh_im * y[..., None] + half) >> shift, 0)
+
+        # Rank-one correction k·ûᴴ, rounded to 36 fraction bits
+        ki_re, ki_im = k_re[..., :, None], k_im[..., :, None]
+        uj_re, uj_im = uh_re[..., None, :], uh_im[..., None, :]
+        corr_re = rnd_sum2(ki_re, uj_re, ki_im, uj_im, 20)
+        corr_im = rnd_sum2(ki_im, uj_re, -ki_re, uj_im, 20)
+        new_re = mul_rnd(p_re - corr_re, v, 23)
+        new_im = mul_rnd(p_im - corr_im, v, 23)
+        diag = np.eye(RLS_TAPS, dtype=bool)
+        low = np.where(diag, 0, -(1 << 31))
+        high = (1 << 31) - 1
+        clamped_re = np.clip(new_re, low, high)
+        clamped_im = np.clip(new_im, -(1 << 31), high)
+        update = active[:, None] & active[None, :]
+        upper = np.triu(np.ones((RLS_TAPS, RLS_TAPS), dtype=bool))
+        hit = ((clamped_re != new_re) | ((clamped_im != new_im) & ~diag)) & update & upper
+        p_re, p_im = hermitian_from_upper(clamped_re, clamped_im, p_re, p_im, update)
+
+        # Taps
+        step_re = rnd(e_re[..., None] * k_re + e_im[..., None] * k_im, 17)
+        step_im = rnd(e_im[..., None] * k_re - e_re[..., None] * k_im, 17)
+        raw_re, raw_im = f_re + step_re, f_im + step_im
+        out_re = np.where(active, sat(raw_re, 16), f_re)
+        out_im = np.where(active, sat(raw_im, 16), f_im)
+        saturated = (out_re != raw_re) | (out_im != raw_im)
+        flags = (saturated & active).any(axis=2) | hit.any(axis=(2, 3))
+        return p_re, p_im, out_re, out_im, flags
+
     def relative(self, value, ref):
         return ((value - ref + MET_HALF) % MET_MOD) - MET_HALF
 
@@ -399,8 +533,9 @@ class Engine:
     """Survivor state of a batch of bursts with one configuration, and its history"""
 
     def __init__(self, build: Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
-                 init_omega, arith=INT_ARITH, check_modulo=False):
+                 init_omega, arith=INT_ARITH, check_modulo=False, history=True, init_p=None):
         self.build, self.cfg, self.batch, self.arith = build, cfg, batch, arith
+        self.history = history
         self.check_modulo = check_modulo and arith.exact
         n, k = cfg.n, cfg.k
         self.S, self.U, self.P = 1 << n, 1 << k, 1 << (cfg.m_log - cfg.z)
@@ -457,6 +592,13 @@ class Engine:
         self.omega = np.repeat(np.broadcast_to(np.asarray(init_omega, dtype=dtype), (B,))[:, None],
                                S, axis=1).copy()
         self.init_best = int(cfg.init_state & (S - 1)) if not cfg.blind else 0
+        if cfg.est == EST_RLS:
+            p_re, p_im = init_p if init_p is not None else rls_init_p(cfg.mu)
+            shape = (B, S, RLS_TAPS, RLS_TAPS)
+            self.p_re = np.broadcast_to(np.asarray(p_re, dtype=dtype), shape).copy()
+            self.p_im = np.broadcast_to(np.asarray(p_im, dtype=dtype), shape).copy()
+            self.rls_mask = rls_active(cfg)
+            self.forget_v = arith.forget_factor(cfg.forget)
 
         # History per step
         self.hist_win = []
@@ -466,6 +608,7 @@ class Engine:
         self.hist_delta_p = []
         self.best_state = []
         self.best_metric = []
+        self.step_count = 0
         self.saturation = np.zeros(B, dtype=np.int64)
 
     def step(self, r_re, r_im, kind: int, known: int):
@@ -586,6 +729,22 @@ class Engine:
             f_re[:, :, :L + 1] = new_re
             f_im[:, :, :L + 1] = new_im
             self.saturation += (sat_re | sat_im).any(axis=2).sum(axis=1)
+        elif cfg.est == EST_RLS:
+            active = self.rls_mask
+            reg = np.zeros((B, S, RLS_TAPS), dtype=np.int64)
+            reg[:, :, 0] = w_label
+            if L > 0:
+                reg[:, :, 1:L + 1] = (tail_src[:, :, None] >> self.tail_shift[:L]) & 0xF
+            a_re = np.where(active, self.point_re[reg], 0)
+            a_im = np.where(active, self.point_im[reg], 0)
+            p_re, p_im, new_re, new_im, hit = A.rls_update(
+                self.p_re[bidx, src], self.p_im[bidx, src], f_re[:, :, :RLS_TAPS],
+                f_im[:, :, :RLS_TAPS], a_re, a_im, active, w_e_re, w_e_im, cfg.forget,
+                self.forget_v)
+            f_re[:, :, :RLS_TAPS] = new_re
+            f_im[:, :, :RLS_TAPS] = new_im
+            self.p_re, self.p_im = p_re, p_im
+            self.saturation += hit.sum(axis=1)
         yw_re, yw_im = y_re[bidx, src], y_im[bidx, src]
         phi = A.detector(yw_re, yw_im, yw_re - w_e_re, yw_im - w_e_im)
         theta, omega = A.phase_step(self.theta[bidx, src], self.omega[bidx, src], phi, cfg.g1, cfg.g2)
@@ -596,6 +755,11 @@ class Engine:
         self.metric = c_win
         self.valid = new_valid
 
+        # Long statistical runs keep only the last step, since they never trace back
+        if not self.history:
+            for name in ("hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
+                         "best_state", "best_metric"):
+                getattr(self, name).clear()
         self.hist_win.append(win.astype(np.int8))
         self.hist_label.append(w_label.astype(np.int8))
         self.hist_ru.append(y_ru.astype(np.int8))
@@ -603,6 +767,7 @@ class Engine:
         self.hist_delta_p.append(delta_p)
         self.best_state.append(best_state)
         self.best_metric.append(best_metric)
+        self.step_count += 1
 
     def _best(self, metric, valid):
         A = self.arith
@@ -629,12 +794,19 @@ class Engine:
 
     @property
     def steps(self) -> int:
-        return len(self.hist_win)
+        return self.step_count
 
     def survivor(self, b: int, state: int):
         """Taps, theta, omega and metric of one survivor"""
         taps = [(int(self.f_re[b, state, i]), int(self.f_im[b, state, i])) for i in range(self.T)]
         return taps, int(self.theta[b, state]), int(self.omega[b, state]), int(self.metric[b, state])
+
+    def survivor_p(self, b: int, state: int):
+        """Full Hermitian P of one RLS survivor as (re, im) rows, or None"""
+        if self.cfg.est != EST_RLS:
+            return None
+        return (self.p_re[b, state].astype(np.int64).tolist(),
+                self.p_im[b, state].astype(np.int64).tolist())
 
     def traceback(self, start_step: int, stop_step: int, start_state):
         """Labels of steps stop_step .. start_step on the path from start_state"""
@@ -659,11 +831,13 @@ def data_beat(label: int, m_log: int) -> int:
 class BurstRunner:
     """One burst of one context from INIT to FINAL"""
 
-    def __init__(self, build: Build, cfg: ContextConfig, init_taps, init_theta, init_omega):
+    def __init__(self, build: Build, cfg: ContextConfig, init_taps, init_theta, init_omega,
+                 init_p=None):
         self.build, self.cfg = build, cfg
         self.init_taps = [tuple(t) for t in init_taps]
         self.init_theta, self.init_omega = init_theta, init_omega
-        self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega)
+        self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega,
+                             init_p=init_p)
         self.samples: list[tuple[int, int]] = []
         self.tlast = False
         self.n_symbols = None
@@ -736,12 +910,14 @@ class BurstRunner:
     def finish(self, short=False, aborted=False):
         cfg, build = self.cfg, self.build
         odd = self.tlast and len(self.samples) % 2 == 1
+        p_matrix = None
         if short or self.engine.steps == 0:
             taps, theta, omega, metric = self.init_taps, self.init_theta, self.init_omega, 0
             lock = False
         else:
             best = int(self.engine.best_state[-1][0])
             taps, theta, omega, metric = self.engine.survivor(0, best)
+            p_matrix = self.engine.survivor_p(0, best)
             diff = signed(metric - self.pre_tail_metric, MET_BITS)
             lock = not aborted and cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
         saturated = int(self.engine.saturation[0]) > 0
@@ -753,7 +929,7 @@ class BurstRunner:
             self.beats.append((word, 1, int(i == len(status) - 1)))
         self.status = dict(metric=metric, lock=lock, short=short, odd=odd, aborted=aborted,
                            saturated=saturated, saturation_events=int(self.engine.saturation[0]),
-                           taps=list(taps), theta=theta, omega=omega, word0=word0)
+                           taps=list(taps), theta=theta, omega=omega, word0=word0, p=p_matrix)
         self.done = True
 
 
@@ -786,8 +962,9 @@ def sat32(value: int) -> int:
 class FmModel:
     """Registers, contexts and bursts of one build, driven one transaction at a time"""
 
-    def __init__(self, build: str | Build = "large"):
+    def __init__(self, build: str | Build = "large", features=RELEASE_FEATURES):
         self.build = BUILDS[build] if isinstance(build, str) else build
+        self.features = frozenset(features)
         self.reset()
 
     def reset(self):
@@ -890,19 +1067,25 @@ class FmModel:
         return value, OKAY
 
     # Configuration life cycle
-    def _ranges_of_others(self, ctx: int) -> set[int]:
-        rows = set()
+    def _ranges_of_others(self, ctx: int) -> dict[str, set[int]]:
+        rows: dict[str, set[int]] = {}
         for other in self.contexts:
             if other.index == ctx:
                 continue
+            owned = []
             if other.enabled and other.active is not None:
-                rows.update(pool_rows(other.active, self.build))
+                owned.append(other.active)
             if other.frozen is not None:
-                rows.update(pool_rows(other.frozen, self.build))
+                owned.append(other.frozen)
+            for cfg in owned:
+                for pool, taken in pool_ranges(cfg, self.build).items():
+                    rows.setdefault(pool, set()).update(taken)
         return rows
 
     def _pool_overlap(self, ctx: int, cfg: ContextConfig) -> bool:
-        return bool(set(pool_rows(cfg, self.build)) & self._ranges_of_others(ctx))
+        others = self._ranges_of_others(ctx)
+        return any(set(taken) & others.get(pool, set())
+                   for pool, taken in pool_ranges(cfg, self.build).items())
 
     def _refuse(self, context: Context, reasons: int):
         context.reasons = reasons
@@ -913,7 +1096,7 @@ class FmModel:
         context = self.contexts[ctx]
         if value & CTRL_COMMIT:
             cfg = ContextConfig.from_words(context.pending)
-            reasons = build_check(cfg, self.build)
+            reasons = build_check(cfg, self.build, self.features)
             if not reasons & REASON_TRELLIS and self._pool_overlap(ctx, cfg):
                 reasons |= REASON_POOL
             if reasons:
@@ -983,11 +1166,14 @@ class FmModel:
         if context.frozen is not None:
             context.active, context.frozen = context.frozen, None
         cfg = context.active
+        p_matrix = None
         if cfg.from_saved and context.saved is not None:
-            taps, theta, omega = context.saved
+            taps, theta, omega, p_matrix = context.saved
         else:
             taps, theta, omega = cfg.init_taps[: self.build.taps], cfg.init_phase, cfg.init_freq
-        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega)
+        if cfg.est != EST_RLS:
+            p_matrix = None
+        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix)
 
     def _collect(self, ctx: int):
         context = self.contexts[ctx]
@@ -1014,7 +1200,7 @@ class FmModel:
         context.last_flags = (status["word0"] >> 24) & 0xFF
         context.saturation = sat32(context.saturation + status["saturation_events"])
         if not (status["short"] or status["aborted"]):
-            context.saved = (list(status["taps"]), status["theta"], status["omega"])
+            context.saved = (list(status["taps"]), status["theta"], status["omega"], status["p"])
         if status["short"] or status["odd"]:
             context.err |= ERR_SHORT if status["short"] else 0
             context.err |= ERR_ODD if status["odd"] else 0
@@ -1048,7 +1234,8 @@ def run_burst(build: str | Build, cfg: ContextConfig, samples, init=None):
     build = BUILDS[build] if isinstance(build, str) else build
     if init is None:
         init = (cfg.init_taps[: build.taps], cfg.init_phase, cfg.init_freq)
-    runner = BurstRunner(build, cfg, list(init[0]), init[1], init[2])
+    runner = BurstRunner(build, cfg, list(init[0]), init[1], init[2],
+                         init[3] if len(init) > 3 else None)
     samples = list(samples)
     for i, (re, im) in enumerate(samples):
         runner.add((int(re), int(im)), i == len(samples) - 1)

@@ -136,6 +136,12 @@ def scalar_step(st, cfg, build, r, kind, known):
                 pi = b["e"][1] * ai[0] - b["e"][0] * ai[1]
                 taps[i][0] = max(-32768, min(32767, taps[i][0] + ((cfg.mu * pr + 8192) >> 14)))
                 taps[i][1] = max(-32768, min(32767, taps[i][1] + ((cfg.mu * pi + 8192) >> 14)))
+        elif cfg.est == EST_RLS:
+            regressor = [a if i == 0 else point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
+                         for i in range(cfg.l + 1)]
+            active = [i for i in range(cfg.l + 1) if not (i == 0 and cfg.ff_mode in (1, 2))]
+            p_new, taps, _ = scalar_rls(st["p"][s], taps, regressor, b["e"], cfg.forget, active)
+            new["p"][d] = p_new
         yr, yi = b["y"]
         sr, si = yr - b["e"][0], yi - b["e"][1]
         phi = max(-32768, min(32767, (yi * sr - yr * si + 32) >> 6))
@@ -151,7 +157,11 @@ def scalar_step(st, cfg, build, r, kind, known):
 
 def engine_state(engine):
     S, T = engine.S, engine.T
-    return dict(
+    extra = {}
+    if engine.cfg.est == EST_RLS:
+        extra["p"] = [{(i, j): (int(engine.p_re[0, s, i, j]), int(engine.p_im[0, s, i, j]))
+                       for i in range(4) for j in range(i, 4)} for s in range(S)]
+    return dict(**extra,
         theta=[int(v) for v in engine.theta[0]], omega=[int(v) for v in engine.omega[0]],
         taps=[[(int(engine.f_re[0, s, i]), int(engine.f_im[0, s, i])) for i in range(T)] for s in range(S)],
         tail=[int(v) for v in engine.tail[0]], metric=[int(v) for v in engine.metric[0]],
@@ -364,7 +374,7 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(l=7), 0),
     (SMALL, dict(l=4), 1 << 9),
     (LARGE, dict(est=3), 1 << 10),
-    (LARGE, dict(est=EST_RLS), 1 << 15),
+    (LARGE, dict(est=EST_RLS, forget=0xF800), 1 << 15),
     (LARGE, dict(est=EST_RLS, n=8, k=2, z=2), (1 << 10) | (1 << 15)),
     (SMALL, dict(est=EST_RLS), (1 << 10) | (1 << 15)),
     (LARGE, dict(ff_mode=3), 1 << 11),
@@ -764,3 +774,245 @@ def test_case_files_follow_the_format():
             assert word[0] in ("W", "WE", "R", "RE", "S", "O", "SYNC", "IDLE", "RESET"), line
             arity = dict(W=3, WE=4, R=4, RE=3, S=4, O=5, SYNC=1, IDLE=2, RESET=2)[word[0]]
             assert len(word) == arity, line
+
+
+# RLS, written from the interface specification with Python integers
+def scalar_recip(d):
+    t = d.bit_length() - 1
+    x = d >> (t - 23)
+    i = (x >> 17) - 64
+    y = ((2 * (1 << 23) + 129 + 2 * i) // (2 * (129 + 2 * i))) << 8
+    for _ in range(2):
+        h = (x * y + (1 << 22)) >> 23
+        y = (y * ((1 << 25) - h) + (1 << 23)) >> 24
+    return y, t
+
+
+def scalar_rls(p, taps, regressor, e, forget, active):
+    """p maps (i, j), i <= j, to (re, im). Returns the new p, taps and the saturation flag."""
+    def entry(i, j):
+        re, im = p[(i, j)] if i <= j else p[(j, i)]
+        return (re, im) if i <= j else (re, -im)
+
+    def rnd_int(x, shift):
+        return (x + (1 << (shift - 1))) >> shift
+
+    u = {}
+    for i in active:
+        re = im = 0
+        for j in active:
+            pr, pi = entry(i, j)
+            ar, ai = regressor[j]
+            re += pr * ar - pi * ai
+            im += pr * ai + pi * ar
+        u[i] = (re, im)
+    s = sum(regressor[i][0] * u[i][0] + regressor[i][1] * u[i][1] for i in active)
+    y, t = scalar_recip(forget * (1 << 20) + max(s, 0))
+    v, _ = scalar_recip(forget * (1 << 20))
+    uh = {i: (rnd_int(u[i][0], 8), rnd_int(u[i][1], 8)) for i in active}
+    k = {i: (rnd_int(uh[i][0] * y, t - 12), rnd_int(uh[i][1] * y, t - 12)) for i in active}
+    out = dict(p)
+    hit = False
+    for i in active:
+        for j in active:
+            if j < i:
+                continue
+            t_re = k[i][0] * uh[j][0] + k[i][1] * uh[j][1]
+            t_im = k[i][1] * uh[j][0] - k[i][0] * uh[j][1]
+            m_re = p[(i, j)][0] - rnd_int(t_re, 20)
+            m_im = p[(i, j)][1] - rnd_int(t_im, 20)
+            n_re, n_im = rnd_int(m_re * v, 23), rnd_int(m_im * v, 23)
+            if i == j:
+                c_re, c_im = min(max(n_re, 0), (1 << 31) - 1), 0
+                hit |= c_re != n_re
+            else:
+                c_re = min(max(n_re, -(1 << 31)), (1 << 31) - 1)
+                c_im = min(max(n_im, -(1 << 31)), (1 << 31) - 1)
+                hit |= (c_re, c_im) != (n_re, n_im)
+            out[(i, j)] = (c_re, c_im)
+    taps = [list(tap) for tap in taps]
+    for i in active:
+        step_re = rnd_int(e[0] * k[i][0] + e[1] * k[i][1], 17)
+        step_im = rnd_int(e[1] * k[i][0] - e[0] * k[i][1], 17)
+        for c, step in ((0, step_re), (1, step_im)):
+            raw = taps[i][c] + step
+            taps[i][c] = min(max(raw, -32768), 32767)
+            hit |= taps[i][c] != raw
+    return out, taps, hit
+
+
+def test_recip_worked_example():
+    from fm_model import forget_reciprocal, recip
+    y, t = recip(np.int64(858_238_484_480))
+    assert (int(y), int(t)) == (10_746_863, 39)
+    assert scalar_recip(858_238_484_480) == (10_746_863, 39)
+    assert forget_reciprocal(0xE000) == 9_586_981 and forget_reciprocal(0xFFC0) == 8_396_808
+    # Over the whole input range the result stays within 2 LSB of 2^47 / x
+    for d in np.random.default_rng(3).integers(1 << 35, 1 << 48, 2000):
+        got, t = scalar_recip(int(d))
+        x = int(d) >> (t - 23)
+        assert abs(got - (1 << 47) / x) <= 2
+
+
+def test_rls_worked_example():
+    """Two-tap BPSK, P = 0.01·I, forget 0xF800, a = (24, -24)"""
+    p = {(0, 0): (687_210_496, 0), (0, 1): (0, 0), (1, 1): (687_210_496, 0)}
+    for i in range(4):
+        for j in range(i, 4):
+            p.setdefault((i, j), (0, 0))
+    p_new, taps, hit = scalar_rls(p, [(8192, 0), (0, 0)], [(24, 0), (-24, 0)], (40, 0), 0xF800, [0, 1])
+    assert not hit
+    # k_0 = 5,158,612, so the tap moves by rnd(40·k_0, 17)
+    assert taps[0] == [8192 + ((40 * 5_158_612 + (1 << 16)) >> 17), 0]
+    assert taps[1] == [-taps[0][0] + 8192, 0]
+
+
+def random_hermitian(rng, size, scale):
+    """Positive definite Hermitian matrices as (re, im) arrays of the full matrix"""
+    g = rng.normal(size=(size, 4, 4)) + 1j * rng.normal(size=(size, 4, 4))
+    h = np.einsum("sij,skj->sik", g, np.conj(g)) / 8 * scale
+    return np.round(h.real).astype(np.int64), np.round(h.imag).astype(np.int64)
+
+
+RLS_SCALAR_CONFIGS = [
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=3, forget=0xF800)),
+    ("large", dict(m_log=1, n=3, k=1, z=1, l=2, forget=0xE000)),
+    ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=1, forget=0xFFC0)),
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=3, forget=0xF000, ff_mode=FF_SURVIVOR)),
+]
+
+
+@pytest.mark.parametrize("build_name,fields", RLS_SCALAR_CONFIGS)
+def test_rls_engine_matches_scalar_reference(build_name, fields):
+    """The vectorized RLS update against the plain loop, from random P and taps, with some
+    survivors near the clamps"""
+    build = LARGE
+    rng = np.random.default_rng(11)
+    cfg = ContextConfig(est=EST_RLS, mu=20972, g1=9000, g2=3000, bm_shift=3, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0)
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.f_re[0] = rng.integers(-32000, 32000, (S, build.taps))
+    engine.f_im[0] = rng.integers(-32000, 32000, (S, build.taps))
+    engine.tail[0] = rng.integers(0, 1 << 28, S) & int(
+        sum(((1 << cfg.m_log) - 1) << (4 * i) for i in range(7)))
+    engine.metric[0] = rng.integers(0, 3000, S)
+    engine.valid[0] = rng.random(S) < 0.8
+    p_re, p_im = random_hermitian(rng, S, 1 << 22)
+    p_re[::3] *= 600
+    p_im[::3] *= 600
+    p_re = np.clip(p_re, -(1 << 31), (1 << 31) - 1)
+    p_im = np.clip(p_im, -(1 << 31), (1 << 31) - 1)
+    engine.p_re[0], engine.p_im[0] = p_re, p_im
+    for kind, known in [(STEP_TRAIN, 1), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_TAIL, 0)]:
+        r = (int(rng.integers(-900, 900)), int(rng.integers(-900, 900)))
+        expected, _ = scalar_step(engine_state(engine), cfg, build, r, kind, known)
+        engine.step(r[0], r[1], kind, known)
+        got = engine_state(engine)
+        for d in range(S):
+            if expected["p"][d] is None:
+                expected["p"][d] = got["p"][d]
+        assert got == expected
+        # The lower triangle mirrors the upper
+        assert np.array_equal(engine.p_re[0], np.swapaxes(engine.p_re[0], 1, 2))
+        assert np.array_equal(engine.p_im[0], -np.swapaxes(engine.p_im[0], 1, 2))
+    assert int(engine.saturation[0]) > 0
+
+
+def rls_trained_batch(cfg, channel, n_symbols, batch, snr, seed):
+    rng = np.random.default_rng(seed)
+    path = None
+    samples = np.zeros((batch, n_symbols), dtype=complex)
+    sent = []
+    for b in range(batch):
+        path, labels = gen_cases.make_labels(cfg, n_symbols, rng, preamble=path)
+        sent.append(gen_cases.data_part(cfg, labels))
+        samples[b] = ch.burst_samples(cfg.m_log, labels, ch.static_taps(n_symbols, channel), snr,
+                                      rng)[0::2]
+    return samples, np.array(sent)
+
+
+def test_rls_converges_on_a_known_channel_and_the_bit_exact_model_tracks_it():
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_RLS, mu=20972, forget=0xF800,
+                        pre_len=16, tail_len=2, tb_depth=24, bm_shift=4)
+    gen_cases.set_taps(cfg, [1.0, 0.0, 0.0, 0.0])
+    channel = np.array([0.8 + 0.1j, 0.4 - 0.2j, -0.2 + 0.1j, 0.1j])
+    samples, sent = rls_trained_batch(cfg, channel, 200, 8, 25, 23)
+    taps = np.array(cfg.init_taps[:8])
+    exact = Engine(LARGE, cfg, 8, taps, 0, 0)
+    floating = float_engine("large", cfg, 8, taps, 0, 0)
+    errors = {}
+    for name, engine in (("exact", exact), ("float", floating)):
+        out = decode_batch(engine, samples)
+        assert np.mean(out == sent) > 0.99, name
+        best = engine.best_state[-1]
+        f = (engine.f_re[np.arange(8), best, :4] + 1j * engine.f_im[np.arange(8), best, :4]) / 8192
+        errors[name] = np.sum(np.abs(f - channel) ** 2, axis=1)
+        assert np.all(errors[name] < 0.01), name
+    # Bit-exact taps and P stay close to floating point along the whole burst
+    assert np.max(np.abs(errors["exact"] - errors["float"])) < 0.002
+    diag = np.diagonal(exact.p_re[0], axis1=1, axis2=2) / np.diagonal(floating.p_re[0], axis1=1, axis2=2)
+    assert np.all(np.abs(diag - 1) < 0.02)
+    assert int(exact.saturation.sum()) == 0
+
+
+def test_rls_acquires_faster_than_lms():
+    """Trained start from a zero channel: RLS reaches the channel well before LMS does"""
+    base = dict(m_log=2, n=4, k=2, z=2, l=3, pre_len=60, tail_len=2, tb_depth=24, bm_shift=4)
+    channel = np.array([0.8 + 0.1j, 0.4 - 0.2j, -0.2 + 0.1j, 0.1j])
+    first = {}
+    for est, fields in ((EST_RLS, dict(mu=20972, forget=0xF800)), (EST_LMS, dict(mu=gen_cases.mu_word(0.01)))):
+        cfg = ContextConfig(est=est, **fields, **base)
+        cfg.init_taps = [(0, 0)] * 8
+        samples, _ = rls_trained_batch(cfg, channel, 100, 4, 25, 29)
+        engine = float_engine("large", cfg, 4, np.array(cfg.init_taps), 0, 0)
+        mse = []
+        decode_batch(engine, samples, lambda eng, j: mse.append(np.sum(np.abs(
+            (eng.f_re[:, 0, :4] + 1j * eng.f_im[:, 0, :4]) / 8192 - channel) ** 2, axis=1)))
+        below = np.array(mse) < 0.01
+        first[est] = np.where(below.any(axis=0), np.argmax(below, axis=0), 100)
+    assert np.all(first[EST_RLS] < 20) and np.all(first[EST_LMS] > 2 * first[EST_RLS])
+
+
+@pytest.mark.parametrize("fields,reasons", [
+    (dict(est=EST_RLS, forget=0xF800), 1 << 15),
+    (dict(est=EST_RLS, forget=0xDFFF), (1 << 10) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xFFC1), (1 << 10) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xFFC0, l=4), (1 << 10) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=240), 1 << 15),
+    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=241), (1 << 14) | (1 << 15)),
+])
+def test_rls_build_check(fields, reasons):
+    base = dict(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16)
+    base.update(fields)
+    assert build_check(ContextConfig(**base), LARGE) == reasons
+    from fm_model import ALL_FEATURES
+    assert build_check(ContextConfig(**base), LARGE, ALL_FEATURES) == reasons & ~(1 << 15)
+
+
+def test_rls_pool_overlap_and_saved_p():
+    from fm_model import ALL_FEATURES, pool_ranges
+    cfg = ContextConfig(m_log=2, n=6, k=2, z=2, l=3, est=EST_RLS, mu=20972, forget=0xF800,
+                        tb_depth=8, slot_base=0, rls_base=0)
+    assert len(pool_ranges(cfg, LARGE)["rls"]) == 16 and len(pool_ranges(cfg, LARGE)["slot"]) == 16
+    model = FmModel("large", ALL_FEATURES)
+    model.configure(0, cfg)
+    other = cfg.copy()
+    other.slot_base, other.rls_base = 16, 15
+    model.configure(1, other)
+    assert model.read(ctx_addr(1, STATUS))[0] & 0xFF00 == 1 << 14
+    other.rls_base = 16
+    model.configure(1, other)
+    assert model.contexts[1].enabled and model.contexts[1].frozen is not None
+    # An LMS context on the same RLS rows owns none of them
+    lms = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, tb_depth=8, slot_base=40, rls_base=0)
+    model.configure(2, lms)
+    assert model.contexts[2].frozen is not None
+    # The saved state carries P from an RLS burst only
+    for i in range(40):
+        model.beat(0, gen_cases.sample_word(17, 17), int(i == 39))
+    assert model.contexts[0].saved[3] is not None
+    for i in range(40):
+        model.beat(2, gen_cases.sample_word(17, 17), int(i == 39))
+    assert model.contexts[2].saved[3] is None
