@@ -151,3 +151,46 @@ def burst_samples(m_log: int, labels, taps: np.ndarray, es_n0_db: float | None,
         clean = clean * np.exp(1j * np.asarray(phase))
     std = 0.0 if es_n0_db is None else noise_std(m_log, es_n0_db, channel_energy)
     return quantize(half_spaced(clean, std, rng))
+
+
+def raised_cosine(t: np.ndarray, rolloff: float = 0.35) -> np.ndarray:
+    """Raised-cosine pulse at times t in symbol periods"""
+    t = np.asarray(t, dtype=float)
+    denominator = 1 - (2 * rolloff * t) ** 2
+    edge = np.abs(denominator) < 1e-9
+    safe = np.where(edge, 1.0, denominator)
+    out = np.sinc(t) * np.cos(np.pi * rolloff * t) / safe
+    return np.where(edge, np.pi / 4 * np.sinc(1 / (2 * rolloff)), out)
+
+
+def half_spaced_multipath(m_log: int, labels, paths, timing: float, prefix_labels=None,
+                          span: int = 6) -> np.ndarray:
+    """Noiseless T/2 samples of a multipath channel with raised-cosine pulses.
+
+    paths holds (delay in symbol periods, complex gain). Sample m is taken at m/2 + timing
+    symbol periods, so a timing offset of 0 puts the first path's peak on even samples.
+    Symbols before the burst are prefix_labels, label 0 by default."""
+    if prefix_labels is None:
+        prefix_labels = [0] * span
+    pts = symbols(m_log, list(prefix_labels) + list(labels))
+    offset = len(prefix_labels)
+    times = np.arange(2 * len(labels)) / 2 + timing
+    out = np.zeros(len(times), dtype=complex)
+    for k, point_value in enumerate(pts):
+        symbol_time = k - offset
+        near = np.abs(times - symbol_time) < span + 2
+        for delay, gain in paths:
+            out[near] += point_value * gain * raised_cosine(times[near] - symbol_time - delay)
+    return out
+
+
+def half_spaced_samples(m_log: int, labels, paths, timing: float, es_n0_db: float | None,
+                        rng: np.random.Generator, phase=None, channel_energy: float = 1.0,
+                        prefix_labels=None) -> np.ndarray:
+    """Quantized T/2 samples of one burst on a multipath channel, with the same noise on
+    every sample and the phase of symbol j on samples 2j and 2j + 1"""
+    clean = half_spaced_multipath(m_log, labels, paths, timing, prefix_labels)
+    if phase is not None:
+        clean = clean * np.exp(1j * np.repeat(np.asarray(phase), 2))
+    std = 0.0 if es_n0_db is None else noise_std(m_log, es_n0_db, channel_energy)
+    return quantize(add_noise(clean, std, rng))

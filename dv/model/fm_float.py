@@ -59,6 +59,34 @@ class FloatArith:
         f = f * 8192
         return p.real, p.imag, f.real, f.imag, np.zeros(np.shape(e_re), dtype=bool)
 
+    def ff_sum(self, b_re, b_im, x_re, x_im):
+        return ((b_re * x_re - b_im * x_im).sum(axis=-1),
+                (b_re * x_im + b_im * x_re).sum(axis=-1))
+
+    def ff_output(self, b_re, b_im, x_re, x_im):
+        p_re, p_im = self.ff_sum(b_re, b_im, x_re, x_im)
+        return p_re / (1 << 14), p_im / (1 << 14), np.zeros(np.shape(p_re), dtype=bool)
+
+    def ff_lag(self, next_re, next_im, x_re, x_im):
+        return ((next_re * x_re + next_im * x_im).sum(axis=-1) / 256,
+                (next_im * x_re - next_re * x_im).sum(axis=-1) / 256)
+
+    def ff_error(self, e_re, e_im, theta):
+        angle = 2 * np.pi * theta / (1 << 24)
+        c, s = np.cos(angle), np.sin(angle)
+        return e_re * c - e_im * s, e_im * c + e_re * s
+
+    def ff_tap_step(self, b_re, b_im, alpha, eps_re, eps_im, x_re, x_im):
+        eps_re, eps_im = eps_re[..., None], eps_im[..., None]
+        out_re = b_re - alpha * (eps_re * x_re + eps_im * x_im) / (1 << 16)
+        out_im = b_im - alpha * (eps_im * x_re - eps_re * x_im) / (1 << 16)
+        return out_re, out_im, np.zeros(np.shape(out_re)[:-1], dtype=bool)
+
+    def ff_lookahead(self, p_re, p_im, alpha, eps_re, eps_im, c_re, c_im):
+        z_re = (p_re * 256 - alpha * (eps_re * c_re - eps_im * c_im)) / (1 << 22)
+        z_im = (p_im * 256 - alpha * (eps_re * c_im + eps_im * c_re)) / (1 << 22)
+        return z_re, z_im, np.zeros(np.shape(z_re), dtype=bool)
+
     def relative(self, value, ref):
         return value - ref
 
@@ -70,9 +98,10 @@ FLOAT_ARITH = FloatArith()
 
 
 def float_engine(build: str | Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
-                 init_omega) -> Engine:
+                 init_omega, **options) -> Engine:
     build = BUILDS[build] if isinstance(build, str) else build
-    return Engine(build, cfg, batch, init_taps, init_theta, init_omega, arith=FLOAT_ARITH)
+    return Engine(build, cfg, batch, init_taps, init_theta, init_omega, arith=FLOAT_ARITH,
+                  **options)
 
 
 def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.ndarray:

@@ -49,6 +49,7 @@ INIT_PHASE = 0x030
 INIT_FREQ = 0x034
 INIT_TAPS = 0x040
 KNOWN = 0x080
+FF_INIT_TAPS = 0x0C0
 SUBSET = 0x100
 BURSTS = 0x200
 SYMBOLS = 0x204
@@ -59,6 +60,8 @@ LAST_FLAGS = 0x214
 SAVED_PHASE = 0x280
 SAVED_FREQ = 0x284
 SAVED_TAPS = 0x288
+SAVED_FF = 0x2A8
+SAVED_FF_TAPS = 0x2C0
 
 CTRL_ENABLE = 1 << 0
 CTRL_RESET = 1 << 1
@@ -118,6 +121,7 @@ class Build:
     tail_labels: int
     tail_max: int
     rls_rows: int
+    ff_blocks: int
 
     @property
     def lanes_log(self) -> int:
@@ -141,8 +145,8 @@ class Build:
             | (int(self.rls) << 24)
 
 
-LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256)
-SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15, 0)
+LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256, 16)
+SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15, 0, 8)
 BUILDS = {"large": LARGE, "small": SMALL}
 
 # Features that the build check still refuses with reason 15. Cases of a feature that the
@@ -232,6 +236,8 @@ class ContextConfig:
     ff_mode: int = FF_BYPASS
     ff_taps: int = 0
     ff_base: int = 0
+    ff_init: bool = False
+    ff_init_taps: list = field(default_factory=lambda: [(0, 0)] * 16)
     pre_len: int = 0
     tail_len: int = 0
     tb_depth: int = 32
@@ -250,7 +256,8 @@ class ContextConfig:
         return 1 << self.n
 
     def copy(self) -> "ContextConfig":
-        return replace(self, init_taps=list(self.init_taps), known=list(self.known),
+        return replace(self, init_taps=list(self.init_taps), ff_init_taps=list(self.ff_init_taps),
+                       known=list(self.known),
                        subset=list(self.subset))
 
     def words(self) -> list[tuple[int, int]]:
@@ -263,7 +270,8 @@ class ContextConfig:
              | int(self.from_saved) << 9 | (self.forget & 0xFFFF) << 16),
             (MU, (self.mu & 0xFFFF) | (self.ff_mu & 0xFFFF) << 16),
             (PHASE, (self.g1 & 0xFFFF) | (self.g2 & 0xFFFF) << 16),
-            (FF, (self.ff_mode & 3) | (self.ff_taps & 0x1F) << 4 | (self.ff_base & 0x3F) << 16),
+            (FF, (self.ff_mode & 3) | (self.ff_taps & 0x1F) << 4 | (self.ff_base & 0x3F) << 16
+             | int(self.ff_init) << 24),
             (BURST, (self.pre_len & 0x7F) | (self.tail_len & 0x1F) << 8
              | (self.tb_depth & 0x7F) << 16 | (self.sova_win & 0x7F) << 24),
             (OUTPUT, self.lock_thr & 0xFFF),
@@ -274,6 +282,9 @@ class ContextConfig:
         for i, (re, im) in enumerate(self.init_taps):
             out.append((INIT_TAPS + 4 * i, (re & 0xFFFF) | (im & 0xFFFF) << 16))
         out += pack_labels(KNOWN, self.known)
+        if self.ff_init:
+            for i, (re, im) in enumerate(self.ff_init_taps):
+                out.append((FF_INIT_TAPS + 4 * i, (re & 0xFFFF) | (im & 0xFFFF) << 16))
         if self.nu > 0:
             out += pack_labels(SUBSET, self.subset[: max(8, (1 << self.nu) << self.k)])
         return out
@@ -293,6 +304,9 @@ class ContextConfig:
             mu=get(MU) & 0xFFFF, ff_mu=(get(MU) >> 16) & 0xFFFF,
             g1=get(PHASE) & 0xFFFF, g2=(get(PHASE) >> 16) & 0xFFFF,
             ff_mode=get(FF) & 3, ff_taps=(get(FF) >> 4) & 0x1F, ff_base=(get(FF) >> 16) & 0x3F,
+            ff_init=bool((get(FF) >> 24) & 1),
+            ff_init_taps=[(signed(get(FF_INIT_TAPS + 4 * i), 16),
+                           signed(get(FF_INIT_TAPS + 4 * i) >> 16, 16)) for i in range(16)],
             pre_len=burst & 0x7F, tail_len=(burst >> 8) & 0x1F, tb_depth=(burst >> 16) & 0x7F,
             sova_win=(burst >> 24) & 0x7F, lock_thr=get(OUTPUT) & 0xFFF,
             slot_base=get(POOL) & 0x1FF, rls_base=(get(POOL) >> 16) & 0xFF,
@@ -322,13 +336,15 @@ def unpack_labels(words: dict[int, int], base: int, count: int) -> list[int]:
 # Register field masks of the pending copy, for storage and readback
 PENDING_MASKS = {
     TRELLIS: 0xFF7F77F7, EST: 0xFFFF03F3, MU: 0xFFFFFFFF, PHASE: 0xFFFFFFFF,
-    FF: 0x003F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00000FFF, POOL: 0x00FF01FF,
+    FF: 0x013F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00000FFF, POOL: 0x00FF01FF,
     INIT_PHASE: 0x00FFFFFF, INIT_FREQ: 0x00FFFFFF,
 }
 for _i in range(8):
     PENDING_MASKS[INIT_TAPS + 4 * _i] = 0xFFFFFFFF
 for _i in range(10):
     PENDING_MASKS[KNOWN + 4 * _i] = 0xFFFFFFFF
+for _i in range(16):
+    PENDING_MASKS[FF_INIT_TAPS + 4 * _i] = 0xFFFFFFFF
 for _i in range(32):
     PENDING_MASKS[SUBSET + 4 * _i] = 0xFFFFFFFF
 
@@ -344,6 +360,8 @@ def geometry_g_log(cfg: ContextConfig, build: Build) -> int:
         g_log = k
     if cfg.est == EST_RLS:
         g_log = min(g_log, RLS_G_LOG)
+    if cfg.ff_mode == FF_SURVIVOR:
+        g_log = 0
     return g_log
 
 
@@ -357,10 +375,13 @@ def pool_ranges(cfg: ContextConfig, build: Build) -> dict[str, range]:
     if cfg.est == EST_RLS and build.rls:
         count = 1 << (cfg.n - geometry_g_log(cfg, build))
         out["rls"] = range(cfg.rls_base, cfg.rls_base + count)
+    if cfg.ff_mode == FF_SURVIVOR:
+        out["ff"] = range(cfg.ff_base, cfg.ff_base + 1)
     return out
 
 
-POOL_SIZES = {"slot": lambda build: build.pool_rows, "rls": lambda build: build.rls_rows}
+POOL_SIZES = {"slot": lambda build: build.pool_rows, "rls": lambda build: build.rls_rows,
+              "ff": lambda build: build.ff_blocks}
 
 
 def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> int:
@@ -378,7 +399,8 @@ def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> 
             not build.rls or cfg.l + 1 > RLS_TAPS or cfg.n > 6
             or not FORGET_MIN <= cfg.forget <= FORGET_MAX)):
         reasons |= REASON_ESTIMATOR
-    if cfg.ff_mode == 3 or cfg.ff_taps > build.ff_taps or (cfg.ff_mode == FF_SURVIVOR and cfg.n > 4):
+    if cfg.ff_mode == 3 or cfg.ff_taps > build.ff_taps or (cfg.ff_mode == FF_SURVIVOR and cfg.n > 4) \
+            or (cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and cfg.ff_taps < 2):
         reasons |= REASON_FILTER
     if cfg.pre_len > 64 or cfg.tail_len > build.tail_max or cfg.tb_depth == 0 \
             or cfg.tb_depth > 64 or cfg.sova_win > 64:
@@ -421,8 +443,12 @@ def forget_reciprocal(forget: int) -> int:
 
 def rls_active(cfg) -> np.ndarray:
     """Taps that RLS adapts: 0 .. L, without f_0 while the front filter adapts"""
-    held = cfg.ff_mode in (FF_SURVIVOR, FF_SHARED)
-    return np.array([i <= cfg.l and not (held and i == 0) for i in range(RLS_TAPS)])
+    return np.array([i <= cfg.l and not (filter_adapts(cfg) and i == 0) for i in range(RLS_TAPS)])
+
+
+def filter_adapts(cfg) -> bool:
+    """While the front filter adapts, f_0 keeps its INIT value"""
+    return cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and cfg.ff_mu > 0
 
 
 def rls_init_p(mu: int) -> tuple[list, list]:
@@ -519,6 +545,39 @@ class IntArith:
         flags = (saturated & active).any(axis=2) | hit.any(axis=(2, 3))
         return p_re, p_im, out_re, out_im, flags
 
+    # Front filter. Taps (..., N_f) in Q14, regressors x (..., N_f) of integer samples.
+    def ff_sum(self, b_re, b_im, x_re, x_im):
+        return ((b_re * x_re - b_im * x_im).sum(axis=-1),
+                (b_re * x_im + b_im * x_re).sum(axis=-1))
+
+    def ff_output(self, b_re, b_im, x_re, x_im):
+        p_re, p_im = self.ff_sum(b_re, b_im, x_re, x_im)
+        raw_re, raw_im = rnd(p_re, 14), rnd(p_im, 14)
+        z_re, z_im = sat(raw_re, 12), sat(raw_im, 12)
+        return z_re, z_im, (z_re != raw_re) | (z_im != raw_im)
+
+    def ff_lag(self, next_re, next_im, x_re, x_im):
+        return (rnd((next_re * x_re + next_im * x_im).sum(axis=-1), 8),
+                rnd((next_im * x_re - next_re * x_im).sum(axis=-1), 8))
+
+    def ff_error(self, e_re, e_im, theta):
+        idx = ((theta + (1 << 13)) >> 14) & 1023
+        c, s = COS[idx], SIN[idx]
+        return sat(rnd(e_re * c - e_im * s, 14), 16), sat(rnd(e_im * c + e_re * s, 14), 16)
+
+    def ff_tap_step(self, b_re, b_im, alpha, eps_re, eps_im, x_re, x_im):
+        eps_re, eps_im = eps_re[..., None], eps_im[..., None]
+        raw_re = b_re - rnd(alpha * (eps_re * x_re + eps_im * x_im), 16)
+        raw_im = b_im - rnd(alpha * (eps_im * x_re - eps_re * x_im), 16)
+        out_re, out_im = sat(raw_re, 16), sat(raw_im, 16)
+        return out_re, out_im, ((out_re != raw_re) | (out_im != raw_im)).any(axis=-1)
+
+    def ff_lookahead(self, p_re, p_im, alpha, eps_re, eps_im, c_re, c_im):
+        raw_re = rnd(p_re * 256 - alpha * (eps_re * c_re - eps_im * c_im), 22)
+        raw_im = rnd(p_im * 256 - alpha * (eps_re * c_im + eps_im * c_re), 22)
+        z_re, z_im = sat(raw_re, 12), sat(raw_im, 12)
+        return z_re, z_im, (z_re != raw_re) | (z_im != raw_im)
+
     def relative(self, value, ref):
         return ((value - ref + MET_HALF) % MET_MOD) - MET_HALF
 
@@ -533,7 +592,8 @@ class Engine:
     """Survivor state of a batch of bursts with one configuration, and its history"""
 
     def __init__(self, build: Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
-                 init_omega, arith=INT_ARITH, check_modulo=False, history=True, init_p=None):
+                 init_omega, arith=INT_ARITH, check_modulo=False, history=True, init_p=None,
+                 ff_start=None, x0=None):
         self.build, self.cfg, self.batch, self.arith = build, cfg, batch, arith
         self.history = history
         self.check_modulo = check_modulo and arith.exact
@@ -599,6 +659,9 @@ class Engine:
             self.p_im = np.broadcast_to(np.asarray(p_im, dtype=dtype), shape).copy()
             self.rls_mask = rls_active(cfg)
             self.forget_v = arith.forget_factor(cfg.forget)
+        self.saturation = np.zeros(B, dtype=np.int64)
+        if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
+            self._init_filter(ff_start, x0)
 
         # History per step
         self.hist_win = []
@@ -609,14 +672,89 @@ class Engine:
         self.best_state = []
         self.best_metric = []
         self.step_count = 0
-        self.saturation = np.zeros(B, dtype=np.int64)
 
-    def step(self, r_re, r_im, kind: int, known: int):
+    def _init_filter(self, ff_start, x0):
+        """Start taps and first output of the front filter in every slot"""
+        A, cfg, B = self.arith, self.cfg, self.batch
+        self.nf = cfg.ff_taps
+        taps = np.zeros((self.build.ff_taps, 2), dtype=np.int64)
+        if ff_start is None:
+            taps[1] = (1 << 14, 0)
+        else:
+            taps[: len(ff_start)] = np.asarray(ff_start)[: self.build.ff_taps]
+        taps[self.nf:] = 0
+        b_re = np.broadcast_to(taps[:, 0].astype(A.dtype), (B, self.build.ff_taps)).copy()
+        b_im = np.broadcast_to(taps[:, 1].astype(A.dtype), (B, self.build.ff_taps)).copy()
+        x_re, x_im = (np.asarray(v, dtype=A.dtype) for v in x0)
+        z_re, z_im, hit = A.ff_output(b_re[:, :self.nf], b_im[:, :self.nf], x_re, x_im)
+        S = self.S
+        if cfg.ff_mode == FF_SURVIVOR:
+            self.b_re = np.repeat(b_re[:, None, :], S, axis=1)
+            self.b_im = np.repeat(b_im[:, None, :], S, axis=1)
+            self.z_re = np.repeat(z_re[:, None], S, axis=1)
+            self.z_im = np.repeat(z_im[:, None], S, axis=1)
+            self.saturation += S * hit
+        else:
+            self.b_re, self.b_im, self.z_re, self.z_im = b_re, b_im, z_re, z_im
+            self.last_eps = None
+            self.last_x = None
+            self.saturation += hit
+
+    def _filter_step(self, src, w_e_re, w_e_im, best_state, x_now, x_next):
+        """Copy-on-select of the per-survivor filter, or the shared filter's update"""
+        A, cfg = self.arith, self.cfg
+        nf, alpha = self.nf, cfg.ff_mu
+        bidx = np.arange(self.batch)[:, None]
+        eps_re, eps_im = A.ff_error(w_e_re, w_e_im, self.theta[bidx, src])
+        x_re, x_im = (np.asarray(v, dtype=A.dtype) for v in x_now)
+        n_re, n_im = (np.asarray(v, dtype=A.dtype) for v in x_next)
+        if cfg.ff_mode == FF_SURVIVOR:
+            b_re, b_im = self.b_re[bidx, src], self.b_im[bidx, src]
+            p_re, p_im = A.ff_sum(b_re[..., :nf], b_im[..., :nf], n_re[:, None], n_im[:, None])
+            c_re, c_im = A.ff_lag(n_re, n_im, x_re, x_im)
+            new_re, new_im, tap_hit = A.ff_tap_step(b_re[..., :nf], b_im[..., :nf], alpha, eps_re,
+                                                    eps_im, x_re[:, None], x_im[:, None])
+            b_re[..., :nf], b_im[..., :nf] = new_re, new_im
+            z_re, z_im, z_hit = A.ff_lookahead(p_re, p_im, alpha, eps_re, eps_im, c_re[:, None],
+                                               c_im[:, None])
+            self.b_re, self.b_im, self.z_re, self.z_im = b_re, b_im, z_re, z_im
+            self.saturation += tap_hit.sum(axis=1) + z_hit.sum(axis=1)
+            return
+        rows = np.arange(self.batch)
+        if self.last_eps is not None:
+            (e_re, e_im), (l_re, l_im) = self.last_eps, self.last_x
+            new_re, new_im, tap_hit = A.ff_tap_step(self.b_re[:, :nf], self.b_im[:, :nf], alpha,
+                                                    e_re, e_im, l_re, l_im)
+            self.b_re[:, :nf], self.b_im[:, :nf] = new_re, new_im
+            self.saturation += tap_hit
+        self.last_eps = (eps_re[rows, best_state], eps_im[rows, best_state])
+        self.last_x = (x_re, x_im)
+        self.z_re, self.z_im, z_hit = A.ff_output(self.b_re[:, :nf], self.b_im[:, :nf], n_re, n_im)
+        self.saturation += z_hit
+
+    def survivor_filter(self, b: int, state: int):
+        """Front-filter taps of one survivor (mode 1) or of the context (mode 2), or None"""
+        if self.cfg.ff_mode == FF_SURVIVOR:
+            b_re, b_im = self.b_re[b, state], self.b_im[b, state]
+        elif self.cfg.ff_mode == FF_SHARED:
+            b_re, b_im = self.b_re[b], self.b_im[b]
+        else:
+            return None
+        return [(int(re), int(im)) for re, im in zip(b_re, b_im)]
+
+    def step(self, r_re, r_im, kind: int, known: int, x_now=None, x_next=None):
+        """One symbol step. In filter modes r is ignored and x_now, x_next are the (re, im)
+        regressors x_j and x_(j+1), each (batch, N_f)."""
         A, cfg = self.arith, self.cfg
         S, U, P, L = self.S, self.U, self.P, cfg.l
         B = self.batch
-        r_re = np.broadcast_to(np.asarray(r_re, dtype=A.dtype), (B,))[:, None]
-        r_im = np.broadcast_to(np.asarray(r_im, dtype=A.dtype), (B,))[:, None]
+        if cfg.ff_mode == FF_SURVIVOR:
+            r_re, r_im = self.z_re, self.z_im
+        elif cfg.ff_mode == FF_SHARED:
+            r_re, r_im = self.z_re[:, None], self.z_im[:, None]
+        else:
+            r_re = np.broadcast_to(np.asarray(r_re, dtype=A.dtype), (B,))[:, None]
+            r_im = np.broadcast_to(np.asarray(r_im, dtype=A.dtype), (B,))[:, None]
 
         # Rotation by each source's own phase
         y_re, y_im = A.rotate(r_re, r_im, self.theta)
@@ -716,18 +854,20 @@ class Engine:
         tail_src = self.tail[bidx, src]
         f_re = self.f_re[bidx, src]
         f_im = self.f_im[bidx, src]
-        if cfg.est == EST_LMS:
+        first_tap = 1 if filter_adapts(cfg) else 0
+        if cfg.est == EST_LMS and L + 1 > first_tap:
             reg = np.empty((B, S, L + 1), dtype=np.int64)
             reg[:, :, 0] = w_label
             if L > 0:
                 reg[:, :, 1:] = (tail_src[:, :, None] >> self.tail_shift[:L]) & 0xF
+            reg = reg[:, :, first_tap:]
             a_re, a_im = self.point_re[reg], self.point_im[reg]
             prod_re = w_e_re[:, :, None] * a_re + w_e_im[:, :, None] * a_im
             prod_im = w_e_im[:, :, None] * a_re - w_e_re[:, :, None] * a_im
-            new_re, sat_re = A.tap_step(f_re[:, :, :L + 1], cfg.mu, prod_re)
-            new_im, sat_im = A.tap_step(f_im[:, :, :L + 1], cfg.mu, prod_im)
-            f_re[:, :, :L + 1] = new_re
-            f_im[:, :, :L + 1] = new_im
+            new_re, sat_re = A.tap_step(f_re[:, :, first_tap:L + 1], cfg.mu, prod_re)
+            new_im, sat_im = A.tap_step(f_im[:, :, first_tap:L + 1], cfg.mu, prod_im)
+            f_re[:, :, first_tap:L + 1] = new_re
+            f_im[:, :, first_tap:L + 1] = new_im
             self.saturation += (sat_re | sat_im).any(axis=2).sum(axis=1)
         elif cfg.est == EST_RLS:
             active = self.rls_mask
@@ -745,6 +885,8 @@ class Engine:
             f_im[:, :, :RLS_TAPS] = new_im
             self.p_re, self.p_im = p_re, p_im
             self.saturation += hit.sum(axis=1)
+        if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
+            self._filter_step(src, w_e_re, w_e_im, best_state, x_now, x_next)
         yw_re, yw_im = y_re[bidx, src], y_im[bidx, src]
         phi = A.detector(yw_re, yw_im, yw_re - w_e_re, yw_im - w_e_im)
         theta, omega = A.phase_step(self.theta[bidx, src], self.omega[bidx, src], phi, cfg.g1, cfg.g2)
@@ -796,6 +938,28 @@ class Engine:
     def steps(self) -> int:
         return self.step_count
 
+    BATCH_FIELDS = ("metric", "metric_abs", "valid", "tail", "f_re", "f_im", "theta", "omega",
+                    "saturation", "p_re", "p_im", "b_re", "b_im", "z_re", "z_im", "last_eps",
+                    "last_x", "hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
+                    "best_state", "best_metric")
+
+    def keep(self, rows):
+        """Drop every burst of the batch except rows, so that long statistical runs only
+        carry the bursts that still matter"""
+        rows = np.asarray(rows)
+
+        def cut(value):
+            if isinstance(value, np.ndarray):
+                return value[rows]
+            if isinstance(value, (tuple, list)):
+                return type(value)(cut(item) for item in value)
+            return value
+
+        for name in self.BATCH_FIELDS:
+            if hasattr(self, name):
+                setattr(self, name, cut(getattr(self, name)))
+        self.batch = len(rows)
+
     def survivor(self, b: int, state: int):
         """Taps, theta, omega and metric of one survivor"""
         taps = [(int(self.f_re[b, state, i]), int(self.f_im[b, state, i])) for i in range(self.T)]
@@ -820,6 +984,16 @@ class Engine:
         return labels
 
 
+def filter_start(build: Build, cfg: ContextConfig, taps=None) -> list[tuple[int, int]]:
+    """Start taps of the filter: the given taps, or a unit tap on b_1, zero from N_f up"""
+    out = [(0, 0)] * build.ff_taps
+    if taps is None:
+        out[1] = (1 << 14, 0)
+    else:
+        out[: len(taps)] = [tuple(t) for t in taps][: build.ff_taps]
+    return [tap if i < cfg.ff_taps else (0, 0) for i, tap in enumerate(out)]
+
+
 def data_beat(label: int, m_log: int) -> int:
     value = label & 0xF
     for bit in range(m_log):
@@ -832,12 +1006,17 @@ class BurstRunner:
     """One burst of one context from INIT to FINAL"""
 
     def __init__(self, build: Build, cfg: ContextConfig, init_taps, init_theta, init_omega,
-                 init_p=None):
+                 init_p=None, ff_start=None):
         self.build, self.cfg = build, cfg
         self.init_taps = [tuple(t) for t in init_taps]
         self.init_theta, self.init_omega = init_theta, init_omega
-        self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega,
-                             init_p=init_p)
+        self.init_p = init_p
+        self.filtered = cfg.ff_mode in (FF_SURVIVOR, FF_SHARED)
+        self.ff_start = filter_start(build, cfg, ff_start) if self.filtered else None
+        self.engine = None
+        if not self.filtered:
+            self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega,
+                                 init_p=init_p)
         self.samples: list[tuple[int, int]] = []
         self.tlast = False
         self.n_symbols = None
@@ -855,8 +1034,28 @@ class BurstRunner:
         self.advance()
 
     @property
+    def steps(self) -> int:
+        return 0 if self.engine is None else self.engine.steps
+
+    @property
     def queued(self) -> int:
-        return len(self.samples) - 2 * self.engine.steps
+        return len(self.samples) - 2 * self.steps
+
+    def start_filter(self):
+        """INIT of a filter context, which reads the first pair of the burst"""
+        self.engine = Engine(self.build, self.cfg, 1, np.array(self.init_taps), self.init_theta,
+                             self.init_omega, init_p=self.init_p, ff_start=self.ff_start,
+                             x0=self.regressor(0))
+
+    def regressor(self, j: int):
+        """x_j as (re, im) rows of one burst; samples past the last symbol read 0"""
+        bound = 2 * self.n_symbols if self.tlast else len(self.samples)
+        x = np.zeros((2, 1, self.cfg.ff_taps), dtype=np.int64)
+        for i in range(self.cfg.ff_taps):
+            m = 2 * j + 1 - i
+            if 0 <= m < bound:
+                x[:, 0, i] = self.samples[m]
+        return x[0], x[1]
 
     def step_kind(self, j: int) -> tuple[int, int]:
         cfg = self.cfg
@@ -868,18 +1067,25 @@ class BurstRunner:
 
     def advance(self):
         cfg = self.cfg
+        if self.filtered and self.engine is None and len(self.samples) >= 2:
+            self.start_filter()
         if self.tlast:
             if self.n_symbols < cfg.pre_len + cfg.tail_len + 1:
                 self.finish(short=True)
                 return
             limit = self.n_symbols
+        elif self.filtered:
+            limit = len(self.samples) // 2 - max(cfg.tail_len, 1)
         else:
             limit = len(self.samples) // 2 - cfg.tail_len
-        while self.engine.steps < limit:
+        while self.steps < limit:
             j = self.engine.steps
             kind, known = self.step_kind(j)
             re, im = self.samples[2 * j]
-            self.engine.step(re, im, kind, known)
+            if self.filtered:
+                self.engine.step(re, im, kind, known, self.regressor(j), self.regressor(j + 1))
+            else:
+                self.engine.step(re, im, kind, known)
             if kind != STEP_TAIL:
                 self.pre_tail_metric = int(self.engine.best_metric[-1][0])
             self.emit_blocks()
@@ -888,7 +1094,7 @@ class BurstRunner:
 
     def emit_blocks(self):
         cfg = self.cfg
-        done = self.engine.steps - 1
+        done = self.steps - 1
         end = None if self.n_symbols is None else self.n_symbols - cfg.tail_len
         while True:
             first = cfg.pre_len + BLOCK_LEN * self.next_block
@@ -910,7 +1116,10 @@ class BurstRunner:
     def finish(self, short=False, aborted=False):
         cfg, build = self.cfg, self.build
         odd = self.tlast and len(self.samples) % 2 == 1
+        if self.engine is None:
+            self.start_filter()
         p_matrix = None
+        ff_taps = self.ff_start
         if short or self.engine.steps == 0:
             taps, theta, omega, metric = self.init_taps, self.init_theta, self.init_omega, 0
             lock = False
@@ -918,6 +1127,8 @@ class BurstRunner:
             best = int(self.engine.best_state[-1][0])
             taps, theta, omega, metric = self.engine.survivor(0, best)
             p_matrix = self.engine.survivor_p(0, best)
+            if self.filtered:
+                ff_taps = self.engine.survivor_filter(0, best)
             diff = signed(metric - self.pre_tail_metric, MET_BITS)
             lock = not aborted and cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
         saturated = int(self.engine.saturation[0]) > 0
@@ -925,11 +1136,14 @@ class BurstRunner:
             | int(aborted) << 27 | int(saturated) << 28
         status = [word0, theta & 0xFFFFFF, omega & 0xFFFFFFFF]
         status += [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in taps[: build.taps]]
+        if self.filtered:
+            status += [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in ff_taps]
         for i, word in enumerate(status):
             self.beats.append((word, 1, int(i == len(status) - 1)))
         self.status = dict(metric=metric, lock=lock, short=short, odd=odd, aborted=aborted,
                            saturated=saturated, saturation_events=int(self.engine.saturation[0]),
-                           taps=list(taps), theta=theta, omega=omega, word0=word0, p=p_matrix)
+                           taps=list(taps), theta=theta, omega=omega, word0=word0, p=p_matrix,
+                           ff=list(ff_taps) if self.filtered else None)
         self.done = True
 
 
@@ -1056,6 +1270,14 @@ class FmModel:
             value = saved[1] if saved else 0
         elif offset == SAVED_FREQ:
             value = saved[2] & 0xFFFFFF if saved else 0
+        elif offset == SAVED_FF:
+            value = int(bool(saved) and saved[4] is not None)
+        elif SAVED_FF_TAPS <= offset < SAVED_FF_TAPS + 4 * self.build.ff_taps:
+            i = (offset - SAVED_FF_TAPS) // 4
+            value = 0
+            if saved and saved[4] is not None:
+                re, im = saved[4][i]
+                value = (re & 0xFFFF) | (im & 0xFFFF) << 16
         elif SAVED_TAPS <= offset < SAVED_TAPS + 32:
             i = (offset - SAVED_TAPS) // 4
             value = 0
@@ -1166,14 +1388,16 @@ class FmModel:
         if context.frozen is not None:
             context.active, context.frozen = context.frozen, None
         cfg = context.active
-        p_matrix = None
+        p_matrix = ff_start = None
         if cfg.from_saved and context.saved is not None:
-            taps, theta, omega, p_matrix = context.saved
+            taps, theta, omega, p_matrix, ff_start = context.saved
         else:
             taps, theta, omega = cfg.init_taps[: self.build.taps], cfg.init_phase, cfg.init_freq
         if cfg.est != EST_RLS:
             p_matrix = None
-        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix)
+        if ff_start is None and cfg.ff_init:
+            ff_start = cfg.ff_init_taps[: self.build.ff_taps]
+        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix, ff_start)
 
     def _collect(self, ctx: int):
         context = self.contexts[ctx]
@@ -1200,7 +1424,8 @@ class FmModel:
         context.last_flags = (status["word0"] >> 24) & 0xFF
         context.saturation = sat32(context.saturation + status["saturation_events"])
         if not (status["short"] or status["aborted"]):
-            context.saved = (list(status["taps"]), status["theta"], status["omega"], status["p"])
+            context.saved = (list(status["taps"]), status["theta"], status["omega"], status["p"],
+                             status["ff"])
         if status["short"] or status["odd"]:
             context.err |= ERR_SHORT if status["short"] else 0
             context.err |= ERR_ODD if status["odd"] else 0
@@ -1235,7 +1460,7 @@ def run_burst(build: str | Build, cfg: ContextConfig, samples, init=None):
     if init is None:
         init = (cfg.init_taps[: build.taps], cfg.init_phase, cfg.init_freq)
     runner = BurstRunner(build, cfg, list(init[0]), init[1], init[2],
-                         init[3] if len(init) > 3 else None)
+                         init[3] if len(init) > 3 else None, init[4] if len(init) > 4 else None)
     samples = list(samples)
     for i, (re, im) in enumerate(samples):
         runner.add((int(re), int(im)), i == len(samples) - 1)

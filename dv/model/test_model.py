@@ -16,7 +16,7 @@ import channels as ch  # noqa: E402
 import gen_cases  # noqa: E402
 from fm_float import decode_batch, float_engine  # noqa: E402
 from fm_model import (COS, CTX_BASE, CTX_SPAN, CTRL, DELTA_MAX, DROPPED, ERR, EST_FIXED,  # noqa: E402
-                      EST_LMS, EST_RLS, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
+                      EST_LMS, EST_RLS, FF_SHARED, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
                       STEP_DATA, STEP_TAIL, STEP_TRAIN, TRELLIS, BurstRunner, ContextConfig, Engine,
                       FmModel, build_check, point, rnd, run_burst, sat, signed)
 
@@ -63,10 +63,13 @@ def test_rounding_helpers():
 
 
 # Independent scalar step, written straight from the interface specification
-def scalar_step(st, cfg, build, r, kind, known):
+def scalar_step(st, cfg, build, r_in, kind, known, regressors=None):
+    """r_in is the sample of the step, or one per source (the filter outputs of mode 1).
+    regressors (x_j, x_(j+1)) drive the mode-1 filter update."""
     S, U, P = 1 << cfg.n, 1 << cfg.k, 1 << (cfg.m_log - cfg.z)
     branch = {}
     for s in range(S):
+        r = r_in[s] if isinstance(r_in, list) else r_in
         theta = st["theta"][s]
         idx = ((theta + (1 << 13)) >> 14) % 1024
         c, si = int(COS[idx]), int(SIN[idx])
@@ -129,8 +132,9 @@ def scalar_step(st, cfg, build, r, kind, known):
         s, b = win["pred"], win["b"]
         a = point(cfg.m_log, b["label"])
         taps = [list(t) for t in st["taps"][s]]
+        adapts = cfg.ff_mode in (1, 2) and cfg.ff_mu > 0
         if cfg.est == EST_LMS:
-            for i in range(cfg.l + 1):
+            for i in range(1 if adapts else 0, cfg.l + 1):
                 ai = a if i == 0 else point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
                 pr = b["e"][0] * ai[0] + b["e"][1] * ai[1]
                 pi = b["e"][1] * ai[0] - b["e"][0] * ai[1]
@@ -139,9 +143,15 @@ def scalar_step(st, cfg, build, r, kind, known):
         elif cfg.est == EST_RLS:
             regressor = [a if i == 0 else point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
                          for i in range(cfg.l + 1)]
-            active = [i for i in range(cfg.l + 1) if not (i == 0 and cfg.ff_mode in (1, 2))]
+            active = [i for i in range(cfg.l + 1)
+                      if not (i == 0 and cfg.ff_mode in (1, 2) and cfg.ff_mu > 0)]
             p_new, taps, _ = scalar_rls(st["p"][s], taps, regressor, b["e"], cfg.forget, active)
             new["p"][d] = p_new
+        eps = scalar_eps(b["e"], st["theta"][s])
+        hist_eps = eps
+        if cfg.ff_mode == 1:
+            new["b"][d], new["z"][d], _ = scalar_filter_update(
+                st["b"][s], eps, regressors[0], regressors[1], cfg.ff_mu, cfg.ff_taps)
         yr, yi = b["y"]
         sr, si = yr - b["e"][0], yi - b["e"][1]
         phi = max(-32768, min(32767, (yi * sr - yr * si + 32) >> 6))
@@ -151,13 +161,47 @@ def scalar_step(st, cfg, build, r, kind, known):
         new["tail"][d] = ((st["tail"][s] << 4) | b["label"]) & ((1 << (4 * build.tail_labels)) - 1)
         new["metric"][d] = win["c"]
         new["valid"][d] = bool(order)
-        hist[d] = dict(y=win["y"], label=b["label"], y_ru=ru["y"], delta=delta, delta_p=b["bm2"] - b["bm"])
+        hist[d] = dict(y=win["y"], label=b["label"], y_ru=ru["y"], delta=delta, delta_p=b["bm2"] - b["bm"],
+                       eps=hist_eps)
     return new, hist
+
+
+def scalar_eps(e, theta):
+    idx = ((theta + (1 << 13)) >> 14) % 1024
+    c, si = int(COS[idx]), int(SIN[idx])
+    clamp = lambda v: max(-32768, min(32767, v))  # noqa: E731
+    return (clamp((e[0] * c - e[1] * si + 8192) >> 14), clamp((e[1] * c + e[0] * si + 8192) >> 14))
+
+
+def scalar_filter_update(b, eps, x_now, x_next, alpha, nf):
+    """Mode-1 destination: new taps, look-ahead output and whether anything saturated"""
+    clamp = lambda v, w: max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, v))  # noqa: E731
+    p_re = sum(b[i][0] * x_next[i][0] - b[i][1] * x_next[i][1] for i in range(nf))
+    p_im = sum(b[i][0] * x_next[i][1] + b[i][1] * x_next[i][0] for i in range(nf))
+    lag_re = sum(x_next[i][0] * x_now[i][0] + x_next[i][1] * x_now[i][1] for i in range(nf))
+    lag_im = sum(x_next[i][1] * x_now[i][0] - x_next[i][0] * x_now[i][1] for i in range(nf))
+    c_re, c_im = (lag_re + 128) >> 8, (lag_im + 128) >> 8
+    taps = [list(t) for t in b]
+    hit = False
+    for i in range(nf):
+        g_re = eps[0] * x_now[i][0] + eps[1] * x_now[i][1]
+        g_im = eps[1] * x_now[i][0] - eps[0] * x_now[i][1]
+        raw = (b[i][0] - ((alpha * g_re + (1 << 15)) >> 16), b[i][1] - ((alpha * g_im + (1 << 15)) >> 16))
+        taps[i] = [clamp(raw[0], 16), clamp(raw[1], 16)]
+        hit |= tuple(taps[i]) != raw
+    raw_z = ((p_re * 256 - alpha * (eps[0] * c_re - eps[1] * c_im) + (1 << 21)) >> 22,
+             (p_im * 256 - alpha * (eps[0] * c_im + eps[1] * c_re) + (1 << 21)) >> 22)
+    z = (clamp(raw_z[0], 12), clamp(raw_z[1], 12))
+    return [tuple(t) for t in taps], z, (hit, z != raw_z)
 
 
 def engine_state(engine):
     S, T = engine.S, engine.T
     extra = {}
+    if engine.cfg.ff_mode == 1:
+        extra["b"] = [[(int(engine.b_re[0, s, i]), int(engine.b_im[0, s, i]))
+                       for i in range(engine.build.ff_taps)] for s in range(S)]
+        extra["z"] = [(int(engine.z_re[0, s]), int(engine.z_im[0, s])) for s in range(S)]
     if engine.cfg.est == EST_RLS:
         extra["p"] = [{(i, j): (int(engine.p_re[0, s, i, j]), int(engine.p_im[0, s, i, j]))
                        for i in range(4) for j in range(i, 4)} for s in range(S)]
@@ -378,7 +422,7 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(est=EST_RLS, n=8, k=2, z=2), (1 << 10) | (1 << 15)),
     (SMALL, dict(est=EST_RLS), (1 << 10) | (1 << 15)),
     (LARGE, dict(ff_mode=3), 1 << 11),
-    (LARGE, dict(ff_mode=FF_SURVIVOR), 1 << 15),
+    (LARGE, dict(ff_mode=FF_SURVIVOR, ff_taps=8), 1 << 15),
     (LARGE, dict(ff_mode=FF_SURVIVOR, n=6), (1 << 11) | (1 << 15)),
     (SMALL, dict(ff_taps=9), 1 << 11),
     (LARGE, dict(pre_len=65), 1 << 12),
@@ -878,7 +922,6 @@ RLS_SCALAR_CONFIGS = [
     ("large", dict(m_log=2, n=4, k=2, z=2, l=3, forget=0xF800)),
     ("large", dict(m_log=1, n=3, k=1, z=1, l=2, forget=0xE000)),
     ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=1, forget=0xFFC0)),
-    ("large", dict(m_log=2, n=4, k=2, z=2, l=3, forget=0xF000, ff_mode=FF_SURVIVOR)),
 ]
 
 
@@ -918,6 +961,32 @@ def test_rls_engine_matches_scalar_reference(build_name, fields):
         assert np.array_equal(engine.p_re[0], np.swapaxes(engine.p_re[0], 1, 2))
         assert np.array_equal(engine.p_im[0], -np.swapaxes(engine.p_im[0], 1, 2))
     assert int(engine.saturation[0]) > 0
+
+
+def test_rls_update_leaves_f0_out_while_the_filter_adapts():
+    from fm_model import INT_ARITH, forget_reciprocal, rls_active
+    cfg = ContextConfig(l=3, est=EST_RLS, ff_mode=FF_SURVIVOR, ff_taps=8, ff_mu=100)
+    active = rls_active(cfg)
+    assert list(active) == [False, True, True, True]
+    cfg.ff_mu = 0
+    assert list(rls_active(cfg)) == [True, True, True, True]
+    rng = np.random.default_rng(13)
+    p_re, p_im = random_hermitian(rng, 6, 1 << 24)
+    f = rng.integers(-9000, 9000, (2, 6, 4))
+    a = rng.choice([-17, 17], (2, 6, 4)) * active
+    e = rng.integers(-300, 300, (2, 6))
+    got = INT_ARITH.rls_update(p_re[None], p_im[None], f[0][None], f[1][None], a[0][None],
+                               a[1][None], active, e[0][None], e[1][None], 0xF000,
+                               forget_reciprocal(0xF000))
+    for s in range(6):
+        p = {(i, j): (int(p_re[s, i, j]), int(p_im[s, i, j])) for i in range(4) for j in range(i, 4)}
+        want_p, want_taps, _ = scalar_rls(p, [(int(f[0, s, i]), int(f[1, s, i])) for i in range(4)],
+                                          [(int(a[0, s, i]), int(a[1, s, i])) for i in range(4)],
+                                          (int(e[0, s]), int(e[1, s])), 0xF000, [1, 2, 3])
+        assert [[int(got[2][0, s, i]), int(got[3][0, s, i])] for i in range(4)] == want_taps
+        assert {key: (int(got[0][0, s, key[0], key[1]]), int(got[1][0, s, key[0], key[1]]))
+                for key in want_p} == want_p
+        assert want_taps[0] == [int(f[0, s, 0]), int(f[1, s, 0])]
 
 
 def rls_trained_batch(cfg, channel, n_symbols, batch, snr, seed):
@@ -1016,3 +1085,181 @@ def test_rls_pool_overlap_and_saved_p():
     for i in range(40):
         model.beat(2, gen_cases.sample_word(17, 17), int(i == 39))
     assert model.contexts[2].saved[3] is None
+
+
+# Front filter, against the plain loop of the specification
+FILTER_SCALAR_CONFIGS = [
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, ff_taps=16, ff_mu=900)),
+    ("small", dict(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, ff_taps=8, ff_mu=2000)),
+    ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED, ff_taps=5, ff_mu=65535)),
+    ("small", dict(m_log=1, n=3, k=1, z=1, l=2, est=EST_LMS, ff_taps=2, ff_mu=0)),
+]
+
+
+def random_regressor(rng, nf, scale=2047):
+    return [(int(rng.integers(-scale, scale + 1)), int(rng.integers(-scale, scale + 1))) for _ in range(nf)]
+
+
+def engine_regressor(x):
+    return (np.array([[v[0] for v in x]]), np.array([[v[1] for v in x]]))
+
+
+@pytest.mark.parametrize("build_name,fields", FILTER_SCALAR_CONFIGS)
+def test_per_survivor_filter_matches_scalar_reference(build_name, fields):
+    build = {"large": LARGE, "small": SMALL}[build_name]
+    rng = np.random.default_rng(19)
+    cfg = ContextConfig(mu=3000, g1=9000, g2=3000, bm_shift=3, ff_mode=FF_SURVIVOR, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    nf = cfg.ff_taps
+    x_now = random_regressor(rng, nf)
+    engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0,
+                    x0=engine_regressor(x_now))
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.f_re[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.f_im[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.metric[0] = rng.integers(0, 3000, S)
+    engine.valid[0] = rng.random(S) < 0.8
+    engine.b_re[0, :, :nf] = rng.integers(-32768, 32768, (S, nf))
+    engine.b_im[0, :, :nf] = rng.integers(-32768, 32768, (S, nf))
+    engine.z_re[0] = rng.integers(-2048, 2048, S)
+    engine.z_im[0] = rng.integers(-2048, 2048, S)
+    saturation = int(engine.saturation[0])
+    for kind, known in [(STEP_TRAIN, 1), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_TAIL, 0)]:
+        x_next = random_regressor(rng, nf)
+        state = engine_state(engine)
+        expected, hist = scalar_step(state, cfg, build, state["z"], kind, known, (x_now, x_next))
+        if cfg.est == EST_FIXED:
+            for d in range(S):
+                src = (d >> cfg.k) | (hist[d]["y"] << (cfg.n - cfg.k))
+                saturation += sum(scalar_filter_update(state["b"][src], hist[d]["eps"], x_now, x_next,
+                                                       cfg.ff_mu, nf)[2])
+        engine.step(0, 0, kind, known, engine_regressor(x_now), engine_regressor(x_next))
+        assert engine_state(engine) == expected
+        x_now = x_next
+    if cfg.est == EST_FIXED:
+        assert int(engine.saturation[0]) == saturation and saturation > 0
+
+
+def test_shared_filter_matches_scalar_reference():
+    build = LARGE
+    rng = np.random.default_rng(21)
+    cfg = ContextConfig(m_log=2, n=6, k=2, z=2, l=3, est=EST_LMS, mu=3000, g1=9000, g2=3000,
+                        bm_shift=3, ff_mode=FF_SHARED, ff_taps=12, ff_mu=3000)
+    nf = cfg.ff_taps
+    start = [(int(rng.integers(-9000, 9000)), int(rng.integers(-9000, 9000))) for _ in range(16)]
+    x_now = random_regressor(rng, nf, 900)
+    engine = Engine(build, cfg, 1, np.zeros((8, 2), dtype=np.int64), 0, 0, ff_start=start,
+                    x0=engine_regressor(x_now))
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.metric[0] = rng.integers(0, 3000, S)
+    clamp = lambda v, w: max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, v))  # noqa: E731
+
+    def output(taps, x):
+        acc = [sum(taps[i][0] * x[i][0] - taps[i][1] * x[i][1] for i in range(nf)),
+               sum(taps[i][0] * x[i][1] + taps[i][1] * x[i][0] for i in range(nf))]
+        return tuple(clamp((v + 8192) >> 14, 12) for v in acc)
+
+    taps = [tuple(t) if i < nf else (0, 0) for i, t in enumerate(start)]
+    z = output(taps, x_now)
+    last = None
+    for step in range(6):
+        assert (int(engine.z_re[0]), int(engine.z_im[0])) == z
+        x_next = random_regressor(rng, nf, 900)
+        state = engine_state(engine)
+        expected, hist = scalar_step(state, cfg, build, z, STEP_DATA, 0)
+        engine.step(0, 0, STEP_DATA, 0, engine_regressor(x_now), engine_regressor(x_next))
+        assert {key: value for key, value in engine_state(engine).items()} == expected
+        if last is not None:
+            eps, x_old = last
+            for i in range(nf):
+                g_re = eps[0] * x_old[i][0] + eps[1] * x_old[i][1]
+                g_im = eps[1] * x_old[i][0] - eps[0] * x_old[i][1]
+                taps[i] = (clamp(taps[i][0] - ((cfg.ff_mu * g_re + (1 << 15)) >> 16), 16),
+                           clamp(taps[i][1] - ((cfg.ff_mu * g_im + (1 << 15)) >> 16), 16))
+        best = int(engine.best_state[-1][0])
+        last = (hist[best]["eps"], x_now)
+        z = output(taps, x_next)
+        assert engine.survivor_filter(0, 0) == taps
+        x_now = x_next
+    assert (int(engine.z_re[0]), int(engine.z_im[0])) == z
+
+
+def half_regressor(half, j, nf):
+    """x_j of a batch of T/2 bursts (batch, 2N); samples past the burst read 0"""
+    index = 2 * j + 1 - np.arange(nf)
+    inside = (index >= 0) & (index < half.shape[1])
+    values = half[:, np.clip(index, 0, half.shape[1] - 1)] * inside
+    return values.real.astype(np.int64), values.imag.astype(np.int64)
+
+
+def test_filter_and_channel_gain_hold_over_a_long_run():
+    """Second review, case 3: 10,000 symbols at 10 dB on a one-tap channel with the filter and
+    LMS both at step 0.01. f_0 stays at 1.0, and the gain of filter and channel together stays
+    near it instead of decaying."""
+    cfg = gen_cases.ff_gain_hold_cfg()
+    rng = np.random.default_rng(ch.SEED_NOISE)
+    n_symbols = 10000
+    _, labels = gen_cases.make_labels(cfg, n_symbols, rng)
+    half = ch.half_spaced_samples(2, labels, gen_cases.GAIN_HOLD_CHANNEL, 0.0, 10, rng)[None]
+    gain = gen_cases.GAIN_HOLD_CHANNEL[0][1]
+    response = gain * np.array([ch.raised_cosine((1 - i) / 2) for i in range(cfg.ff_taps)])
+    engine = Engine(LARGE, cfg, 1, np.array(cfg.init_taps[:8]), 0, 0, history=False,
+                    x0=half_regressor(half, 0, cfg.ff_taps))
+    cascade = []
+    errors = 0
+    for j in range(n_symbols):
+        kind, known = (STEP_TRAIN, cfg.known[j]) if j < cfg.pre_len else (STEP_DATA, 0)
+        engine.step(0, 0, kind, known, half_regressor(half, j, cfg.ff_taps),
+                    half_regressor(half, j + 1, cfg.ff_taps))
+        best = int(engine.best_state[-1][0])
+        errors += int(engine.hist_label[-1][0, best]) != labels[j]
+        if j % 500 == 499:
+            taps = np.array(engine.survivor_filter(0, best)[: cfg.ff_taps])
+            cascade.append(np.sum((taps[:, 0] + 1j * taps[:, 1]) / 16384 * response))
+            assert (int(engine.f_re[0, best, 0]), int(engine.f_im[0, best, 0])) == (8192, 0)
+    cascade = np.array(cascade[3:])
+    # At 10 dB the least-squares gain is about 10/11 of the channel's
+    assert np.all(np.abs(cascade - 1) < 0.15), cascade
+    assert abs(cascade[-1]) > abs(cascade[0]) - 0.05
+    assert errors / n_symbols < 0.02
+    assert int(engine.saturation[0]) == 0
+
+
+def test_filter_converges_with_the_carrier_past_half_pi():
+    """Review R8: the per-survivor filter case runs with a carrier offset of 3pi/4 and a
+    frequency offset, and it decodes"""
+    case = gen_cases.case_ff_survivor("large")
+    errors, symbols = case.symbol_errors()[6]
+    assert symbols > 400 and errors / symbols < 0.01
+
+
+def test_bit_exact_filter_tracks_float():
+    cfg = gen_cases.ff_qpsk16(taps=16)
+    rng = np.random.default_rng(31)
+    batch, n_symbols = 6, 300
+    half = np.zeros((batch, 2 * n_symbols), dtype=complex)
+    path = None
+    sent = []
+    for b in range(batch):
+        path, labels = gen_cases.make_labels(cfg, n_symbols, rng, preamble=path)
+        sent.append(gen_cases.data_part(cfg, labels))
+        half[b] = ch.half_spaced_samples(2, labels, gen_cases.FF_PATHS, gen_cases.FF_TIMING, 22, rng)
+    taps = np.array(cfg.init_taps[:8])
+    results = {}
+    for name, make in (("exact", lambda **kw: Engine(LARGE, cfg, batch, taps, 0, 0, **kw)),
+                       ("float", lambda **kw: float_engine("large", cfg, batch, taps, 0, 0, **kw))):
+        engine = make(x0=half_regressor(half, 0, 16))
+        for j in range(n_symbols):
+            kind, known = (STEP_TRAIN, cfg.known[j]) if j < cfg.pre_len else (STEP_DATA, 0)
+            if j >= n_symbols - cfg.tail_len:
+                kind, known = STEP_TAIL, 0
+            engine.step(0, 0, kind, known, half_regressor(half, j, 16), half_regressor(half, j + 1, 16))
+        best = engine.best_state[-1]
+        rows = np.arange(batch)
+        results[name] = (engine.b_re[rows, best, :16] + 1j * engine.b_im[rows, best, :16]) / 16384
+        decoded = engine.traceback(n_symbols - 1, cfg.pre_len, best)
+        decoded = decoded[:, : n_symbols - cfg.pre_len - cfg.tail_len]
+        assert np.mean(decoded == np.array(sent)) > 0.99, name
+    assert np.max(np.abs(results["exact"] - results["float"])) < 0.02
