@@ -15,7 +15,7 @@ FM_BUILD ?= large
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK)
 
-.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops
+.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats
 
 all: lint elab test
 
@@ -49,6 +49,10 @@ format-check:
 # Mutant table
 mutants:
 	python3 scripts/mutants.py run
+
+# Statistical figures on the models, not run in CI (STATS_ARGS=--quick for the short run)
+stats:
+	python3 dv/model/stats.py $(STATS_ARGS)
 
 # Layout flow, not run in CI
 synth pnr:

@@ -667,3 +667,113 @@ Verilator merges the two AXI4-Lite address channels into one point
 AXI4-Lite driver waits for each response before it starts the next access, so no channel
 can carry two transfers in consecutive cycles. No case offers a sample in the first cycle
 after a reset, and no reset falls on a cycle with an output beat waiting.
+
+Statistical figures
+-------------------
+
+The statistical targets of the requirements are measured on the bit-exact and
+floating-point models, not on the RTL, because the acquisition figures need the
+estimator state after every step. ``make stats`` runs ``dv/model/stats.py`` over every
+figure and fails on a miss or on a figure it could not measure. ``make stats
+STATS_ARGS=--quick`` runs fewer bursts in a few minutes. Neither is part of CI. The two
+models share the decisions and the traceback and differ only in arithmetic, and the
+matching of the RTL to the bit-exact model is left to the sampled bursts of ``make test``.
+
+An acquisition figure is the mean over bursts of the first symbol after which the error
+is below its threshold. Every burst must acquire in the floating-point model, or the
+figure is not measured, because a mean over bursts cut off at the end of the burst says
+nothing about the two models. A bit-exact burst that never acquires is a miss.
+
+LMS acquisition
+~~~~~~~~~~~~~~~
+
+The setup is the first acquisition example of section V-C of "Per-Survivor Processing: A
+General Approach to MLSE in Uncertain Environments": 16-QAM over the static channel
+(0.218, 0.43, 0.54, 0.43, 0.218), DFSE with K = 2 (256 states, L = 4), every survivor's
+estimate started at (0, 0, 1, 0, 0), blind start, Es/N0 30 dB, and step 0.01, which is
+register value 583. The error is the mean over the five taps of the squared difference
+between the best survivor's taps and the channel, taken after every step, and the
+threshold is 0.0015. We read the paper's "mean square difference" as this mean over the
+taps. The figure is the mean over 100 bursts.
+
+The earlier figure compared means of bursts that were cut off. Bursts were 3,000 symbols
+long, but at this step the estimate takes between about 1,800 and 26,000 symbols to
+acquire. Within the first few hundred symbols it reaches a plateau where the taps are
+turned by 0.1 to 0.2 rad and scaled by a few percent, with an error near 0.005, and it
+leaves the plateau at a random time. Only a tenth of the bursts acquired within 3,000
+symbols, so both means were close to the burst length.
+
+The step is normalized to points of magnitude 24, so 16-QAM, whose mean energy is 640,
+sees an effective step of 0.011. The paper gives QPSK as ±1 ± j, and its 16-QAM on the
+same odd-integer grid makes its step 0.01 about 0.09 in our normalization. We tried
+register value 5243 for that reading. Then half of the bursts lock to the channel turned
+by a quarter turn, which 16-QAM cannot tell apart blind, and never acquire. We keep 583.
+
+Each burst is now 60,000 symbols long, and a burst leaves the run once it has
+acquired, so the run costs little more than the sum of the acquisition times. The
+samples of a burst do not depend on its length, so a longer run extends the same bursts.
+
+Blind phase acquisition
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The setup is the second example of the same section: 4-state TCM 8-PSK on the Wiener
+phase of section V-B, a phase offset of 60 degrees at the start, Es/N0 15 dB, step 0.1
+and threshold π/8, over 100 bursts of 1,500 symbols. The 4-state code is invariant to a
+half turn, so a blind loop can lock half a turn away from the channel phase, where it
+decodes the rotated code sequence and never comes within π/8 of the true phase. In our
+run 13 of the 100 floating-point bursts lock there, so the figure is not measured. The
+earlier figure counted those bursts at the burst length.
+
+Comparisons
+~~~~~~~~~~~
+
+Two more figures are printed for comparison and have no target. The RLS figure runs
+100 bursts of 64-state QPSK DFSE (L = 3) over static channels of four taps with the
+magnitudes (0.8, 0.45, 0.3, 0.2), scaled to unit energy, and random phases, at 20 dB. Each
+burst starts from a single tap with 64 training symbols, and RLS (δ = 0.01, forget
+0xFC00) and LMS (step 0.01) run on the same samples. The filter figure decodes 16-state
+QPSK (L = 2) over two raised-cosine paths, (0, 1.0) and (0.7 T, 0.4j), sampled 0.3 symbol
+late, once with the 16-tap per-survivor filter adapting at a normalized step of 0.02 and
+once in bypass, where only the even samples are used.
+
+Results
+~~~~~~~
+
+Measured with ``make stats STATS_ARGS=--quick``, except the LMS figure, which is the full
+run of ``make stats STATS_ARGS="--only lms_acquisition"``. The full mode of the other
+figures has not been run. On a shared, heavily loaded machine the quick run took about
+15 minutes, most of it in the LMS figure, and the full LMS run 24 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2
+     - bit-exact within 0.3 dB of floating point
+     - 9.68 dB against 9.68 dB
+   * - SER 1e-3, 4-state DFSE QPSK, Rayleigh multipath
+     - bit-exact within 0.3 dB of floating point
+     - 28.69 dB against 28.55 dB
+   * - blind phase acquisition to π/8, 100 bursts
+     - bit-exact mean at most 20 % above floating point
+     - not measured, 87 of 100 floating-point bursts acquire
+   * - LMS acquisition to 0.0015, 100 bursts
+     - bit-exact mean at most 20 % above floating point
+     - 6,154.9 against 6,196.9 symbols, every burst acquired in both models
+   * - LMS acquisition, quick run of 20 bursts
+     - the same
+     - 6,464.1 against 5,459.4 symbols (18 % above)
+   * - RLS against LMS, 30 bursts
+     - none
+     - RLS 9.7 symbols (bit-exact) and 9.8 (floating point), every burst. LMS 346.2 and
+       343.9 symbols, 14 of 30 bursts within 2,000 symbols
+   * - filter against bypass, SER at 10, 13 and 16 dB, 12 bursts of 300 symbols
+     - none
+     - filter 5.2e-2, 2.1e-2, 7.9e-3 (floating point 5.5e-2, 2.5e-2, 7.6e-3), bypass
+       7.3e-2, 4.5e-2, 1.9e-2
+
+The spread of the quick LMS figure comes from the acquisition times themselves, which
+range over more than a factor of ten from burst to burst, so 20 bursts are a smoke check
+and the requirement's figure is the run of 100.

@@ -104,14 +104,25 @@ def float_engine(build: str | Build, cfg: ContextConfig, batch: int, init_taps, 
                   **options)
 
 
-def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.ndarray:
-    """Run whole bursts (B, N) of symbol-spaced samples through an engine of either kind.
+def half_regressor(half: np.ndarray, j: int, taps: int):
+    """x_j of a batch of T/2 bursts (batch, 2N) as (re, im); samples past the burst read 0"""
+    index = 2 * j + 1 - np.arange(taps)
+    inside = (index >= 0) & (index < half.shape[1])
+    values = half[:, np.clip(index, 0, half.shape[1] - 1)] * inside
+    return values.real.astype(np.int64), values.imag.astype(np.int64)
 
-    Returns the decided labels of the DATA symbols (B, N - pre_len - tail_len), using the
-    same block traceback as the block. keep_trace(engine, j) is called after every step.
+
+def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.ndarray:
+    """Run whole bursts through an engine of either kind.
+
+    samples holds symbol-spaced samples (B, N), or T/2 samples (B, 2N) for a context in a
+    filter mode, whose engine must have been built with x0 from them. Returns the decided
+    labels of the DATA symbols (B, N - pre_len - tail_len), using the same block traceback
+    as the block. keep_trace(engine, j) is called after every step.
     """
     cfg = engine.cfg
-    n_symbols = samples.shape[1]
+    filtered = cfg.ff_mode != 0
+    n_symbols = samples.shape[1] // 2 if filtered else samples.shape[1]
     for j in range(n_symbols):
         if j >= n_symbols - cfg.tail_len:
             kind, known = STEP_TAIL, cfg.known[KNOWN_TAIL_BASE + j - (n_symbols - cfg.tail_len)]
@@ -119,7 +130,10 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
             kind, known = STEP_TRAIN, cfg.known[j]
         else:
             kind, known = STEP_DATA, 0
-        if engine.arith.exact:
+        if filtered:
+            engine.step(0, 0, kind, known, half_regressor(samples, j, cfg.ff_taps),
+                        half_regressor(samples, j + 1, cfg.ff_taps))
+        elif engine.arith.exact:
             engine.step(samples[:, j].real.astype(np.int64), samples[:, j].imag.astype(np.int64),
                         kind, known)
         else:

@@ -11,18 +11,23 @@ from __future__ import annotations
 import argparse
 import sys
 import time
+from concurrent.futures import ProcessPoolExecutor
 from dataclasses import dataclass
 
 import numpy as np
 
 import channels as ch
-from fm_float import FLOAT_ARITH, decode_batch
-from fm_model import (EST_FIXED, EST_LMS, INT_ARITH, LARGE, ContextConfig, Engine)
-from gen_cases import TCM4_SUBSET, encode, g1_word, mu_word, phase_word, q13
+from fm_float import FLOAT_ARITH, decode_batch, float_engine, half_regressor
+from fm_model import (EST_FIXED, EST_LMS, EST_RLS, INT_ARITH, LARGE, STEP_DATA, STEP_TRAIN,
+                      ContextConfig, Engine)
+from gen_cases import (FF_PATHS, FF_TIMING, RLS_DELTA, TCM4_SUBSET, encode, ff_qpsk16, g1_word,
+                       make_labels, mu_word, phase_word, q13)
 
 SER_TARGET = 1e-3
 SER_GAP_DB = 0.3
 ACQUISITION_MARGIN = 1.2
+# Long enough for every burst of the acquisition run to acquire in the floating-point model
+LMS_ACQUISITION_SYMBOLS = 60000
 PHASE_OFFSET = np.deg2rad(60)
 
 
@@ -32,6 +37,7 @@ class Figure:
     value: str
     target: str
     passed: bool | None  # None when it could not be measured
+    informative: bool = False  # printed for comparison, with no target of its own
 
 
 def batch_samples(clean: np.ndarray, std: float, rng: np.random.Generator) -> np.ndarray:
@@ -146,80 +152,247 @@ def phase_acquisition(n_bursts, n_symbols, seed) -> Figure:
 
         run_engine(arith, cfg, samples, taps, np.zeros(n_bursts, dtype=np.int64), trace)
         inside = np.abs(error) < ch.PHASE_ACQUISITION_THRESHOLD
-        acquired = inside.any(axis=1)
-        first = np.where(acquired, np.argmax(inside, axis=1) + 1, n_symbols)
-        times[name] = (float(first.mean()), float(acquired.mean()))
+        times[name] = np.where(inside.any(axis=1), np.argmax(inside, axis=1) + 1, 0)
     return acquisition_figure("blind phase acquisition, 4-state TCM 8-PSK, 15 dB, step 0.1",
-                              times, n_bursts)
+                              times, n_symbols)
+
+
+def acquisition_times(arith, cfg, samples, init_taps, error, threshold, kinds=None):
+    """First step (counted from 1) after which error(engine) is below the threshold, per
+    burst, or 0 for a burst that never gets there. Bursts leave the batch once they are in.
+    samples is complex (bursts, symbols) or integer (bursts, symbols, 2)."""
+    n_bursts, n_symbols = samples.shape[:2]
+    engine = Engine(LARGE, cfg, n_bursts, init_taps, np.zeros(n_bursts, dtype=np.int64), 0,
+                    arith=arith, history=False)
+    first = np.zeros(n_bursts, dtype=np.int64)
+    alive = np.arange(n_bursts)
+    for j in range(n_symbols):
+        kind, known = (STEP_DATA, 0) if kinds is None else kinds(j)
+        column = samples[alive, j]
+        if samples.ndim == 3:
+            re, im = column[:, 0], column[:, 1]
+        else:
+            re, im = column.real, column.imag
+        engine.step(re.astype(arith.dtype), im.astype(arith.dtype), kind, known)
+        inside = error(engine, alive) < threshold
+        first[alive[inside]] = j + 1
+        if np.any(inside):
+            alive = alive[~inside]
+            if not len(alive):
+                break
+            engine.keep(np.nonzero(~inside)[0])
+    return first
+
+
+def best_taps(engine, count):
+    rows = np.arange(engine.batch)
+    best = engine.best_state[-1]
+    return (engine.f_re[rows, best, :count] + 1j * engine.f_im[rows, best, :count]) / 8192
+
+
+def tap_mse(true):
+    """Mean square difference between the best survivor's taps and the channel, over the
+    taps. true is one channel, or one per burst."""
+    true = np.asarray(true)
+
+    def error(engine, alive):
+        channel = true if true.ndim == 1 else true[alive]
+        return np.mean(np.abs(best_taps(engine, channel.shape[-1]) - channel) ** 2, axis=-1)
+
+    return error
+
+
+def both_models(job, *args):
+    """Run job(arith, *args) for the bit-exact and floating-point arithmetic in parallel"""
+    with ProcessPoolExecutor(max_workers=2) as pool:
+        runs = {name: pool.submit(job, name, *args) for name in ("exact", "float")}
+        return {name: run.result() for name, run in runs.items()}
+
+
+ARITH = {"exact": INT_ARITH, "float": FLOAT_ARITH}
+
+
+def lms_acquisition_samples(n_bursts, n_symbols, es_n0_db, seed):
+    """Bursts whose first symbols do not depend on n_symbols, so a longer run extends the
+    same bursts. Samples are kept as int16 to hold long runs."""
+    true = np.array(ch.ACQUISITION_TAPS)
+    std = ch.noise_std(4, es_n0_db, float(np.sum(true ** 2)))
+    samples = np.zeros((n_bursts, n_symbols, 2), dtype=np.int16)
+    for b in range(n_bursts):
+        rng = np.random.default_rng([seed, b])
+        prefix = [int(v) for v in rng.integers(0, 16, 4)]
+        labels = rng.integers(0, 16, n_symbols)
+        clean = ch.channel_output(4, labels, ch.static_taps(n_symbols, true), prefix)
+        noise = np.random.default_rng([seed, b, 1]).standard_normal((n_symbols, 2)) * std / np.sqrt(2)
+        noisy = ch.quantize(clean + noise[:, 0] + 1j * noise[:, 1])
+        samples[b, :, 0], samples[b, :, 1] = noisy.real, noisy.imag
+    return samples
+
+
+def lms_acquisition_run(name, n_bursts, n_symbols, es_n0_db, seed):
+    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, l=4, est=EST_LMS, blind=True, mu=mu_word(0.01),
+                        pre_len=0, tail_len=0, tb_depth=32, bm_shift=4)
+    samples = lms_acquisition_samples(n_bursts, n_symbols, es_n0_db, seed)
+    start = np.zeros((8, 2), dtype=np.int64)
+    start[2] = (8192, 0)
+    return acquisition_times(ARITH[name], cfg, samples, np.tile(start, (n_bursts, 1, 1)),
+                             tap_mse(ch.ACQUISITION_TAPS), ch.ACQUISITION_MSE)
 
 
 def lms_acquisition(n_bursts, n_symbols, es_n0_db, seed) -> Figure:
+    first = both_models(lms_acquisition_run, n_bursts, n_symbols, es_n0_db, seed)
+    return acquisition_figure(f"LMS acquisition, 16-QAM DFSE K=2, {es_n0_db:g} dB, step 0.01, "
+                              f"bursts of {n_symbols} symbols", first, n_symbols)
+
+
+def acquisition_figure(name, first, n_symbols) -> Figure:
+    """Mean acquisition time of every burst. A floating-point burst that never acquires
+    leaves the figure unmeasured, because the burst was too short for the comparison."""
+    exact, floating = first["exact"], first["float"]
+    n_bursts = len(floating)
+    value = (f"float {floating[floating > 0].mean() if np.any(floating > 0) else 0:.1f} symbols "
+             f"({np.sum(floating > 0)}/{n_bursts} acquired), bit-exact "
+             f"{exact[exact > 0].mean() if np.any(exact > 0) else 0:.1f} symbols "
+             f"({np.sum(exact > 0)}/{n_bursts} acquired), slowest float burst "
+             f"{floating.max()} of {n_symbols}")
+    target = f"bit-exact mean at most {ACQUISITION_MARGIN:.1f} x float, every burst acquired"
+    if np.any(floating == 0):
+        return Figure(name, value + ", bursts too short for the float model", target, None)
+    passed = bool(np.all(exact > 0) and exact.mean() <= ACQUISITION_MARGIN * floating.mean())
+    return Figure(name, value, target, passed)
+
+
+# RLS against LMS on the same channels
+RLS_PROFILE = np.array([0.8, 0.45, 0.3, 0.2]) / np.sqrt(0.8 ** 2 + 0.45 ** 2 + 0.3 ** 2 + 0.2 ** 2)
+ESTIMATORS = {"RLS": dict(est=EST_RLS, mu=RLS_DELTA, forget=0xFC00),
+              "LMS": dict(est=EST_LMS, mu=mu_word(0.01))}
+
+
+def estimator_cfg(name) -> ContextConfig:
+    cfg = ContextConfig(m_log=2, n=6, k=2, z=2, l=3, pre_len=64, tail_len=0, tb_depth=32,
+                        bm_shift=4, **ESTIMATORS[name])
+    cfg.init_taps = [(8192, 0)] + [(0, 0)] * 7
+    return cfg
+
+
+def estimator_setup(n_bursts, n_symbols, es_n0_db, seed):
+    """Static channels of four taps with the magnitudes of RLS_PROFILE and random phases,
+    one per burst, and one preamble for every burst"""
     rng = np.random.default_rng(seed)
-    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, l=4, est=EST_LMS, blind=True, mu=mu_word(0.01),
-                        pre_len=0, tail_len=0, tb_depth=32, bm_shift=4)
-    true = np.array(ch.ACQUISITION_TAPS)
-    labels = rng.integers(0, 16, (n_bursts, n_symbols))
+    channels = RLS_PROFILE * np.exp(2j * np.pi * rng.random((n_bursts, 4)))
+    cfg = estimator_cfg("RLS")
+    path = None
     clean = np.zeros((n_bursts, n_symbols), dtype=complex)
     for b in range(n_bursts):
-        prefix = [int(v) for v in rng.integers(0, 16, 4)]
-        clean[b] = ch.channel_output(4, labels[b], ch.static_taps(n_symbols, true), prefix)
-    energy = float(np.sum(true ** 2))
-    samples = batch_samples(clean, ch.noise_std(4, es_n0_db, energy), rng)
-    start = np.zeros((8, 2), dtype=np.int64)
-    start[2] = (8192, 0)
-    times = {}
-    for name, arith in (("exact", INT_ARITH), ("float", FLOAT_ARITH)):
-        mse = np.zeros((n_bursts, n_symbols))
-
-        def trace(engine, j):
-            best = engine.best_state[-1]
-            rows = np.arange(n_bursts)
-            f = (engine.f_re[rows, best, :5] + 1j * engine.f_im[rows, best, :5]) / 8192
-            mse[:, j] = np.sum(np.abs(f - true) ** 2, axis=1)
-
-        run_engine(arith, cfg, samples, np.tile(start, (n_bursts, 1, 1)),
-                   np.zeros(n_bursts, dtype=np.int64), trace)
-        inside = mse < ch.ACQUISITION_MSE
-        acquired = inside.any(axis=1)
-        first = np.where(acquired, np.argmax(inside, axis=1) + 1, n_symbols)
-        times[name] = (float(first.mean()), float(acquired.mean()))
-    return acquisition_figure(f"LMS acquisition, 16-QAM DFSE K=2, {es_n0_db:g} dB, step 0.01",
-                              times, n_bursts)
+        path, labels = make_labels(cfg, n_symbols, rng, preamble=path)
+        clean[b] = ch.channel_output(2, labels, ch.static_taps(n_symbols, channels[b]))
+    samples = batch_samples(clean, ch.noise_std(2, es_n0_db), rng)
+    return samples, channels, cfg.known[: cfg.pre_len]
 
 
-def acquisition_figure(name, times, n_bursts) -> Figure:
-    exact, floating = times["exact"], times["float"]
-    value = (f"float {floating[0]:.1f} symbols ({100 * floating[1]:.0f}% acquired), bit-exact "
-             f"{exact[0]:.1f} symbols ({100 * exact[1]:.0f}% acquired), {n_bursts} bursts")
-    target = f"bit-exact mean at most {ACQUISITION_MARGIN:.1f} x float"
-    if floating[1] == 0:
-        return Figure(name, value + ", float model never acquired", target, None)
-    return Figure(name, value, target, bool(exact[0] <= ACQUISITION_MARGIN * floating[0]))
+def estimator_run(job, n_bursts, n_symbols, es_n0_db, seed):
+    name, arith = job.split()
+    samples, channels, preamble = estimator_setup(n_bursts, n_symbols, es_n0_db, seed)
+    cfg = estimator_cfg(name)
+
+    def kinds(j):
+        return (STEP_TRAIN, preamble[j]) if j < cfg.pre_len else (STEP_DATA, 0)
+
+    taps = np.tile(np.array(cfg.init_taps), (n_bursts, 1, 1))
+    return acquisition_times(ARITH[arith], cfg, samples, taps, tap_mse(channels),
+                             ch.ACQUISITION_MSE, kinds)
+
+
+def rls_against_lms(n_bursts, n_symbols, es_n0_db, seed) -> Figure:
+    jobs = [f"{name} {arith}" for name in ESTIMATORS for arith in ARITH]
+    with ProcessPoolExecutor(max_workers=2) as pool:
+        runs = {job: pool.submit(estimator_run, job, n_bursts, n_symbols, es_n0_db, seed)
+                for job in jobs}
+        first = {job: run.result() for job, run in runs.items()}
+    parts = []
+    for job in jobs:
+        done = first[job] > 0
+        mean = first[job][done].mean() if np.any(done) else 0
+        parts.append(f"{job} {mean:.1f} symbols ({np.sum(done)}/{n_bursts})")
+    return Figure(f"RLS against LMS acquisition to MSE {ch.ACQUISITION_MSE:g}, 64-state QPSK, "
+                  f"4 static taps, {es_n0_db:g} dB, 64 training symbols from one tap",
+                  ", ".join(parts), "none, for comparison", True, True)
+
+
+# Front filter against bypass
+def filter_ser(arith, cfg, half, taps):
+    if cfg.ff_mode:
+        engine = Engine(LARGE, cfg, half.shape[0], taps, 0, 0, arith=arith,
+                        x0=half_regressor(half, 0, cfg.ff_taps))
+        return decode_batch(engine, half)
+    engine = Engine(LARGE, cfg, half.shape[0], taps, 0, 0, arith=arith)
+    return decode_batch(engine, half[:, 0::2])
+
+
+def filter_point(es_n0_db, n_bursts, n_symbols, seed):
+    rng = np.random.default_rng(seed)
+    cfg = ff_qpsk16()
+    half = np.zeros((n_bursts, 2 * n_symbols), dtype=complex)
+    sent = []
+    path = None
+    for b in range(n_bursts):
+        path, labels = make_labels(cfg, n_symbols, rng, preamble=path)
+        sent.append(labels[cfg.pre_len: n_symbols - cfg.tail_len])
+        half[b] = ch.half_spaced_samples(2, labels, FF_PATHS, FF_TIMING, es_n0_db, rng)
+    bypass = cfg.copy()
+    bypass.ff_mode, bypass.ff_mu = 0, 0
+    taps = np.array(cfg.init_taps[:8])
+    out = {}
+    for name, arith, run_cfg in (("filter", INT_ARITH, cfg), ("filter float", FLOAT_ARITH, cfg),
+                                 ("bypass", INT_ARITH, bypass)):
+        decided = filter_ser(arith, run_cfg, half, taps)
+        out[name] = float(np.mean(decided != np.array(sent)))
+    return out
+
+
+def filter_against_bypass(snrs, n_bursts, n_symbols, seed) -> Figure:
+    rows = []
+    for i, snr in enumerate(snrs):
+        point = filter_point(snr, n_bursts, n_symbols, seed + i)
+        rows.append(f"{snr:g} dB: " + ", ".join(f"{name} {ser:.2e}" for name, ser in point.items()))
+        print(f"  filter {rows[-1]}", flush=True)
+    return Figure("SER, 16-tap per-survivor filter adapting against bypass, 16-state QPSK, two "
+                  f"paths sampled {FF_TIMING:g} symbol late, {n_bursts} bursts of {n_symbols}",
+                  "; ".join(rows), "none, for comparison", True, True)
+
+
+FIGURES = {
+    "tcm_ser": lambda quick: ser_figure(
+        "SER, 4-state TCM 8-PSK, Wiener phase 0.00125 rad^2, step 0.2", tcm_setup,
+        [6.0, 7.0, 8.0, 9.0, 10.0, 11.0], 200 if quick else 1000, 300, ch.SEED_WIENER_PHASE * 100),
+    "dfse_ser": lambda quick: ser_figure(
+        "SER, 4-state DFSE QPSK, Rayleigh 3 taps, fD T 0.001, LMS 0.125", dfse_setup,
+        [16.0, 19.0, 22.0, 25.0, 28.0, 31.0], 1000 if quick else 5000, 61,
+        ch.SEED_CHANNEL_B * 100),
+    "phase_acquisition": lambda quick: phase_acquisition(100, 1500, ch.SEED_ACQUISITION * 100),
+    "lms_acquisition": lambda quick: lms_acquisition(
+        20 if quick else 100, LMS_ACQUISITION_SYMBOLS, 30, ch.SEED_ACQUISITION * 100 + 1),
+    "rls_against_lms": lambda quick: rls_against_lms(
+        30 if quick else 100, 2000, 20, ch.SEED_ACQUISITION * 100 + 2),
+    "filter_against_bypass": lambda quick: filter_against_bypass(
+        [10.0, 13.0, 16.0], 12 if quick else 60, 300, ch.SEED_CHANNEL_A * 100),
+}
 
 
 def main() -> int:
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--quick", action="store_true", help="fewer bursts, a few minutes")
+    parser.add_argument("--only", action="append", choices=FIGURES, help="run this figure only")
     args = parser.parse_args()
     quick = args.quick
     started = time.time()
     figures = []
-    jobs = [
-        lambda: ser_figure("SER, 4-state TCM 8-PSK, Wiener phase 0.00125 rad^2, step 0.2",
-                           tcm_setup, [6.0, 7.0, 8.0, 9.0, 10.0, 11.0],
-                           200 if quick else 1000, 300, ch.SEED_WIENER_PHASE * 100),
-        lambda: ser_figure("SER, 4-state DFSE QPSK, Rayleigh 3 taps, fD T 0.001, LMS 0.125",
-                           dfse_setup, [16.0, 19.0, 22.0, 25.0, 28.0, 31.0],
-                           1000 if quick else 5000, 61, ch.SEED_CHANNEL_B * 100),
-        lambda: phase_acquisition(100, 600, ch.SEED_ACQUISITION * 100),
-        lambda: lms_acquisition(10 if quick else 100, 3000 if quick else 5000, 30,
-                                ch.SEED_ACQUISITION * 100 + 1),
-    ]
-    for job in jobs:
+    jobs = [(name, FIGURES[name]) for name in FIGURES if not args.only or name in args.only]
+    for name, job in jobs:
         try:
-            figures.append(job())
+            figures.append(job(quick))
         except Exception as error:  # a figure that cannot run is a miss
-            figures.append(Figure(getattr(job, "__name__", "figure"), f"could not run: {error!r}", "", None))
+            figures.append(Figure(name, f"could not run: {error!r}", "", None))
         print(f"  ({time.time() - started:.0f} s)", flush=True)
 
     print()
@@ -227,6 +400,8 @@ def main() -> int:
     failed = False
     for fig in figures:
         verdict = {True: "PASS", False: "MISS", None: "NOT RUN"}[fig.passed]
+        if fig.informative and fig.passed:
+            verdict = "INFO"
         failed |= fig.passed is not True
         print(f"{verdict:<8} {fig.name}")
         print(f"         {fig.value}")

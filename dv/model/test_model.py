@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import channels as ch  # noqa: E402
 import gen_cases  # noqa: E402
-from fm_float import decode_batch, float_engine  # noqa: E402
+from fm_float import decode_batch, float_engine, half_regressor  # noqa: E402
 from fm_model import (COS, CTX_BASE, CTX_SPAN, CTRL, DELTA_MAX, DROPPED, ERR, EST_FIXED,  # noqa: E402
                       EST_LMS, EST_RLS, FF_SHARED, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
                       STEP_DATA, STEP_TAIL, STEP_TRAIN, TRELLIS, BurstRunner, ContextConfig, Engine,
@@ -1184,14 +1184,6 @@ def test_shared_filter_matches_scalar_reference():
         assert engine.survivor_filter(0, 0) == taps
         x_now = x_next
     assert (int(engine.z_re[0]), int(engine.z_im[0])) == z
-
-
-def half_regressor(half, j, nf):
-    """x_j of a batch of T/2 bursts (batch, 2N); samples past the burst read 0"""
-    index = 2 * j + 1 - np.arange(nf)
-    inside = (index >= 0) & (index < half.shape[1])
-    values = half[:, np.clip(index, 0, half.shape[1] - 1)] * inside
-    return values.real.astype(np.int64), values.imag.astype(np.int64)
 
 
 def test_filter_and_channel_gain_hold_over_a_long_run():
