@@ -739,10 +739,12 @@ once in bypass, where only the even samples are used.
 Results
 ~~~~~~~
 
-Measured with ``make stats STATS_ARGS=--quick``, except the LMS figure, which is the full
-run of ``make stats STATS_ARGS="--only lms_acquisition"``. The full mode of the other
-figures has not been run. On a shared, heavily loaded machine the quick run took about
-15 minutes, most of it in the LMS figure, and the full LMS run 24 minutes.
+The SER and phase rows were measured with ``make stats STATS_ARGS=--quick``. The LMS row is
+the full run of ``make stats STATS_ARGS="--only lms_acquisition"``, and the two comparisons
+are the full run of ``make stats STATS_ARGS="--only rls_against_lms --only
+filter_against_bypass"``. The full mode of the SER and phase figures has not been run. The quick run took 3 minutes, and 15 minutes when the shared
+machine was heavily loaded, most of it in the LMS figure. The full LMS run took 24 minutes
+under that load.
 
 .. list-table::
    :header-rows: 1
@@ -765,14 +767,14 @@ figures has not been run. On a shared, heavily loaded machine the quick run took
    * - LMS acquisition, quick run of 20 bursts
      - the same
      - 6,464.1 against 5,459.4 symbols (18 % above)
-   * - RLS against LMS, 30 bursts
+   * - RLS against LMS, 100 bursts
      - none
-     - RLS 9.7 symbols (bit-exact) and 9.8 (floating point), every burst. LMS 346.2 and
-       343.9 symbols, 14 of 30 bursts within 2,000 symbols
-   * - filter against bypass, SER at 10, 13 and 16 dB, 12 bursts of 300 symbols
+     - RLS 11.3 symbols (bit-exact) and 11.2 (floating point), every burst. LMS 317.5 and
+       334.6 symbols, 43 and 44 of 100 bursts within 2,000 symbols
+   * - filter against bypass, SER at 10, 13 and 16 dB, 60 bursts of 300 symbols
      - none
-     - filter 5.2e-2, 2.1e-2, 7.9e-3 (floating point 5.5e-2, 2.5e-2, 7.6e-3), bypass
-       7.3e-2, 4.5e-2, 1.9e-2
+     - filter 6.0e-2, 2.5e-2, 7.3e-3 (floating point 6.0e-2, 2.4e-2, 7.4e-3), bypass
+       8.0e-2, 4.3e-2, 2.2e-2
 
 The spread of the quick LMS figure comes from the acquisition times themselves, which
 range over more than a factor of ten from burst to burst, so 20 bursts are a smoke check
