@@ -736,8 +736,8 @@ QPSK (L = 2) over two raised-cosine paths, (0, 1.0) and (0.7 T, 0.4j), sampled 0
 late, once with the 16-tap per-survivor filter adapting at a normalized step of 0.02 and
 once in bypass, where only the even samples are used.
 
-Results
-~~~~~~~
+Measured figures
+~~~~~~~~~~~~~~~~
 
 The SER and phase rows were measured with ``make stats STATS_ARGS=--quick``. The LMS row is
 the full run of ``make stats STATS_ARGS="--only lms_acquisition"``, and the two comparisons
