@@ -697,17 +697,18 @@ threshold is 0.0015. We read the paper's "mean square difference" as this mean o
 taps. The figure is the mean over 100 bursts.
 
 The earlier figure compared means of bursts that were cut off. Bursts were 3,000 symbols
-long, but at this step the estimate takes between about 1,800 and 26,000 symbols to
+long, but at this step the estimate takes between about 1,800 and 34,000 symbols to
 acquire. Within the first few hundred symbols it reaches a plateau where the taps are
-turned by 0.1 to 0.2 rad and scaled by a few percent, with an error near 0.005, and it
-leaves the plateau at a random time. Only a tenth of the bursts acquired within 3,000
+turned by 0.1 to 0.2 rad and scaled by a few percent, with an error between 0.004 and
+0.01, and it leaves the plateau at a random time. Only a tenth of the bursts acquired within 3,000
 symbols, so both means were close to the burst length.
 
 The step is normalized to points of magnitude 24, so 16-QAM, whose mean energy is 640,
 sees an effective step of 0.011. The paper gives QPSK as ±1 ± j, and its 16-QAM on the
 same odd-integer grid makes its step 0.01 about 0.09 in our normalization. We tried
-register value 5243 for that reading. Then half of the bursts lock to the channel turned
-by a quarter turn, which 16-QAM cannot tell apart blind, and never acquire. We keep 583.
+register value 5243 for that reading on 50 bursts. 26 of them had not acquired after
+5,000 symbols, and seven of those had locked to the channel turned by a quarter turn,
+which 16-QAM cannot tell apart blind. We keep 583.
 
 Each burst is now 60,000 symbols long, and a burst leaves the run once it has
 acquired, so the run costs little more than the sum of the acquisition times. The
@@ -739,12 +740,12 @@ once in bypass, where only the even samples are used.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The SER and phase rows were measured with ``make stats STATS_ARGS=--quick``. The LMS row is
-the full run of ``make stats STATS_ARGS="--only lms_acquisition"``, and the two comparisons
-are the full run of ``make stats STATS_ARGS="--only rls_against_lms --only
-filter_against_bypass"``. The full mode of the SER and phase figures has not been run. The quick run took 3 minutes, and 15 minutes when the shared
-machine was heavily loaded, most of it in the LMS figure. The full LMS run took 24 minutes
-under that load.
+The SER and phase rows were measured with ``make stats STATS_ARGS=--quick``. The LMS row
+is the full run of ``make stats STATS_ARGS="--only lms_acquisition"``, and the two
+comparisons are the full run of ``make stats STATS_ARGS="--only rls_against_lms --only
+filter_against_bypass"``. The full mode of the SER and phase figures has not been run.
+The quick run took 3 minutes, and 15 minutes when the shared machine was heavily loaded,
+most of it in the LMS figure. The full LMS run took 24 minutes under that load.
 
 .. list-table::
    :header-rows: 1
