@@ -14,9 +14,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import channels as ch  # noqa: E402
 import gen_cases  # noqa: E402
-from fm_float import decode_batch, float_engine  # noqa: E402
+from fm_float import decode_batch, float_engine, half_regressor  # noqa: E402
 from fm_model import (COS, CTX_BASE, CTX_SPAN, CTRL, DELTA_MAX, DROPPED, ERR, EST_FIXED,  # noqa: E402
-                      EST_LMS, EST_RLS, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
+                      EST_LMS, EST_RLS, FF_SHARED, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
                       STEP_DATA, STEP_TAIL, STEP_TRAIN, TRELLIS, BurstRunner, ContextConfig, Engine,
                       FmModel, build_check, point, rnd, run_burst, sat, signed)
 
@@ -63,10 +63,13 @@ def test_rounding_helpers():
 
 
 # Independent scalar step, written straight from the interface specification
-def scalar_step(st, cfg, build, r, kind, known):
+def scalar_step(st, cfg, build, r_in, kind, known, regressors=None):
+    """r_in is the sample of the step, or one per source (the filter outputs of mode 1).
+    regressors (x_j, x_(j+1)) drive the mode-1 filter update."""
     S, U, P = 1 << cfg.n, 1 << cfg.k, 1 << (cfg.m_log - cfg.z)
     branch = {}
     for s in range(S):
+        r = r_in[s] if isinstance(r_in, list) else r_in
         theta = st["theta"][s]
         idx = ((theta + (1 << 13)) >> 14) % 1024
         c, si = int(COS[idx]), int(SIN[idx])
@@ -129,13 +132,26 @@ def scalar_step(st, cfg, build, r, kind, known):
         s, b = win["pred"], win["b"]
         a = point(cfg.m_log, b["label"])
         taps = [list(t) for t in st["taps"][s]]
+        adapts = cfg.ff_mode in (1, 2) and cfg.ff_mu > 0
         if cfg.est == EST_LMS:
-            for i in range(cfg.l + 1):
+            for i in range(1 if adapts else 0, cfg.l + 1):
                 ai = a if i == 0 else point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
                 pr = b["e"][0] * ai[0] + b["e"][1] * ai[1]
                 pi = b["e"][1] * ai[0] - b["e"][0] * ai[1]
                 taps[i][0] = max(-32768, min(32767, taps[i][0] + ((cfg.mu * pr + 8192) >> 14)))
                 taps[i][1] = max(-32768, min(32767, taps[i][1] + ((cfg.mu * pi + 8192) >> 14)))
+        elif cfg.est == EST_RLS:
+            regressor = [a if i == 0 else point(cfg.m_log, (st["tail"][s] >> (4 * (i - 1))) & 0xF)
+                         for i in range(cfg.l + 1)]
+            active = [i for i in range(cfg.l + 1)
+                      if not (i == 0 and cfg.ff_mode in (1, 2) and cfg.ff_mu > 0)]
+            p_new, taps, _ = scalar_rls(st["p"][s], taps, regressor, b["e"], cfg.forget, active)
+            new["p"][d] = p_new
+        eps = scalar_eps(b["e"], st["theta"][s])
+        hist_eps = eps
+        if cfg.ff_mode == 1:
+            new["b"][d], new["z"][d], _ = scalar_filter_update(
+                st["b"][s], eps, regressors[0], regressors[1], cfg.ff_mu, cfg.ff_taps)
         yr, yi = b["y"]
         sr, si = yr - b["e"][0], yi - b["e"][1]
         phi = max(-32768, min(32767, (yi * sr - yr * si + 32) >> 6))
@@ -145,13 +161,51 @@ def scalar_step(st, cfg, build, r, kind, known):
         new["tail"][d] = ((st["tail"][s] << 4) | b["label"]) & ((1 << (4 * build.tail_labels)) - 1)
         new["metric"][d] = win["c"]
         new["valid"][d] = bool(order)
-        hist[d] = dict(y=win["y"], label=b["label"], y_ru=ru["y"], delta=delta, delta_p=b["bm2"] - b["bm"])
+        hist[d] = dict(y=win["y"], label=b["label"], y_ru=ru["y"], delta=delta, delta_p=b["bm2"] - b["bm"],
+                       eps=hist_eps)
     return new, hist
+
+
+def scalar_eps(e, theta):
+    idx = ((theta + (1 << 13)) >> 14) % 1024
+    c, si = int(COS[idx]), int(SIN[idx])
+    clamp = lambda v: max(-32768, min(32767, v))  # noqa: E731
+    return (clamp((e[0] * c - e[1] * si + 8192) >> 14), clamp((e[1] * c + e[0] * si + 8192) >> 14))
+
+
+def scalar_filter_update(b, eps, x_now, x_next, alpha, nf):
+    """Mode-1 destination: new taps, look-ahead output and whether anything saturated"""
+    clamp = lambda v, w: max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, v))  # noqa: E731
+    p_re = sum(b[i][0] * x_next[i][0] - b[i][1] * x_next[i][1] for i in range(nf))
+    p_im = sum(b[i][0] * x_next[i][1] + b[i][1] * x_next[i][0] for i in range(nf))
+    lag_re = sum(x_next[i][0] * x_now[i][0] + x_next[i][1] * x_now[i][1] for i in range(nf))
+    lag_im = sum(x_next[i][1] * x_now[i][0] - x_next[i][0] * x_now[i][1] for i in range(nf))
+    c_re, c_im = (lag_re + 128) >> 8, (lag_im + 128) >> 8
+    taps = [list(t) for t in b]
+    hit = False
+    for i in range(nf):
+        g_re = eps[0] * x_now[i][0] + eps[1] * x_now[i][1]
+        g_im = eps[1] * x_now[i][0] - eps[0] * x_now[i][1]
+        raw = (b[i][0] - ((alpha * g_re + (1 << 15)) >> 16), b[i][1] - ((alpha * g_im + (1 << 15)) >> 16))
+        taps[i] = [clamp(raw[0], 16), clamp(raw[1], 16)]
+        hit |= tuple(taps[i]) != raw
+    raw_z = ((p_re * 256 - alpha * (eps[0] * c_re - eps[1] * c_im) + (1 << 21)) >> 22,
+             (p_im * 256 - alpha * (eps[0] * c_im + eps[1] * c_re) + (1 << 21)) >> 22)
+    z = (clamp(raw_z[0], 12), clamp(raw_z[1], 12))
+    return [tuple(t) for t in taps], z, (hit, z != raw_z)
 
 
 def engine_state(engine):
     S, T = engine.S, engine.T
-    return dict(
+    extra = {}
+    if engine.cfg.ff_mode == 1:
+        extra["b"] = [[(int(engine.b_re[0, s, i]), int(engine.b_im[0, s, i]))
+                       for i in range(engine.build.ff_taps)] for s in range(S)]
+        extra["z"] = [(int(engine.z_re[0, s]), int(engine.z_im[0, s])) for s in range(S)]
+    if engine.cfg.est == EST_RLS:
+        extra["p"] = [{(i, j): (int(engine.p_re[0, s, i, j]), int(engine.p_im[0, s, i, j]))
+                       for i in range(4) for j in range(i, 4)} for s in range(S)]
+    return dict(**extra,
         theta=[int(v) for v in engine.theta[0]], omega=[int(v) for v in engine.omega[0]],
         taps=[[(int(engine.f_re[0, s, i]), int(engine.f_im[0, s, i])) for i in range(T)] for s in range(S)],
         tail=[int(v) for v in engine.tail[0]], metric=[int(v) for v in engine.metric[0]],
@@ -364,11 +418,11 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(l=7), 0),
     (SMALL, dict(l=4), 1 << 9),
     (LARGE, dict(est=3), 1 << 10),
-    (LARGE, dict(est=EST_RLS), 1 << 15),
+    (LARGE, dict(est=EST_RLS, forget=0xF800), 1 << 15),
     (LARGE, dict(est=EST_RLS, n=8, k=2, z=2), (1 << 10) | (1 << 15)),
     (SMALL, dict(est=EST_RLS), (1 << 10) | (1 << 15)),
     (LARGE, dict(ff_mode=3), 1 << 11),
-    (LARGE, dict(ff_mode=FF_SURVIVOR), 1 << 15),
+    (LARGE, dict(ff_mode=FF_SURVIVOR, ff_taps=8), 1 << 15),
     (LARGE, dict(ff_mode=FF_SURVIVOR, n=6), (1 << 11) | (1 << 15)),
     (SMALL, dict(ff_taps=9), 1 << 11),
     (LARGE, dict(pre_len=65), 1 << 12),
@@ -764,3 +818,440 @@ def test_case_files_follow_the_format():
             assert word[0] in ("W", "WE", "R", "RE", "S", "O", "SYNC", "IDLE", "RESET"), line
             arity = dict(W=3, WE=4, R=4, RE=3, S=4, O=5, SYNC=1, IDLE=2, RESET=2)[word[0]]
             assert len(word) == arity, line
+
+
+# RLS, written from the interface specification with Python integers
+def scalar_recip(d):
+    t = d.bit_length() - 1
+    x = d >> (t - 23)
+    i = (x >> 17) - 64
+    y = ((2 * (1 << 23) + 129 + 2 * i) // (2 * (129 + 2 * i))) << 8
+    for _ in range(2):
+        h = (x * y + (1 << 22)) >> 23
+        y = (y * ((1 << 25) - h) + (1 << 23)) >> 24
+    return y, t
+
+
+def scalar_rls(p, taps, regressor, e, forget, active):
+    """p maps (i, j), i <= j, to (re, im). Returns the new p, taps and the saturation flag."""
+    def entry(i, j):
+        re, im = p[(i, j)] if i <= j else p[(j, i)]
+        return (re, im) if i <= j else (re, -im)
+
+    def rnd_int(x, shift):
+        return (x + (1 << (shift - 1))) >> shift
+
+    u = {}
+    for i in active:
+        re = im = 0
+        for j in active:
+            pr, pi = entry(i, j)
+            ar, ai = regressor[j]
+            re += pr * ar - pi * ai
+            im += pr * ai + pi * ar
+        u[i] = (re, im)
+    s = sum(regressor[i][0] * u[i][0] + regressor[i][1] * u[i][1] for i in active)
+    y, t = scalar_recip(forget * (1 << 20) + max(s, 0))
+    v, _ = scalar_recip(forget * (1 << 20))
+    uh = {i: (rnd_int(u[i][0], 8), rnd_int(u[i][1], 8)) for i in active}
+    k = {i: (rnd_int(uh[i][0] * y, t - 12), rnd_int(uh[i][1] * y, t - 12)) for i in active}
+    out = dict(p)
+    hit = False
+    for i in active:
+        for j in active:
+            if j < i:
+                continue
+            t_re = k[i][0] * uh[j][0] + k[i][1] * uh[j][1]
+            t_im = k[i][1] * uh[j][0] - k[i][0] * uh[j][1]
+            m_re = p[(i, j)][0] - rnd_int(t_re, 20)
+            m_im = p[(i, j)][1] - rnd_int(t_im, 20)
+            n_re, n_im = rnd_int(m_re * v, 23), rnd_int(m_im * v, 23)
+            if i == j:
+                c_re, c_im = min(max(n_re, 0), (1 << 31) - 1), 0
+                hit |= c_re != n_re
+            else:
+                c_re = min(max(n_re, -(1 << 31)), (1 << 31) - 1)
+                c_im = min(max(n_im, -(1 << 31)), (1 << 31) - 1)
+                hit |= (c_re, c_im) != (n_re, n_im)
+            out[(i, j)] = (c_re, c_im)
+    taps = [list(tap) for tap in taps]
+    for i in active:
+        step_re = rnd_int(e[0] * k[i][0] + e[1] * k[i][1], 17)
+        step_im = rnd_int(e[1] * k[i][0] - e[0] * k[i][1], 17)
+        for c, step in ((0, step_re), (1, step_im)):
+            raw = taps[i][c] + step
+            taps[i][c] = min(max(raw, -32768), 32767)
+            hit |= taps[i][c] != raw
+    return out, taps, hit
+
+
+def test_recip_worked_example():
+    from fm_model import forget_reciprocal, recip
+    y, t = recip(np.int64(858_238_484_480))
+    assert (int(y), int(t)) == (10_746_863, 39)
+    assert scalar_recip(858_238_484_480) == (10_746_863, 39)
+    assert forget_reciprocal(0xE000) == 9_586_981 and forget_reciprocal(0xFFC0) == 8_396_808
+    # Over the whole input range the result stays within 2 LSB of 2^47 / x
+    for d in np.random.default_rng(3).integers(1 << 35, 1 << 48, 2000):
+        got, t = scalar_recip(int(d))
+        x = int(d) >> (t - 23)
+        assert abs(got - (1 << 47) / x) <= 2
+
+
+def test_rls_worked_example():
+    """Two-tap BPSK, P = 0.01·I, forget 0xF800, a = (24, -24)"""
+    p = {(0, 0): (687_210_496, 0), (0, 1): (0, 0), (1, 1): (687_210_496, 0)}
+    for i in range(4):
+        for j in range(i, 4):
+            p.setdefault((i, j), (0, 0))
+    p_new, taps, hit = scalar_rls(p, [(8192, 0), (0, 0)], [(24, 0), (-24, 0)], (40, 0), 0xF800, [0, 1])
+    assert not hit
+    # k_0 = 5,158,612, so the tap moves by rnd(40·k_0, 17)
+    assert taps[0] == [8192 + ((40 * 5_158_612 + (1 << 16)) >> 17), 0]
+    assert taps[1] == [-taps[0][0] + 8192, 0]
+
+
+def random_hermitian(rng, size, scale):
+    """Positive definite Hermitian matrices as (re, im) arrays of the full matrix"""
+    g = rng.normal(size=(size, 4, 4)) + 1j * rng.normal(size=(size, 4, 4))
+    h = np.einsum("sij,skj->sik", g, np.conj(g)) / 8 * scale
+    return np.round(h.real).astype(np.int64), np.round(h.imag).astype(np.int64)
+
+
+RLS_SCALAR_CONFIGS = [
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=3, forget=0xF800)),
+    ("large", dict(m_log=1, n=3, k=1, z=1, l=2, forget=0xE000)),
+    ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=1, forget=0xFFC0)),
+]
+
+
+@pytest.mark.parametrize("build_name,fields", RLS_SCALAR_CONFIGS)
+def test_rls_engine_matches_scalar_reference(build_name, fields):
+    """The vectorized RLS update against the plain loop, from random P and taps, with some
+    survivors near the clamps"""
+    build = LARGE
+    rng = np.random.default_rng(11)
+    cfg = ContextConfig(est=EST_RLS, mu=20972, g1=9000, g2=3000, bm_shift=3, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0)
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.f_re[0] = rng.integers(-32000, 32000, (S, build.taps))
+    engine.f_im[0] = rng.integers(-32000, 32000, (S, build.taps))
+    engine.tail[0] = rng.integers(0, 1 << 28, S) & int(
+        sum(((1 << cfg.m_log) - 1) << (4 * i) for i in range(7)))
+    engine.metric[0] = rng.integers(0, 3000, S)
+    engine.valid[0] = rng.random(S) < 0.8
+    p_re, p_im = random_hermitian(rng, S, 1 << 22)
+    p_re[::3] *= 600
+    p_im[::3] *= 600
+    p_re = np.clip(p_re, -(1 << 31), (1 << 31) - 1)
+    p_im = np.clip(p_im, -(1 << 31), (1 << 31) - 1)
+    engine.p_re[0], engine.p_im[0] = p_re, p_im
+    for kind, known in [(STEP_TRAIN, 1), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_TAIL, 0)]:
+        r = (int(rng.integers(-900, 900)), int(rng.integers(-900, 900)))
+        expected, _ = scalar_step(engine_state(engine), cfg, build, r, kind, known)
+        engine.step(r[0], r[1], kind, known)
+        got = engine_state(engine)
+        for d in range(S):
+            if expected["p"][d] is None:
+                expected["p"][d] = got["p"][d]
+        assert got == expected
+        # The lower triangle mirrors the upper
+        assert np.array_equal(engine.p_re[0], np.swapaxes(engine.p_re[0], 1, 2))
+        assert np.array_equal(engine.p_im[0], -np.swapaxes(engine.p_im[0], 1, 2))
+    assert int(engine.saturation[0]) > 0
+
+
+def test_rls_update_leaves_f0_out_while_the_filter_adapts():
+    from fm_model import INT_ARITH, forget_reciprocal, rls_active
+    cfg = ContextConfig(l=3, est=EST_RLS, ff_mode=FF_SURVIVOR, ff_taps=8, ff_mu=100)
+    active = rls_active(cfg)
+    assert list(active) == [False, True, True, True]
+    cfg.ff_mu = 0
+    assert list(rls_active(cfg)) == [True, True, True, True]
+    rng = np.random.default_rng(13)
+    p_re, p_im = random_hermitian(rng, 6, 1 << 24)
+    f = rng.integers(-9000, 9000, (2, 6, 4))
+    a = rng.choice([-17, 17], (2, 6, 4)) * active
+    e = rng.integers(-300, 300, (2, 6))
+    got = INT_ARITH.rls_update(p_re[None], p_im[None], f[0][None], f[1][None], a[0][None],
+                               a[1][None], active, e[0][None], e[1][None], 0xF000,
+                               forget_reciprocal(0xF000))
+    for s in range(6):
+        p = {(i, j): (int(p_re[s, i, j]), int(p_im[s, i, j])) for i in range(4) for j in range(i, 4)}
+        want_p, want_taps, _ = scalar_rls(p, [(int(f[0, s, i]), int(f[1, s, i])) for i in range(4)],
+                                          [(int(a[0, s, i]), int(a[1, s, i])) for i in range(4)],
+                                          (int(e[0, s]), int(e[1, s])), 0xF000, [1, 2, 3])
+        assert [[int(got[2][0, s, i]), int(got[3][0, s, i])] for i in range(4)] == want_taps
+        assert {key: (int(got[0][0, s, key[0], key[1]]), int(got[1][0, s, key[0], key[1]]))
+                for key in want_p} == want_p
+        assert want_taps[0] == [int(f[0, s, 0]), int(f[1, s, 0])]
+
+
+def rls_trained_batch(cfg, channel, n_symbols, batch, snr, seed):
+    rng = np.random.default_rng(seed)
+    path = None
+    samples = np.zeros((batch, n_symbols), dtype=complex)
+    sent = []
+    for b in range(batch):
+        path, labels = gen_cases.make_labels(cfg, n_symbols, rng, preamble=path)
+        sent.append(gen_cases.data_part(cfg, labels))
+        samples[b] = ch.burst_samples(cfg.m_log, labels, ch.static_taps(n_symbols, channel), snr,
+                                      rng)[0::2]
+    return samples, np.array(sent)
+
+
+def test_rls_converges_on_a_known_channel_and_the_bit_exact_model_tracks_it():
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_RLS, mu=20972, forget=0xF800,
+                        pre_len=16, tail_len=2, tb_depth=24, bm_shift=4)
+    gen_cases.set_taps(cfg, [1.0, 0.0, 0.0, 0.0])
+    channel = np.array([0.8 + 0.1j, 0.4 - 0.2j, -0.2 + 0.1j, 0.1j])
+    samples, sent = rls_trained_batch(cfg, channel, 200, 8, 25, 23)
+    taps = np.array(cfg.init_taps[:8])
+    exact = Engine(LARGE, cfg, 8, taps, 0, 0)
+    floating = float_engine("large", cfg, 8, taps, 0, 0)
+    errors = {}
+    for name, engine in (("exact", exact), ("float", floating)):
+        out = decode_batch(engine, samples)
+        assert np.mean(out == sent) > 0.99, name
+        best = engine.best_state[-1]
+        f = (engine.f_re[np.arange(8), best, :4] + 1j * engine.f_im[np.arange(8), best, :4]) / 8192
+        errors[name] = np.sum(np.abs(f - channel) ** 2, axis=1)
+        assert np.all(errors[name] < 0.01), name
+    # Bit-exact taps and P stay close to floating point along the whole burst
+    assert np.max(np.abs(errors["exact"] - errors["float"])) < 0.002
+    diag = np.diagonal(exact.p_re[0], axis1=1, axis2=2) / np.diagonal(floating.p_re[0], axis1=1, axis2=2)
+    assert np.all(np.abs(diag - 1) < 0.02)
+    assert int(exact.saturation.sum()) == 0
+
+
+def test_rls_acquires_faster_than_lms():
+    """Trained start from a zero channel: RLS reaches the channel well before LMS does"""
+    base = dict(m_log=2, n=4, k=2, z=2, l=3, pre_len=60, tail_len=2, tb_depth=24, bm_shift=4)
+    channel = np.array([0.8 + 0.1j, 0.4 - 0.2j, -0.2 + 0.1j, 0.1j])
+    first = {}
+    for est, fields in ((EST_RLS, dict(mu=20972, forget=0xF800)), (EST_LMS, dict(mu=gen_cases.mu_word(0.01)))):
+        cfg = ContextConfig(est=est, **fields, **base)
+        cfg.init_taps = [(0, 0)] * 8
+        samples, _ = rls_trained_batch(cfg, channel, 100, 4, 25, 29)
+        engine = float_engine("large", cfg, 4, np.array(cfg.init_taps), 0, 0)
+        mse = []
+        decode_batch(engine, samples, lambda eng, j: mse.append(np.sum(np.abs(
+            (eng.f_re[:, 0, :4] + 1j * eng.f_im[:, 0, :4]) / 8192 - channel) ** 2, axis=1)))
+        below = np.array(mse) < 0.01
+        first[est] = np.where(below.any(axis=0), np.argmax(below, axis=0), 100)
+    assert np.all(first[EST_RLS] < 20) and np.all(first[EST_LMS] > 2 * first[EST_RLS])
+
+
+@pytest.mark.parametrize("fields,reasons", [
+    (dict(est=EST_RLS, forget=0xF800), 1 << 15),
+    (dict(est=EST_RLS, forget=0xDFFF), (1 << 10) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xFFC1), (1 << 10) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xFFC0, l=4), (1 << 10) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=240), 1 << 15),
+    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=241), (1 << 14) | (1 << 15)),
+])
+def test_rls_build_check(fields, reasons):
+    base = dict(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16)
+    base.update(fields)
+    assert build_check(ContextConfig(**base), LARGE) == reasons
+    from fm_model import ALL_FEATURES
+    assert build_check(ContextConfig(**base), LARGE, ALL_FEATURES) == reasons & ~(1 << 15)
+
+
+def test_rls_pool_overlap_and_saved_p():
+    from fm_model import ALL_FEATURES, pool_ranges
+    cfg = ContextConfig(m_log=2, n=6, k=2, z=2, l=3, est=EST_RLS, mu=20972, forget=0xF800,
+                        tb_depth=8, slot_base=0, rls_base=0)
+    assert len(pool_ranges(cfg, LARGE)["rls"]) == 16 and len(pool_ranges(cfg, LARGE)["slot"]) == 16
+    model = FmModel("large", ALL_FEATURES)
+    model.configure(0, cfg)
+    other = cfg.copy()
+    other.slot_base, other.rls_base = 16, 15
+    model.configure(1, other)
+    assert model.read(ctx_addr(1, STATUS))[0] & 0xFF00 == 1 << 14
+    other.rls_base = 16
+    model.configure(1, other)
+    assert model.contexts[1].enabled and model.contexts[1].frozen is not None
+    # An LMS context on the same RLS rows owns none of them
+    lms = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, tb_depth=8, slot_base=40, rls_base=0)
+    model.configure(2, lms)
+    assert model.contexts[2].frozen is not None
+    # The saved state carries P from an RLS burst only
+    for i in range(40):
+        model.beat(0, gen_cases.sample_word(17, 17), int(i == 39))
+    assert model.contexts[0].saved[3] is not None
+    for i in range(40):
+        model.beat(2, gen_cases.sample_word(17, 17), int(i == 39))
+    assert model.contexts[2].saved[3] is None
+
+
+# Front filter, against the plain loop of the specification
+FILTER_SCALAR_CONFIGS = [
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, ff_taps=16, ff_mu=900)),
+    ("small", dict(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, ff_taps=8, ff_mu=2000)),
+    ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED, ff_taps=5, ff_mu=65535)),
+    ("small", dict(m_log=1, n=3, k=1, z=1, l=2, est=EST_LMS, ff_taps=2, ff_mu=0)),
+]
+
+
+def random_regressor(rng, nf, scale=2047):
+    return [(int(rng.integers(-scale, scale + 1)), int(rng.integers(-scale, scale + 1))) for _ in range(nf)]
+
+
+def engine_regressor(x):
+    return (np.array([[v[0] for v in x]]), np.array([[v[1] for v in x]]))
+
+
+@pytest.mark.parametrize("build_name,fields", FILTER_SCALAR_CONFIGS)
+def test_per_survivor_filter_matches_scalar_reference(build_name, fields):
+    build = {"large": LARGE, "small": SMALL}[build_name]
+    rng = np.random.default_rng(19)
+    cfg = ContextConfig(mu=3000, g1=9000, g2=3000, bm_shift=3, ff_mode=FF_SURVIVOR, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    nf = cfg.ff_taps
+    x_now = random_regressor(rng, nf)
+    engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0,
+                    x0=engine_regressor(x_now))
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.f_re[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.f_im[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.metric[0] = rng.integers(0, 3000, S)
+    engine.valid[0] = rng.random(S) < 0.8
+    engine.b_re[0, :, :nf] = rng.integers(-32768, 32768, (S, nf))
+    engine.b_im[0, :, :nf] = rng.integers(-32768, 32768, (S, nf))
+    engine.z_re[0] = rng.integers(-2048, 2048, S)
+    engine.z_im[0] = rng.integers(-2048, 2048, S)
+    saturation = int(engine.saturation[0])
+    for kind, known in [(STEP_TRAIN, 1), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_TAIL, 0)]:
+        x_next = random_regressor(rng, nf)
+        state = engine_state(engine)
+        expected, hist = scalar_step(state, cfg, build, state["z"], kind, known, (x_now, x_next))
+        if cfg.est == EST_FIXED:
+            for d in range(S):
+                src = (d >> cfg.k) | (hist[d]["y"] << (cfg.n - cfg.k))
+                saturation += sum(scalar_filter_update(state["b"][src], hist[d]["eps"], x_now, x_next,
+                                                       cfg.ff_mu, nf)[2])
+        engine.step(0, 0, kind, known, engine_regressor(x_now), engine_regressor(x_next))
+        assert engine_state(engine) == expected
+        x_now = x_next
+    if cfg.est == EST_FIXED:
+        assert int(engine.saturation[0]) == saturation and saturation > 0
+
+
+def test_shared_filter_matches_scalar_reference():
+    build = LARGE
+    rng = np.random.default_rng(21)
+    cfg = ContextConfig(m_log=2, n=6, k=2, z=2, l=3, est=EST_LMS, mu=3000, g1=9000, g2=3000,
+                        bm_shift=3, ff_mode=FF_SHARED, ff_taps=12, ff_mu=3000)
+    nf = cfg.ff_taps
+    start = [(int(rng.integers(-9000, 9000)), int(rng.integers(-9000, 9000))) for _ in range(16)]
+    x_now = random_regressor(rng, nf, 900)
+    engine = Engine(build, cfg, 1, np.zeros((8, 2), dtype=np.int64), 0, 0, ff_start=start,
+                    x0=engine_regressor(x_now))
+    S = engine.S
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.metric[0] = rng.integers(0, 3000, S)
+    clamp = lambda v, w: max(-(1 << (w - 1)), min((1 << (w - 1)) - 1, v))  # noqa: E731
+
+    def output(taps, x):
+        acc = [sum(taps[i][0] * x[i][0] - taps[i][1] * x[i][1] for i in range(nf)),
+               sum(taps[i][0] * x[i][1] + taps[i][1] * x[i][0] for i in range(nf))]
+        return tuple(clamp((v + 8192) >> 14, 12) for v in acc)
+
+    taps = [tuple(t) if i < nf else (0, 0) for i, t in enumerate(start)]
+    z = output(taps, x_now)
+    last = None
+    for step in range(6):
+        assert (int(engine.z_re[0]), int(engine.z_im[0])) == z
+        x_next = random_regressor(rng, nf, 900)
+        state = engine_state(engine)
+        expected, hist = scalar_step(state, cfg, build, z, STEP_DATA, 0)
+        engine.step(0, 0, STEP_DATA, 0, engine_regressor(x_now), engine_regressor(x_next))
+        assert {key: value for key, value in engine_state(engine).items()} == expected
+        if last is not None:
+            eps, x_old = last
+            for i in range(nf):
+                g_re = eps[0] * x_old[i][0] + eps[1] * x_old[i][1]
+                g_im = eps[1] * x_old[i][0] - eps[0] * x_old[i][1]
+                taps[i] = (clamp(taps[i][0] - ((cfg.ff_mu * g_re + (1 << 15)) >> 16), 16),
+                           clamp(taps[i][1] - ((cfg.ff_mu * g_im + (1 << 15)) >> 16), 16))
+        best = int(engine.best_state[-1][0])
+        last = (hist[best]["eps"], x_now)
+        z = output(taps, x_next)
+        assert engine.survivor_filter(0, 0) == taps
+        x_now = x_next
+    assert (int(engine.z_re[0]), int(engine.z_im[0])) == z
+
+
+def test_filter_and_channel_gain_hold_over_a_long_run():
+    """Second review, case 3: 10,000 symbols at 10 dB on a one-tap channel with the filter and
+    LMS both at step 0.01. f_0 stays at 1.0, and the gain of filter and channel together stays
+    near it instead of decaying."""
+    cfg = gen_cases.ff_gain_hold_cfg()
+    rng = np.random.default_rng(ch.SEED_NOISE)
+    n_symbols = 10000
+    _, labels = gen_cases.make_labels(cfg, n_symbols, rng)
+    half = ch.half_spaced_samples(2, labels, gen_cases.GAIN_HOLD_CHANNEL, 0.0, 10, rng)[None]
+    gain = gen_cases.GAIN_HOLD_CHANNEL[0][1]
+    response = gain * np.array([ch.raised_cosine((1 - i) / 2) for i in range(cfg.ff_taps)])
+    engine = Engine(LARGE, cfg, 1, np.array(cfg.init_taps[:8]), 0, 0, history=False,
+                    x0=half_regressor(half, 0, cfg.ff_taps))
+    cascade = []
+    errors = 0
+    for j in range(n_symbols):
+        kind, known = (STEP_TRAIN, cfg.known[j]) if j < cfg.pre_len else (STEP_DATA, 0)
+        engine.step(0, 0, kind, known, half_regressor(half, j, cfg.ff_taps),
+                    half_regressor(half, j + 1, cfg.ff_taps))
+        best = int(engine.best_state[-1][0])
+        errors += int(engine.hist_label[-1][0, best]) != labels[j]
+        if j % 500 == 499:
+            taps = np.array(engine.survivor_filter(0, best)[: cfg.ff_taps])
+            cascade.append(np.sum((taps[:, 0] + 1j * taps[:, 1]) / 16384 * response))
+            assert (int(engine.f_re[0, best, 0]), int(engine.f_im[0, best, 0])) == (8192, 0)
+    cascade = np.array(cascade[3:])
+    # At 10 dB the least-squares gain is about 10/11 of the channel's
+    assert np.all(np.abs(cascade - 1) < 0.15), cascade
+    assert abs(cascade[-1]) > abs(cascade[0]) - 0.05
+    assert errors / n_symbols < 0.02
+    assert int(engine.saturation[0]) == 0
+
+
+def test_filter_converges_with_the_carrier_past_half_pi():
+    """Review R8: the per-survivor filter case runs with a carrier offset of 3pi/4 and a
+    frequency offset, and it decodes"""
+    case = gen_cases.case_ff_survivor("large")
+    errors, symbols = case.symbol_errors()[6]
+    assert symbols > 400 and errors / symbols < 0.01
+
+
+def test_bit_exact_filter_tracks_float():
+    cfg = gen_cases.ff_qpsk16(taps=16)
+    rng = np.random.default_rng(31)
+    batch, n_symbols = 6, 300
+    half = np.zeros((batch, 2 * n_symbols), dtype=complex)
+    path = None
+    sent = []
+    for b in range(batch):
+        path, labels = gen_cases.make_labels(cfg, n_symbols, rng, preamble=path)
+        sent.append(gen_cases.data_part(cfg, labels))
+        half[b] = ch.half_spaced_samples(2, labels, gen_cases.FF_PATHS, gen_cases.FF_TIMING, 22, rng)
+    taps = np.array(cfg.init_taps[:8])
+    results = {}
+    for name, make in (("exact", lambda **kw: Engine(LARGE, cfg, batch, taps, 0, 0, **kw)),
+                       ("float", lambda **kw: float_engine("large", cfg, batch, taps, 0, 0, **kw))):
+        engine = make(x0=half_regressor(half, 0, 16))
+        for j in range(n_symbols):
+            kind, known = (STEP_TRAIN, cfg.known[j]) if j < cfg.pre_len else (STEP_DATA, 0)
+            if j >= n_symbols - cfg.tail_len:
+                kind, known = STEP_TAIL, 0
+            engine.step(0, 0, kind, known, half_regressor(half, j, 16), half_regressor(half, j + 1, 16))
+        best = engine.best_state[-1]
+        rows = np.arange(batch)
+        results[name] = (engine.b_re[rows, best, :16] + 1j * engine.b_im[rows, best, :16]) / 16384
+        decoded = engine.traceback(n_symbols - 1, cfg.pre_len, best)
+        decoded = decoded[:, : n_symbols - cfg.pre_len - cfg.tail_len]
+        assert np.mean(decoded == np.array(sent)) > 0.99, name
+    assert np.max(np.abs(results["exact"] - results["float"])) < 0.02
