@@ -5,8 +5,9 @@ set -euo pipefail
 list=${TESTS_LIST:-dv/tests.list}
 known=${KNOWN_ISSUES:-dv/known_issues.list}
 jobs=${JOBS:-$(nproc)}
-mkdir -p build/test
-rm -rf build/test/_sim
+root=${TEST_ROOT:-build/test}
+mkdir -p "$root"
+rm -rf "$root/_sim"
 
 # Registry lines: name kind top sources plusargs...
 entries=$(grep -vE '^[[:space:]]*($|#)' "$list" || true)
@@ -33,7 +34,7 @@ passed=0
 failed=0
 known_failing=0
 for name in "${names[@]}"; do
-  result=$(cat "build/test/$name/result" 2>/dev/null || echo "fail (no result)")
+  result=$(cat "$root/$name/result" 2>/dev/null || echo "fail (no result)")
   reason=$(awk -v n="$name" '$1 == n { $1 = ""; sub(/^ +/, ""); print; exit }' "$known")
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
