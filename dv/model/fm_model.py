@@ -153,8 +153,9 @@ BUILDS = {"large": LARGE, "small": SMALL}
 # RTL does not have yet are generated with it added to the model's features.
 FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
+FEATURE_SOVA = "sova"
 RELEASE_FEATURES = frozenset()
-ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER})
+ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA})
 
 
 # Integer helpers
@@ -243,6 +244,7 @@ class ContextConfig:
     tb_depth: int = 32
     sova_win: int = 0
     lock_thr: int = 0
+    llr_shift: int = 0
     slot_base: int = 0
     rls_base: int = 0
     init_phase: int = 0
@@ -274,7 +276,7 @@ class ContextConfig:
              | int(self.ff_init) << 24),
             (BURST, (self.pre_len & 0x7F) | (self.tail_len & 0x1F) << 8
              | (self.tb_depth & 0x7F) << 16 | (self.sova_win & 0x7F) << 24),
-            (OUTPUT, self.lock_thr & 0xFFF),
+            (OUTPUT, (self.lock_thr & 0xFFF) | (self.llr_shift & 7) << 16),
             (POOL, (self.slot_base & 0x1FF) | (self.rls_base & 0xFF) << 16),
             (INIT_PHASE, self.init_phase & 0xFFFFFF),
             (INIT_FREQ, self.init_freq & 0xFFFFFF),
@@ -309,6 +311,7 @@ class ContextConfig:
                            signed(get(FF_INIT_TAPS + 4 * i) >> 16, 16)) for i in range(16)],
             pre_len=burst & 0x7F, tail_len=(burst >> 8) & 0x1F, tb_depth=(burst >> 16) & 0x7F,
             sova_win=(burst >> 24) & 0x7F, lock_thr=get(OUTPUT) & 0xFFF,
+            llr_shift=(get(OUTPUT) >> 16) & 7,
             slot_base=get(POOL) & 0x1FF, rls_base=(get(POOL) >> 16) & 0xFF,
             init_phase=get(INIT_PHASE) & 0xFFFFFF,
             init_freq=signed(get(INIT_FREQ), 24),
@@ -336,7 +339,7 @@ def unpack_labels(words: dict[int, int], base: int, count: int) -> list[int]:
 # Register field masks of the pending copy, for storage and readback
 PENDING_MASKS = {
     TRELLIS: 0xFF7F77F7, EST: 0xFFFF03F3, MU: 0xFFFFFFFF, PHASE: 0xFFFFFFFF,
-    FF: 0x013F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00000FFF, POOL: 0x00FF01FF,
+    FF: 0x013F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00070FFF, POOL: 0x00FF01FF,
     INIT_PHASE: 0x00FFFFFF, INIT_FREQ: 0x00FFFFFF,
 }
 for _i in range(8):
@@ -413,7 +416,7 @@ def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> 
         reasons |= REASON_POOL
     if (cfg.est == EST_RLS and FEATURE_RLS not in features) \
             or (cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and FEATURE_FRONT_FILTER not in features) \
-            or cfg.sova_win > 0 or (cfg.nu > 0 and table > TABLE_RELEASE):
+            or (cfg.sova_win > 0 and FEATURE_SOVA not in features) or (cfg.nu > 0 and table > TABLE_RELEASE):
         reasons |= REASON_RELEASE
     return reasons
 
@@ -672,6 +675,10 @@ class Engine:
         self.best_state = []
         self.best_metric = []
         self.step_count = 0
+        self.sova = cfg.sova_win > 0 and arith.exact
+        self.hist_comp_d = []
+        self.hist_comp_label = []
+        self.hist_comp_pred = []
 
     def _init_filter(self, ff_start, x0):
         """Start taps and first output of the front filter in every slot"""
@@ -835,6 +842,10 @@ class Engine:
             delta = np.where(has_ru, A.delta(c_ru, c_win), DELTA_MAX)
         new_valid = n_valid > 0
 
+        if self.sova:
+            self._sova_competitors(bm, allowed, c_win, win, br_label, self.preds_flat[
+                self.dest_index * U + win])
+
         if self.check_modulo:
             self._check_modulo(c_bm, c_valid, win, new_valid)
 
@@ -900,7 +911,8 @@ class Engine:
         # Long statistical runs keep only the last step, since they never trace back
         if not self.history:
             for name in ("hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
-                         "best_state", "best_metric"):
+                         "best_state", "best_metric", "hist_comp_d", "hist_comp_label",
+                         "hist_comp_pred"):
                 getattr(self, name).clear()
         self.hist_win.append(win.astype(np.int8))
         self.hist_label.append(w_label.astype(np.int8))
@@ -910,6 +922,60 @@ class Engine:
         self.best_state.append(best_state)
         self.best_metric.append(best_metric)
         self.step_count += 1
+
+    def _sova_competitors(self, bm, allowed, c_win, win, br_label, src):
+        """Competitor of every label bit at every destination: its scaled difference D,
+        its label at this step and its predecessor state"""
+        cfg, A = self.cfg, self.arith
+        S, U, P, B = self.S, self.U, self.P, self.batch
+        bidx = np.arange(B)[:, None]
+
+        # Every candidate (y, p) of every destination, shape (B, S, U, P)
+        pred3 = np.broadcast_to(self.preds[:, :, None], (S, U, P))
+        col3 = np.broadcast_to(self.dest_x[:, None, None] * P + np.arange(P)[None, None, :],
+                               (S, U, P))
+        counted = self.valid[:, pred3]
+        if allowed is not None:
+            counted = counted & allowed[pred3, col3]
+        cost = A.add_metric(self.metric[:, pred3], bm[:, pred3, col3])
+        delta = A.delta(cost, c_win[:, :, None, None])
+        label = self.cand_label[pred3, col3]
+        y3 = np.arange(U)[None, :, None]
+        p3 = np.arange(P)[None, None, :]
+
+        # Keys of the candidates and of the winner
+        w_label = br_label[bidx, src, self.dest_x[None, :]]
+        w_par = w_label >> cfg.z
+        if cfg.nu == 0:
+            key = np.broadcast_to(y3 | (p3 << cfg.k), (S, U, P))
+            w_key = win | (w_par << cfg.k)
+        else:
+            key = label
+            w_key = w_label
+        winner = (y3[None] == win[:, :, None, None]) & (p3[None] == w_par[:, :, None, None])
+
+        # Order (delta, y, p) as one rank
+        rank = (delta * (U * P) + y3[None] * P + p3[None]).reshape(B, S, U * P)
+        delta = delta.reshape(B, S, U * P)
+        label = label.reshape(S, U * P)
+        pred_flat = pred3.reshape(S, U * P)
+        rows = np.arange(S)[None, :]
+        comp_d = np.full((B, S, cfg.m_log), LLR_MAX, dtype=np.int8)
+        comp_label = np.zeros((B, S, cfg.m_log), dtype=np.int8)
+        comp_pred = np.zeros((B, S, cfg.m_log), dtype=np.int16)
+        for bit in range(cfg.m_log):
+            differs = ((key[None] >> bit) ^ (w_key[:, :, None, None] >> bit)) & 1
+            qualifies = (counted & ~winner & (differs == 1)).reshape(B, S, U * P)
+            pick = np.argmin(np.where(qualifies, rank, 1 << 40), axis=2)
+            found = qualifies.any(axis=2)
+            chosen = np.take_along_axis(delta, pick[..., None], axis=2)[..., 0]
+            comp_d[:, :, bit] = np.where(found, np.minimum(LLR_MAX, chosen >> cfg.llr_shift),
+                                         LLR_MAX)
+            comp_label[:, :, bit] = label[rows, pick]
+            comp_pred[:, :, bit] = pred_flat[rows, pick]
+        self.hist_comp_d.append(comp_d)
+        self.hist_comp_label.append(comp_label)
+        self.hist_comp_pred.append(comp_pred)
 
     def _best(self, metric, valid):
         A = self.arith
@@ -941,7 +1007,7 @@ class Engine:
     BATCH_FIELDS = ("metric", "metric_abs", "valid", "tail", "f_re", "f_im", "theta", "omega",
                     "saturation", "p_re", "p_im", "b_re", "b_im", "z_re", "z_im", "last_eps",
                     "last_x", "hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
-                    "best_state", "best_metric")
+                    "best_state", "best_metric", "hist_comp_d", "hist_comp_label", "hist_comp_pred")
 
     def keep(self, rows):
         """Drop every burst of the batch except rows, so that long statistical runs only
@@ -984,6 +1050,55 @@ class Engine:
         return labels
 
 
+def sova_reliability(engine: Engine, b: int, first: int, last: int, start: int, start_state: int,
+                     window: int) -> np.ndarray:
+    """Reliabilities R of symbols first .. last of one traceback block, (symbols, m_log)"""
+    cfg = engine.cfg
+    n, k = cfg.n, cfg.k
+    bits = cfg.m_log
+    label_mask = (1 << bits) - 1
+
+    def back(step, state):
+        return (state >> k) | (int(engine.hist_win[step][b, state]) << (n - k))
+
+    # Surviving path from the start step
+    states, labels = {}, {}
+    state = int(start_state)
+    for j in range(start, first - 1, -1):
+        states[j] = state
+        labels[j] = int(engine.hist_label[j][b, state]) & label_mask
+        state = back(j, state)
+
+    reliability = np.full((last - first + 1, bits), LLR_MAX, dtype=np.int64)
+    for j in range(first, start + 1):
+        low, high = max(first, j - window + 1), min(j, last)
+        if low > high:
+            continue
+        d_j = states[j]
+        for bit in range(bits):
+            diff = int(engine.hist_comp_d[j][b, d_j, bit])
+            if diff >= LLR_MAX:
+                continue
+
+            # Follow the competitor path down to the window's low end or until it merges
+            other = int(engine.hist_comp_label[j][b, d_j, bit]) & label_mask
+            state = int(engine.hist_comp_pred[j][b, d_j, bit])
+            i = j
+            while True:
+                if i <= high:
+                    changed = other ^ labels[i]
+                    for flipped in range(bits):
+                        if (changed >> flipped) & 1:
+                            cell = reliability[i - first]
+                            cell[flipped] = min(cell[flipped], diff)
+                i -= 1
+                if i < low or state == states[i]:
+                    break
+                other = int(engine.hist_label[i][b, state]) & label_mask
+                state = back(i, state)
+    return reliability
+
+
 def filter_start(build: Build, cfg: ContextConfig, taps=None) -> list[tuple[int, int]]:
     """Start taps of the filter: the given taps, or a unit tap on b_1, zero from N_f up"""
     out = [(0, 0)] * build.ff_taps
@@ -994,10 +1109,11 @@ def filter_start(build: Build, cfg: ContextConfig, taps=None) -> list[tuple[int,
     return [tap if i < cfg.ff_taps else (0, 0) for i, tap in enumerate(out)]
 
 
-def data_beat(label: int, m_log: int) -> int:
+def data_beat(label: int, m_log: int, reliability=None) -> int:
     value = label & 0xF
     for bit in range(m_log):
-        llr = -LLR_MAX if (label >> bit) & 1 else LLR_MAX
+        size = LLR_MAX if reliability is None else int(reliability[bit])
+        llr = -size if (label >> bit) & 1 else size
         value |= (llr & 0x3F) << (4 + 6 * bit)
     return value
 
@@ -1101,16 +1217,23 @@ class BurstRunner:
             if end is not None and first >= end:
                 return
             last = first + BLOCK_LEN - 1
+            depth = max(cfg.tb_depth, cfg.sova_win - 1)
             if end is not None:
                 last = min(last, end - 1)
-                start = min(last + cfg.tb_depth, self.n_symbols - 1)
+                start = min(last + depth, self.n_symbols - 1)
             else:
-                start = last + cfg.tb_depth
+                start = last + depth
             if start > done:
                 return
-            labels = self.engine.traceback(start, first, self.engine.best_state[start])[0]
-            for label in labels[: last - first + 1]:
-                self.beats.append((data_beat(int(label), cfg.m_log), 0, 0))
+            start_state = self.engine.best_state[start]
+            labels = self.engine.traceback(start, first, start_state)[0]
+            reliability = None
+            if cfg.sova_win > 0:
+                reliability = sova_reliability(self.engine, 0, first, last, start,
+                                               int(start_state[0]), cfg.sova_win)
+            for i, label in enumerate(labels[: last - first + 1]):
+                soft = None if reliability is None else reliability[i]
+                self.beats.append((data_beat(int(label), cfg.m_log, soft), 0, 0))
             self.next_block += 1
 
     def finish(self, short=False, aborted=False):

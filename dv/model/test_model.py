@@ -18,7 +18,7 @@ from fm_float import decode_batch, float_engine, half_regressor  # noqa: E402
 from fm_model import (COS, CTX_BASE, CTX_SPAN, CTRL, DELTA_MAX, DROPPED, ERR, EST_FIXED,  # noqa: E402
                       EST_LMS, EST_RLS, FF_SHARED, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
                       STEP_DATA, STEP_TAIL, STEP_TRAIN, TRELLIS, BurstRunner, ContextConfig, Engine,
-                      FmModel, build_check, point, rnd, run_burst, sat, signed)
+                      FmModel, build_check, point, rnd, run_burst, sat, signed, sova_reliability)
 
 
 # Constellation table of the interface specification, section Constellations
@@ -102,7 +102,7 @@ def scalar_step(st, cfg, build, r_in, kind, known, regressors=None):
             allowed = [cand for cand in cands if cand[6]]
             bm2 = allowed[1][1] if len(allowed) > 1 else 4095
             branch[s, x] = dict(bm=cands[0][1], p=cands[0][2], label=cands[0][3], e=(cands[0][4], cands[0][5]),
-                                ok=cands[0][6], bm2=bm2, y=(yr, yi))
+                                ok=cands[0][6], bm2=bm2, y=(yr, yi), every=cands)
     new = {key: [None] * S for key in st}
     hist = {}
     for d in range(S):
@@ -161,8 +161,12 @@ def scalar_step(st, cfg, build, r_in, kind, known, regressors=None):
         new["tail"][d] = ((st["tail"][s] << 4) | b["label"]) & ((1 << (4 * build.tail_labels)) - 1)
         new["metric"][d] = win["c"]
         new["valid"][d] = bool(order)
+        every = [dict(y=c["y"], pred=c["pred"], p=cand[2], label=cand[3],
+                      c=(st["metric"][c["pred"]] + cand[1]) % MET_MOD,
+                      counted=st["valid"][c["pred"]] and cand[6])
+                 for c in cands for cand in c["b"]["every"]]
         hist[d] = dict(y=win["y"], label=b["label"], y_ru=ru["y"], delta=delta, delta_p=b["bm2"] - b["bm"],
-                       eps=hist_eps)
+                       eps=hist_eps, cands=every)
     return new, hist
 
 
@@ -256,6 +260,167 @@ def test_engine_matches_scalar_reference(build_name, fields):
         ref = expected["metric"][valid[0]] if valid else 0
         best = min(valid, key=lambda d: (((expected["metric"][d] - ref + MET_MOD // 2) % MET_MOD), d)) if valid else 0
         assert int(engine.best_state[-1][0]) == best
+
+
+# Soft output
+def llr_values(beat, m_log):
+    return [signed(beat >> (4 + 6 * bit), 6) for bit in range(m_log)]
+
+
+def test_sova_worked_example():
+    """Uncoded QPSK with one near-origin sample (2, 3) at symbol 5: LLRs +17 and +25 there,
+    and the runner-up alone would have left bit 1 at 31"""
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, est=EST_FIXED, bm_shift=4, llr_shift=3,
+                        sova_win=8, tb_depth=8)
+    samples = []
+    for j in range(20):
+        samples += [(2, 3) if j == 5 else (17, 17), (0, 0)]
+    labels, _, beats, engine = run_burst("large", cfg, samples)
+    data = [beat[0] for beat in beats if beat[1] == 0]
+    assert labels == [0] * 20
+    assert llr_values(data[5], 2) == [17, 25]
+    assert all(llr_values(word, 2) == [31, 31] for j, word in enumerate(data) if j != 5)
+    deltas = sorted(int(v) for v in engine.hist_delta[6][0, :1])
+    assert deltas == [136]
+
+
+def test_sova_window_zero_keeps_hard_llrs():
+    """W = 0 sends magnitude 31 with the decided sign, and a window that does not move the
+    traceback start leaves every decided label as it was"""
+    cfg = gen_cases.dfse_qpsk64()
+    gen_cases.set_taps(cfg, gen_cases.MULTIPATH5)
+    rng = np.random.default_rng(ch.SEED_DATA)
+    _, labels = gen_cases.make_labels(cfg, 200, rng)
+    samples = ch.burst_samples(2, labels, ch.static_taps(200, gen_cases.MULTIPATH5), 6, rng)
+    pairs = [(int(v.real), int(v.imag)) for v in samples]
+    hard_labels, _, hard, _ = run_burst("large", cfg, pairs)
+    for beat in hard:
+        if beat[1] == 0:
+            label = beat[0] & 0xF
+            assert llr_values(beat[0], 2) == [-31 if (label >> b) & 1 else 31 for b in range(2)]
+            assert beat[0] >> 16 == 0
+    soft_cfg = cfg.copy()
+    soft_cfg.sova_win = 16
+    soft_cfg.llr_shift = 3
+    soft_labels, _, soft, _ = run_burst("large", soft_cfg, pairs)
+    assert soft_labels == hard_labels
+    assert [b for b in soft if b[1] == 1] == [b for b in hard if b[1] == 1]
+    assert any(abs(v) < 31 for b in soft if b[1] == 0 for v in llr_values(b[0], 2))
+
+
+def brute_competitors(cfg, hist_d):
+    """Per-bit competitors of one destination by sorting every candidate"""
+    cands = hist_d["cands"]
+    key = (lambda c: c["label"]) if cfg.nu else (lambda c: c["y"] | (c["p"] << cfg.k))
+    winner = (hist_d["y"], hist_d["label"] >> cfg.z)
+    win = [c for c in cands if (c["y"], c["p"]) == winner][0]
+    out = []
+    for bit in range(cfg.m_log):
+        rivals = [c for c in cands if c["counted"] and (c["y"], c["p"]) != winner
+                  and (key(c) ^ key(win)) >> bit & 1]
+        if not rivals or not any(c["counted"] for c in cands):
+            out.append((31, None, None))
+            continue
+        best = min(rivals, key=lambda c: (min(4095, (c["c"] - win["c"]) % MET_MOD), c["y"], c["p"]))
+        delta = min(4095, (best["c"] - win["c"]) % MET_MOD)
+        out.append((min(31, delta >> cfg.llr_shift), best["label"], best["pred"]))
+    return out
+
+
+def brute_reliability(cfg, hists, comps, first, last, start, start_state, window):
+    """The update with whole competitor paths, never stopping where they merge"""
+    def path(step, state):
+        labels = {}
+        for i in range(step, first - 1, -1):
+            labels[i] = hists[i][state]["label"]
+            state = (state >> cfg.k) | (hists[i][state]["y"] << (cfg.n - cfg.k))
+        return labels
+
+    surviving, states = path(start, start_state), {}
+    state = start_state
+    for i in range(start, first - 1, -1):
+        states[i] = state
+        state = (state >> cfg.k) | (hists[i][state]["y"] << (cfg.n - cfg.k))
+    rel = [[31] * cfg.m_log for _ in range(first, last + 1)]
+    for j in range(first, start + 1):
+        for diff, label, pred in comps[j][states[j]]:
+            if label is None:
+                continue
+            other = {j: label}
+            other.update(path(j - 1, pred))
+            for i in range(max(first, j - window + 1), min(j, last) + 1):
+                for bit in range(cfg.m_log):
+                    if (other[i] ^ surviving[i]) >> bit & 1:
+                        rel[i - first][bit] = min(rel[i - first][bit], diff)
+    return rel
+
+
+@pytest.mark.parametrize("build_name,fields", SCALAR_CONFIGS)
+def test_sova_competitors_and_update_brute_force(build_name, fields):
+    """Competitors, their differences and the windowed update on random survivor states,
+    against an exhaustive sort of every candidate and whole competitor paths"""
+    build = {"large": LARGE, "small": SMALL}[build_name]
+    rng = np.random.default_rng(11)
+    fields = dict(fields)
+    cfg = ContextConfig(est=EST_LMS, mu=2000, g1=4000, bm_shift=fields.pop("bm_shift", 3),
+                        sova_win=64, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    for trial in range(3):
+        cfg.llr_shift = trial
+        engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0)
+        S = engine.S
+        engine.f_re[0] = rng.integers(-3000, 9000, (S, build.taps))
+        engine.f_im[0] = rng.integers(-3000, 3000, (S, build.taps))
+        engine.metric[0] = (rng.integers(0, 400, S) + MET_MOD - 200) % MET_MOD
+        engine.valid[0] = rng.random(S) < 0.8
+        engine.valid[0, 0] = True
+        kinds = [(STEP_TRAIN, 1)] + [(STEP_DATA, 0)] * 12 + [(STEP_TAIL, 0), (STEP_TAIL, 1)]
+        hists, comps = [], []
+        for kind, known in kinds:
+            r = (int(rng.integers(-120, 120)), int(rng.integers(-120, 120)))
+            _, hist = scalar_step(engine_state(engine), cfg, build, r, kind, known)
+            engine.step(r[0], r[1], kind, known)
+            hists.append(hist)
+            comps.append([brute_competitors(cfg, hist[d]) for d in range(S)])
+            j = len(comps) - 1
+            for d in range(S):
+                for bit, (diff, label, pred) in enumerate(comps[j][d]):
+                    assert int(engine.hist_comp_d[j][0, d, bit]) == diff, (j, d, bit)
+                    if label is not None:
+                        assert int(engine.hist_comp_label[j][0, d, bit]) == label
+                        assert int(engine.hist_comp_pred[j][0, d, bit]) == pred
+        start = len(kinds) - 1
+        start_state = int(engine.best_state[start][0])
+        for window in (1, 2, 5, 64):
+            for first, last in ((1, 12), (3, 7)):
+                got = sova_reliability(engine, 0, first, last, start, start_state, window)
+                want = brute_reliability(cfg, hists, comps, first, last, start, start_state, window)
+                assert got.tolist() == want, (window, first, last)
+
+
+def test_sova_low_llr_bits_err_more_often():
+    """On a noisy ISI channel the bits with small |LLR| are wrong far more often"""
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, est=EST_FIXED, bm_shift=4, pre_len=8,
+                        tail_len=2, tb_depth=16, sova_win=16, llr_shift=3)
+    channel = [0.8 + 0.1j, 0.45 - 0.2j, 0.2j]
+    gen_cases.set_taps(cfg, channel)
+    rng = np.random.default_rng(ch.SEED_NOISE)
+    low, high = [0, 0], [0, 0]
+    for _ in range(6):
+        _, labels = gen_cases.make_labels(cfg, 300, rng)
+        samples = ch.burst_samples(2, labels, ch.static_taps(300, channel), 7, rng)
+        _, _, beats, _ = run_burst("large", cfg, [(int(v.real), int(v.imag)) for v in samples])
+        sent = gen_cases.data_part(cfg, labels)
+        data = [b[0] for b in beats if b[1] == 0]
+        for word, label in zip(data, sent):
+            for bit, llr in enumerate(llr_values(word, 2)):
+                wrong = int((llr < 0) != bool((label >> bit) & 1) or llr == 0)
+                group = low if abs(llr) <= 8 else high if abs(llr) >= 24 else None
+                if group is not None:
+                    group[0] += wrong
+                    group[1] += 1
+    assert low[1] > 50 and high[1] > 500 and high[0] > 0
+    assert low[0] / low[1] > 5 * high[0] / high[1]
 
 
 # Noiseless decoding
