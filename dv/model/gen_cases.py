@@ -15,7 +15,7 @@ from fm_model import (BUILDS, CTRL, CTRL_COMMIT, CTRL_ENABLE, CTRL_RESET, CTX_BA
                       INIT_TAPS, LAST_FLAGS, LAST_METRIC, MU, OKAY, REG_BUILD0, REG_BUILD1,
                       REG_DROP_COUNT, REG_GLB_ERR, REG_GLB_IRQ_EN, REG_ID, SATURATION, SAVED_FREQ,
                       SAVED_PHASE, SAVED_TAPS, SLVERR, STATUS, SYMBOLS, BURSTS, TRELLIS,
-                      FEATURE_FRONT_FILTER, FEATURE_RLS, FF_BYPASS, FF_INIT_TAPS, RELEASE_FEATURES,
+                      FEATURE_FRONT_FILTER, FEATURE_RLS, FEATURE_SOVA, FF_BYPASS, FF_INIT_TAPS, RELEASE_FEATURES,
                       SAVED_FF, SAVED_FF_TAPS, ContextConfig, FmModel, pool_rows,
                       sample_word)
 
@@ -1476,6 +1476,195 @@ def case_ff_gain_hold() -> Case:
     ff_counters(case, 22)
     return case
 
+
+# SOVA cases. They run with SOVA among the model's features, so the block must accept
+# what the release build check still refuses.
+SOVA_FEATURES = frozenset({FEATURE_SOVA})
+
+
+def sova_note(case: Case, cfg: ContextConfig):
+    case.comment(f"soft output: window {cfg.sova_win}, llr_shift {cfg.llr_shift}, traceback "
+                 f"start j_last + {max(cfg.tb_depth, cfg.sova_win - 1)}")
+
+
+def sova_single(case: Case, ctx: int, cfg: ContextConfig, bursts):
+    """Configure one context and send its bursts of (labels, words)"""
+    sova_note(case, cfg)
+    case.configure({ctx: cfg})
+    for labels, words in bursts:
+        case.burst(ctx, words, data_labels=data_part(cfg, labels))
+        case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+
+
+def case_sova_qpsk_uncoded() -> Case:
+    case = Case("sova_qpsk_uncoded", "large",
+                "SOVA on uncoded 16-state QPSK DFSE (K=2, L=2) with LMS and phase, two bursts "
+                "at moderate noise", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 50)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, bm_shift=4, mu=mu_word(0.01),
+                        g1=g1_word(0.05), pre_len=8, tail_len=2, tb_depth=20, sova_win=24,
+                        llr_shift=6, lock_thr=40, slot_base=4)
+    channel = [0.85 + 0.1j, 0.4 - 0.2j, 0.15j]
+    set_taps(cfg, channel)
+    path, first = make_labels(cfg, 220, rng)
+    _, second = make_labels(cfg, 140, rng, preamble=path)
+    bursts = [(lab, channel_words(2, lab, channel, 9, rng,
+                                  phase=ch.frequency_offset(len(lab), 0.0003, 0.1)))
+              for lab in (first, second)]
+    sova_single(case, 2, cfg, bursts)
+    return case
+
+
+def case_sova_qam16_256state() -> Case:
+    case = Case("sova_qam16_256state", "large",
+                "SOVA on 256-state 16-QAM DFSE (K=2, L=2), four label bits per symbol",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 51)
+    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, l=2, est=EST_LMS, mu=mu_word(0.005), bm_shift=5,
+                        g1=g1_word(0.03), pre_len=16, tail_len=2, tb_depth=20, sova_win=12,
+                        llr_shift=2, slot_base=300)
+    channel = [0.9 + 0.1j, 0.3 - 0.1j, 0.1]
+    set_taps(cfg, channel)
+    _, labels = make_labels(cfg, 110, rng)
+    sova_single(case, 40, cfg, [(labels, channel_words(4, labels, channel, 17, rng))])
+    return case
+
+
+def case_sova_tcm8psk_phase() -> Case:
+    case = Case("sova_tcm8psk_phase", "large",
+                "SOVA on 4-state TCM 8-PSK (k=1, Z=2, K=0) with per-survivor phase, where the "
+                "parallel bit takes its own competitor", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 52)
+    cfg = tcm4_cfg(sova_win=20, llr_shift=6)
+    _, labels = make_labels(cfg, 260, rng)
+    phase = ch.wiener_phase(260, rng, start=0.1)
+    sova_single(case, 9, cfg, [(labels, channel_words(3, labels, [1.0], 9, rng, phase=phase))])
+    return case
+
+
+def case_sova_dfse_k_below_l() -> Case:
+    case = Case("sova_dfse_k_below_l", "large",
+                "SOVA on 16-state QPSK DFSE with K=2 below L=4, so part of the ISI comes from "
+                "survivor history", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 53)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=4, est=EST_LMS, bm_shift=4, mu=mu_word(0.01),
+                        g1=g1_word(0.05), pre_len=10, tail_len=2, tb_depth=24, sova_win=16,
+                        llr_shift=6, lock_thr=40, slot_base=20)
+    set_taps(cfg, MULTIPATH5)
+    _, labels = make_labels(cfg, 200, rng)
+    sova_single(case, 6, cfg, [(labels, channel_words(2, labels, MULTIPATH5, 11, rng))])
+    return case
+
+
+def sova_window_cfg(window: int, **fields) -> ContextConfig:
+    base = dict(m_log=2, n=4, k=2, z=2, l=2, est=EST_FIXED, bm_shift=4, pre_len=6, tail_len=2,
+                tb_depth=16, sova_win=window, llr_shift=6, slot_base=0)
+    base.update(fields)
+    cfg = ContextConfig(**base)
+    set_taps(cfg, SOVA_CHANNEL)
+    return cfg
+
+
+SOVA_CHANNEL = [0.85, 0.4 - 0.15j, 0.2j]
+
+
+def case_sova_window_1() -> Case:
+    case = Case("sova_window_1", "large",
+                "SOVA window 1: uncoded QPSK keeps its digit bits at 31, while 4-state TCM "
+                "8-PSK gets soft values from the competitors of the symbol's own step",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 54)
+    uncoded = sova_window_cfg(1)
+    coded = tcm4_cfg(sova_win=1, llr_shift=6, slot_base=16)
+    _, uncoded_labels = make_labels(uncoded, 180, rng)
+    _, coded_labels = make_labels(coded, 180, rng)
+    for cfg in (uncoded, coded):
+        sova_note(case, cfg)
+    case.configure({1: uncoded, 9: coded})
+    case.send(1, channel_words(2, uncoded_labels, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(uncoded, uncoded_labels))
+    case.send(9, channel_words(3, coded_labels, [1.0], 9, rng),
+              data_labels=data_part(coded, coded_labels))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (1, 9):
+        case.counters(ctx)
+    return case
+
+
+def case_sova_window_64() -> Case:
+    case = Case("sova_window_64", "large",
+                "SOVA window 64: every competitor followed over 64 steps, traceback start 63 "
+                "symbols after the block", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 55)
+    cfg = sova_window_cfg(64)
+    _, labels = make_labels(cfg, 180, rng)
+    sova_single(case, 1, cfg, [(labels, channel_words(2, labels, SOVA_CHANNEL, 9, rng))])
+    return case
+
+
+def case_sova_short_burst() -> Case:
+    case = Case("sova_short_burst", "large",
+                "SOVA window 32 on bursts shorter than the window, where every window is cut "
+                "at the first DATA symbol and at N - 1", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 56)
+    cfg = sova_window_cfg(32, pre_len=4, tail_len=1)
+    path, first = make_labels(cfg, 20, rng)
+    _, second = make_labels(cfg, 9, rng, preamble=path)
+    bursts = [(lab, channel_words(2, lab, SOVA_CHANNEL, 8, rng)) for lab in (first, second)]
+    sova_single(case, 1, cfg, bursts)
+    return case
+
+
+def case_sova_end_blocks(window: int, n_symbols: int) -> Case:
+    case = Case(f"sova_w{window}_n{n_symbols}", "large",
+                f"SOVA window {window}, N = {n_symbols} with no preamble or tail, so more than "
+                "one block starts its traceback at N - 1 and takes its windows from there",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 57 + (window == 33))
+    cfg = sova_window_cfg(window, pre_len=0, tail_len=0, tb_depth=32 if window == 64 else 16)
+    _, labels = make_labels(cfg, n_symbols, rng)
+    sova_single(case, 1, cfg, [(labels, channel_words(2, labels, SOVA_CHANNEL, 8, rng))])
+    return case
+
+
+def case_sova_worked_example() -> Case:
+    case = Case("sova_worked_example", "large",
+                "the soft-output example of the specification: uncoded QPSK, every symbol "
+                "label 0, symbol 5 received as (2, 3), LLRs +17 and +25 there", SOVA_FEATURES)
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, est=EST_FIXED, bm_shift=4, llr_shift=3,
+                        sova_win=8, tb_depth=8, slot_base=0)
+    words = []
+    for j in range(20):
+        words += [sample_word(2, 3) if j == 5 else sample_word(17, 17), 0]
+    sova_single(case, 0, cfg, [([0] * 20, words)])
+    return case
+
+
+def case_sova_throughput_large_8ctx() -> Case:
+    case = Case("sova_throughput_large_8ctx", "large",
+                "throughput workload with SOVA window 32, 8 contexts of 64-state QPSK with five "
+                "taps, 300 symbols each", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 59)
+    configs = {}
+    for ctx in range(8):
+        cfg = throughput_cfg(8 * ctx)
+        cfg.sova_win, cfg.llr_shift = 32, 7
+        configs[ctx] = cfg
+    sent = {ctx: make_labels(cfg, 300, rng)[1] for ctx, cfg in configs.items()}
+    sova_note(case, configs[0])
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        labels = sent[ctx]
+        case.send(ctx, channel_words(2, labels, MULTIPATH5, 22, rng,
+                                     phase=ch.frequency_offset(300, 0.0003, 0.1)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -1519,6 +1708,17 @@ CASES.update({
     "ff_saved_state": case_ff_saved_state,
     "ff_pool_refused": case_ff_pool_refused,
     "ff_gain_hold": case_ff_gain_hold,
+    "sova_qpsk_uncoded": case_sova_qpsk_uncoded,
+    "sova_qam16_256state": case_sova_qam16_256state,
+    "sova_tcm8psk_phase": case_sova_tcm8psk_phase,
+    "sova_dfse_k_below_l": case_sova_dfse_k_below_l,
+    "sova_window_1": case_sova_window_1,
+    "sova_window_64": case_sova_window_64,
+    "sova_short_burst": case_sova_short_burst,
+    "sova_w64_n40": lambda: case_sova_end_blocks(64, 40),
+    "sova_w33_n50": lambda: case_sova_end_blocks(33, 50),
+    "sova_worked_example": case_sova_worked_example,
+    "sova_throughput_large_8ctx": case_sova_throughput_large_8ctx,
 })
 
 

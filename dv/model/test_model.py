@@ -414,7 +414,7 @@ def test_sova_low_llr_bits_err_more_often():
         data = [b[0] for b in beats if b[1] == 0]
         for word, label in zip(data, sent):
             for bit, llr in enumerate(llr_values(word, 2)):
-                wrong = int((llr < 0) != bool((label >> bit) & 1) or llr == 0)
+                wrong = ((word ^ label) >> bit) & 1
                 group = low if abs(llr) <= 8 else high if abs(llr) >= 24 else None
                 if group is not None:
                     group[0] += wrong
