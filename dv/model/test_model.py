@@ -355,7 +355,14 @@ def brute_reliability(cfg, hists, comps, first, last, start, start_state, window
     return rel
 
 
-@pytest.mark.parametrize("build_name,fields", SCALAR_CONFIGS)
+# Uncoded contexts with four parallel symbols, where (y, p) order decides more ties
+SOVA_CONFIGS = SCALAR_CONFIGS + [
+    ("large", dict(m_log=3, n=2, k=1, z=1, l=1)),
+    ("large", dict(m_log=4, n=4, k=2, z=2, l=1, bm_shift=2)),
+]
+
+
+@pytest.mark.parametrize("build_name,fields", SOVA_CONFIGS)
 def test_sova_competitors_and_update_brute_force(build_name, fields):
     """Competitors, their differences and the windowed update on random survivor states,
     against an exhaustive sort of every candidate and whole competitor paths"""
@@ -396,6 +403,36 @@ def test_sova_competitors_and_update_brute_force(build_name, fields):
                 got = sova_reliability(engine, 0, first, last, start, start_state, window)
                 want = brute_reliability(cfg, hists, comps, first, last, start, start_state, window)
                 assert got.tolist() == want, (window, first, last)
+
+
+@pytest.mark.parametrize("build_name,fields", SOVA_CONFIGS)
+def test_sova_competitor_ties(build_name, fields):
+    """Metrics on a coarse grid and samples near the origin tie many candidates, so the
+    competitor is often decided by the lower y and then the lower p"""
+    build = {"large": LARGE, "small": SMALL}[build_name]
+    fields = dict(fields)
+    cfg = ContextConfig(est=EST_FIXED, bm_shift=fields.pop("bm_shift", 3), sova_win=8, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    rng = np.random.default_rng(5)
+    ties = 0
+    for trial in range(20):
+        engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0)
+        engine.f_re[0, :, 0] = 8192
+        engine.valid[0] = True
+        engine.metric[0] = 64 * rng.integers(0, 3, engine.S)
+        r = tuple(int(v) for v in 17 * rng.integers(-1, 2, 2))
+        _, hist = scalar_step(engine_state(engine), cfg, build, r, STEP_DATA, 0)
+        engine.step(r[0], r[1], STEP_DATA, 0)
+        for d in range(engine.S):
+            for bit, (diff, label, pred) in enumerate(brute_competitors(cfg, hist[d])):
+                got = (int(engine.hist_comp_d[0][0, d, bit]),
+                       int(engine.hist_comp_label[0][0, d, bit]),
+                       int(engine.hist_comp_pred[0][0, d, bit]))
+                assert got[0] == diff, (trial, d, bit)
+                if label is not None:
+                    assert got[1:] == (label, pred), (trial, d, bit)
+                    ties += diff == 0
+    assert ties > 0
 
 
 def test_sova_low_llr_bits_err_more_often():
