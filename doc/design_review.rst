@@ -63,7 +63,9 @@ First review
      - high
      - Every per-context control field is a flop reset by ``rst_n``. RAMs hold data only.
      - ``fm_control_tb`` (reset in mid-traffic), ``top_reset_mid_traffic``,
-       ``top_interleaved_8ctx_reset``, every test runs from random initial state
+       ``top_interleaved_8ctx_reset``, ``top_reset_first_cycle_large``,
+       ``top_reset_first_cycle_small``, ``top_reset_output_waiting_large``,
+       ``top_reset_output_waiting_small``, every test runs from random initial state
      - passes
    * - R6
      - The digit-sum column map was not conflict-free (64-state QPSK, 4-state TCM).
@@ -206,8 +208,9 @@ one changed the design.
      - medium
      - Egress reports per-context room for status records, and burst control issues FINAL
        only while there is room.
-     - ``a_record_not_overwritten`` in ``fm_egress``
-     - assertion only, no directed test yet
+     - ``a_record_not_overwritten`` in ``fm_egress``, ``top_status_room_large``,
+       ``top_status_room_small``
+     - passes
    * - I4
      - In the small build a tail of 16 symbols needs 17 queued symbol pairs, but the queue
        holds 16, so such a burst waited forever.

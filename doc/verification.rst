@@ -28,7 +28,8 @@ build's narrower context fields are zero-extended into it.
      - reads and checks the case file before the run starts
    * - ``fm_axil_driver``
      - AXI4-Lite master. Each write puts the address first, the data first, or both in the
-       same cycle, at random. Valid delays and the ready of the response are random.
+       same cycle, at random. Valid delays and the ready of the response are random. In
+       back-to-back mode it issues a run of accesses without waiting for responses.
    * - ``fm_stream_source``
      - keeps one queue of samples per context and offers the head of a random context
        whose ``s_axis_room`` bit is set, with random gaps
@@ -83,12 +84,34 @@ RESET, which are decimal.
    * - ``RESET cycles``
      - hold ``rst_n`` low that long. Samples and expected beats still pending are
        discarded.
+   * - ``QUICK``
+     - the next sample and the next register access start in the first cycle after the
+       command before ``QUICK`` has ended
+   * - ``HOLD``, ``RELEASE``
+     - hold ``m_axis_tready`` low from here, and return to the random backpressure
+   * - ``WAIT_OUTPUT``
+     - after HOLD, wait until an output beat has waited for ``m_axis_tready``
 
 Register accesses run in file order and wait for their response. S and O lines only
 queue their beat, so samples can still be in flight when a later register access runs.
 A case that needs a sample accepted before a register access puts a SYNC between them.
 The beats of one context keep their order, and the order between contexts is free.
 Beats that leave before a RESET are compared with the expected beats given before it.
+A SYNC between HOLD and RELEASE waits in vain and fails on the progress check, so a case
+lets time pass with IDLE while the output is held.
+
+A sample that must start in the first cycle after a reset or a register access is put
+on the bus by the command loop itself, in the same time step as the edge at which the
+reset or the response ended. After a reset the beat goes out before ``s_axis_room``
+rises. After QUICK it needs room for its context and a free input bus, and the test
+fails when either is missing, because the case could then not do what it says.
+
+With ``+axil_back_to_back`` the driver keeps awvalid, wvalid and arvalid high from one
+access of a run to the next and holds both response readies high, so every AXI4-Lite
+channel can carry transfers in consecutive cycles. A run is a sequence of accesses in
+the same direction. Reads and writes are not ordered against each other on AXI4-Lite,
+so a read waits for the responses of the writes before it, and the other way round.
+Any other command waits until every response of the run has arrived.
 
 Checks
 ------
@@ -133,9 +156,9 @@ synchronizer sees no reset edge when the synchronizer output starts at 0, and it
 its random value until that edge. Every later reset is checked from its first edge.
 
 When the testbench releases reset, the next register access is offered in the same
-cycle. A sample that directly follows a RESET line is offered in that cycle too, before
-``s_axis_room`` rises. Beats handshaked while ``rst_n`` is low are not transfers and are
-ignored.
+cycle. A sample that directly follows a RESET line, or the ``build`` line for power-up,
+is offered in that cycle too, before ``s_axis_room`` rises. Beats handshaked while
+``rst_n`` is low are not transfers and are ignored.
 
 Throughput
 ----------
@@ -217,6 +240,9 @@ For the small build, use ``rtl/fm_small.f`` and add ``+define+FM_TB_SMALL``.
    * - ``+drain_cycles=<n>``
      - 1,000
      - cycles after the last expected beat in which no further beat may arrive
+   * - ``+axil_back_to_back``
+     - off
+     - issue runs of register accesses without waiting for each response
 
 With ``+reset_after`` the testbench waits for the next command boundary or waiting cycle,
 resets the engine with beats pending on both streams, discards what is pending and runs
@@ -291,6 +317,32 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_reset_mid_traffic``
      - large
      - block reset with traffic queued, then a register access in the first cycle after it
+   * - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
+     - both
+     - a sample and a write in the first cycle after power-up, a sample and a write after
+       a block reset, and a sample without TLAST and a read after a second one. Each
+       sample is for a disabled context, so it is held until the block leaves reset,
+       then accepted, dropped and counted. The context of the last one is enabled in
+       mid-burst, so its next burst is dropped up to TLAST and the one after decodes.
+   * - ``top_reset_context_first_cycle``
+     - large
+     - CTRL.reset of an idle context and of a context in mid-burst, each followed in the
+       first cycle after the write response by a sample of that context and a read. The
+       idle context loses nothing, and the other drops up to TLAST and decodes its next
+       burst from the saved state.
+   * - ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+     - both
+     - block reset while a beat waits with ``m_axis_tready`` held low and samples of three
+       contexts are queued, then a read in the first cycle, reset values, and new bursts
+       that must decode with no stale beat
+   * - ``top_status_room_large``, ``top_status_room_small``
+     - both
+     - status-record room (finding I3): ten bursts in each of four contexts, six of them
+       short (status beats only) or of one data symbol, with the output held for 20,000
+       cycles, then every data and status beat compared
+   * - ``top_dropped_flag``
+     - small
+     - ERR bit 6 after beats for a disabled context
    * - ``top_frozen_write``
      - small
      - SLVERR on writes to a frozen configuration until INIT takes it
@@ -313,6 +365,16 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
+Three cases also run with ``+axil_back_to_back``: ``top_registers_large_back_to_back``,
+``top_config_refused_small_back_to_back`` (SLVERR responses in a run) and
+``top_reconfigure_while_running_back_to_back`` (configuration runs while other contexts
+stream, with 30 % output stalls). They check every response of a run in order with up to
+two accesses outstanding. In these runs the register slave never takes a transfer in the
+cycle after another on the same channel. It lowers awready, wready and arready for at least
+one cycle after each transfer, holds at most two accesses of each direction, and spaces
+its responses by two cycles or more, so the AXI4-Lite ``c_back_to_back`` points stay at
+zero whatever the master does.
+
 Review findings
 ---------------
 
@@ -330,7 +392,10 @@ Review findings
    * - R4 disable, reset and enable in mid-burst
      - ``top_disable_mid_burst``, ``top_reset_context_mid_burst``, ``top_enable_mid_burst``
    * - R5 reset in mid-traffic, access right after reset, random initial state
-     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``, and every test
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
+       ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``,
+       ``top_reset_context_first_cycle``, ``top_reset_output_waiting_large``,
+       ``top_reset_output_waiting_small``, and every test
    * - R6 conflict-free columns at the target configuration
      - ``top_throughput_large_8ctx``
    * - R7 butterflies over several issue cycles
@@ -345,6 +410,8 @@ Review findings
      - ``top_config_refused_large``, ``top_config_refused_small``
    * - S5 one full queue must not block the others
      - the room check in every test, ``top_interleaved_8ctx_ignore_room``
+   * - I3 status records wait for room under output backpressure
+     - ``top_status_room_large``, ``top_status_room_small``
    * - R8 and S3 front filter (planned with the filter)
      - a per-survivor filter context with a carrier offset of 3π/4 and a frequency offset,
        and a one-tap channel at 10 dB over 10,000 symbols whose gain must stay near 1.0
@@ -378,9 +445,9 @@ build with ``--coverage-user`` counts them in ``coverage.dat``.
    * - ``c_write_slverr``, ``c_read_slverr``
      - AXI4-Lite
      - SLVERR responses
-   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
+   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
      - ``fm_tb``
-     - a register access or a sample offered in the first cycle after reset
+     - a write, a read or a sample offered in the first cycle after reset
    * - ``c_sample_held``
      - ``fm_tb``
      - ``s_axis_tready`` low for an offered sample outside reset

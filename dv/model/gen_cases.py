@@ -197,6 +197,23 @@ class Case:
         for ctx in range(self.model.build.contexts):
             self.model.take_outputs(ctx)
 
+    def quick(self):
+        """The next sample and register access start right after the previous command"""
+        self.expect()
+        self.lines.append("QUICK")
+
+    def hold(self):
+        self.expect()
+        self.lines.append("HOLD")
+
+    def release(self):
+        self.expect()
+        self.lines.append("RELEASE")
+
+    def wait_output(self):
+        self.expect()
+        self.lines.append("WAIT_OUTPUT")
+
     def burst(self, ctx: int, words, last: bool = True, data_labels=None):
         self.send(ctx, words, last, data_labels)
         self.expect()
@@ -1011,6 +1028,246 @@ def case_registers(build: str) -> Case:
     return case
 
 
+# Resets with accesses in their first cycle, and output backpressure
+def case_reset_first_cycle(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"reset_first_cycle_{build}", build,
+                "samples and register accesses offered in the first cycle after power-up and "
+                "after two block resets, then bursts decoded on the reset engine")
+    rng = np.random.default_rng(ch.SEED_CASES + (21 if large else 22))
+    first, second = (3, 9) if large else (3, 6)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, mu=mu_word(0.01),
+                        g1=g1_word(0.05), g2=g2_word(0.001), pre_len=8, tail_len=2,
+                        tb_depth=16, lock_thr=40, slot_base=0)
+    channel = [0.95 + 0.1j, 0.35 - 0.1j, 0.1j]
+    set_taps(cfg, channel)
+    path, labels = make_labels(cfg, 120, rng)
+    other = cfg.copy()
+    other.slot_base = 16
+
+    case.comment("power-up: a sample for a disabled context and a write, both in the first cycle")
+    case.burst(first, [sample_word(37, -12)], last=True)
+    case.write(REG_GLB_IRQ_EN, 0x02)
+    case.sync()
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(first, DROPPED))
+    case.read(REG_GLB_ERR)
+    case.write(REG_GLB_ERR, 0x02)
+    case.write(REG_GLB_IRQ_EN, 0)
+    case.configure({first: cfg})
+    case.burst(first, channel_words(2, labels, channel, 20, rng),
+               data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.counters(first)
+
+    case.comment("block reset, then a sample and a write in its first cycle")
+    case.reset(10)
+    case.burst(second, [sample_word(-5, 80)], last=True)
+    case.write(REG_GLB_IRQ_EN, 0x3F)
+    case.sync()
+    case.read(REG_GLB_IRQ_EN)
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(second, DROPPED))
+    case.read(case.ctx_addr(first, BURSTS))
+    case.read(case.ctx_addr(first, STATUS))
+    case.write(REG_GLB_IRQ_EN, 0)
+
+    # The sample in the first cycle has no TLAST, so the context's input is in mid-burst
+    # when it is enabled, and its next burst is dropped up to TLAST.
+    case.comment("block reset, then a sample without TLAST and a read in its first cycle")
+    case.reset(3)
+    case.burst(second, [sample_word(11, 22)], last=False)
+    case.read(REG_GLB_IRQ_EN)
+    case.sync()
+    case.read(REG_DROP_COUNT)
+    case.read(REG_GLB_ERR)
+    case.configure({second: other})
+    _, dropped = make_labels(other, 40, rng, preamble=path)
+    case.burst(second, channel_words(2, dropped, channel, 20, rng))
+    _, labels = make_labels(other, 100, rng, preamble=path)
+    case.burst(second, channel_words(2, labels, channel, 20, rng),
+               data_labels=data_part(other, labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(second, DROPPED))
+    case.read(REG_DROP_COUNT)
+    case.counters(second)
+    return case
+
+
+def case_dropped_flag() -> Case:
+    case = Case("dropped_flag", "small",
+                "beats for a disabled context set the context's dropped-samples flag, as the "
+                "samples dropped in mid-burst do")
+    case.idle(10)
+    case.send(2, [sample_word(7, 7)] * 3, last=False)
+    case.send(2, [sample_word(-7, 7)], last=True)
+    case.sync()
+    case.idle(SETTLE)
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(2, DROPPED))
+    case.read(REG_GLB_ERR)
+    case.read(case.ctx_addr(2, ERR))
+    return case
+
+
+def case_reset_context_first_cycle() -> Case:
+    case = Case("reset_context_first_cycle", "large",
+                "CTRL.reset of an idle context and of a context in mid-burst, each followed in "
+                "the first cycle after its write response by a sample and a read")
+    rng = np.random.default_rng(ch.SEED_CASES + 23)
+    cfg = dfse_qpsk64(slot_base=0)
+    set_taps(cfg, MULTIPATH5)
+    cfg.from_saved = True
+    other = throughput_cfg(8)
+    path, first_labels = make_labels(cfg, 120, rng)
+    bursts = [make_labels(cfg, n, rng, preamble=path)[1] for n in (110, 200, 130)]
+    _, other_labels = make_labels(other, 260, rng)
+    case.configure({6: cfg, 7: other})
+    case.burst(6, channel_words(2, first_labels, MULTIPATH5, 20, rng),
+               data_labels=data_part(cfg, first_labels))
+    case.sync()
+    case.idle(SETTLE)
+
+    case.comment("reset of an idle context: nothing is dropped and the next burst decodes")
+    case.write(case.ctx_addr(6, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.quick()
+    case.burst(6, channel_words(2, bursts[0], MULTIPATH5, 20, rng),
+               data_labels=data_part(cfg, bursts[0]))
+    case.read(case.ctx_addr(6, CTRL))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(6, DROPPED))
+    case.read(case.ctx_addr(6, ERR), 0x50)
+    case.saved_state(6)
+
+    # The input must be free when the reset write is answered, so context 7 runs next to
+    # the first part of the burst and has finished by then.
+    case.comment("reset in mid-burst: the rest is dropped up to TLAST")
+    words = channel_words(2, bursts[1], MULTIPATH5, 20, rng)
+    case.send(7, channel_words(2, other_labels, MULTIPATH5, 20, rng),
+              data_labels=data_part(other, other_labels))
+    stalled_send(case, 6, cfg, words, 100)
+    case.write(case.ctx_addr(6, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.quick()
+    case.send(6, words[200:], last=True)
+    case.read(case.ctx_addr(6, STATUS), STATUS_CHECK_MASK)
+    case.send(6, channel_words(2, bursts[2], MULTIPATH5, 20, rng),
+              data_labels=data_part(cfg, bursts[2]))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(6, DROPPED))
+    case.read(case.ctx_addr(6, ERR), 0x50)
+    case.read(case.ctx_addr(6, CTRL))
+    case.counters(6)
+    case.counters(7)
+    return case
+
+
+def case_reset_output_waiting(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"reset_output_waiting_{build}", build,
+                "block reset while an output beat waits under backpressure and samples are "
+                "queued, then a read in the first cycle and traffic on the reset engine")
+    rng = np.random.default_rng(ch.SEED_CASES + (24 if large else 25))
+    channel = [0.9 + 0.1j, 0.3 - 0.1j, 0.1j, 0.05]
+    contexts = (0, 13, 40) if large else (0, 5, 7)
+    configs, labels = {}, {}
+    for ctx in contexts:
+        cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_LMS, mu=mu_word(0.01),
+                            g1=g1_word(0.05), pre_len=8, tail_len=2, tb_depth=24, lock_thr=40)
+        set_taps(cfg, channel)
+        configs[ctx] = cfg
+        labels[ctx] = make_labels(cfg, 300, rng)[1]
+    assign_rows(configs.values(), build)
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        case.send(ctx, channel_words(2, labels[ctx], channel, 20, rng),
+                  data_labels=data_part(cfg, labels[ctx]))
+    # Output has been under way for a while when m_axis_tready is taken away. The reset
+    # comes once a beat has waited, with samples of every context still queued.
+    case.idle(1500)
+    case.hold()
+    case.wait_output()
+    case.idle(200)
+    case.reset(8)
+    case.release()
+    case.read(REG_GLB_ERR)
+    for ctx in contexts:
+        case.read(case.ctx_addr(ctx, STATUS))
+        case.read(case.ctx_addr(ctx, SYMBOLS))
+    case.read(REG_DROP_COUNT)
+
+    fresh = {}
+    for ctx in contexts[:2]:
+        cfg = configs[ctx].copy()
+        fresh[ctx] = cfg
+    assign_rows(fresh.values(), build, start=40)
+    sent = {ctx: make_labels(cfg, 200, rng)[1] for ctx, cfg in fresh.items()}
+    case.configure(fresh)
+    for ctx, cfg in fresh.items():
+        case.send(ctx, channel_words(2, sent[ctx], channel, 20, rng),
+                  data_labels=data_part(cfg, sent[ctx]))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in fresh:
+        case.counters(ctx)
+    return case
+
+
+def case_status_room(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"status_room_{build}", build,
+                "many short bursts mixed with normal ones in several contexts while the output "
+                "is held for a long time, so status records wait for room")
+    rng = np.random.default_rng(ch.SEED_CASES + (26 if large else 27))
+    contexts = (2, 11, 30, 63) if large else (1, 2, 4, 7)
+    channel = [0.95, 0.25 + 0.05j]
+    configs, bursts = {}, {}
+    for i, ctx in enumerate(contexts):
+        cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01),
+                            g1=g1_word(0.05), pre_len=4 + i, tail_len=2, tb_depth=12,
+                            lock_thr=40, init_phase=phase_word(0.05 * i))
+        set_taps(cfg, [1.0, 0.25])
+        configs[ctx] = cfg
+
+        # Short bursts (status only), bursts of one data symbol and normal bursts. A short
+        # burst is cut from a burst of the shortest legal length.
+        minimum = cfg.pre_len + cfg.tail_len + 1
+        path, _ = make_labels(cfg, minimum, rng)
+        bursts[ctx] = []
+        for j in range(10):
+            kind = (j * 7 + ctx) % 5
+            if kind < 3:
+                n = int(rng.integers(1, minimum))
+            elif kind == 3:
+                n = minimum
+            else:
+                n = int(rng.integers(40, 80))
+            _, lab = make_labels(cfg, max(n, minimum), rng, preamble=path)
+            words = channel_words(2, lab, channel, 22, rng)[: 2 * n]
+            bursts[ctx].append((words, data_part(cfg, lab) if n >= minimum else None))
+    assign_rows(configs.values(), build)
+    case.configure(configs)
+
+    case.hold()
+    for j in range(10):
+        for ctx in configs:
+            words, data = bursts[ctx][j]
+            case.send(ctx, words, data_labels=data)
+    case.idle(20000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in contexts:
+        case.read(case.ctx_addr(ctx, BURSTS))
+        case.read(case.ctx_addr(ctx, SYMBOLS))
+        case.read(case.ctx_addr(ctx, LAST_FLAGS))
+        case.read(case.ctx_addr(ctx, ERR))
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -1038,6 +1295,14 @@ CASES = {
     "qam16_256state": case_qam16_256state,
     "registers_large": lambda: case_registers("large"),
     "registers_small": lambda: case_registers("small"),
+    "reset_first_cycle_large": lambda: case_reset_first_cycle("large"),
+    "reset_first_cycle_small": lambda: case_reset_first_cycle("small"),
+    "reset_context_first_cycle": case_reset_context_first_cycle,
+    "dropped_flag": case_dropped_flag,
+    "reset_output_waiting_large": lambda: case_reset_output_waiting("large"),
+    "reset_output_waiting_small": lambda: case_reset_output_waiting("small"),
+    "status_room_large": lambda: case_status_room("large"),
+    "status_room_small": lambda: case_status_room("small"),
 }
 
 

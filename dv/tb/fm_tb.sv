@@ -136,6 +136,9 @@ module fm_tb;
   c_write_first_cycle :
   cover property (@(posedge clk) bus.rst_n && high_edges == 2'd0 && bus.s_axil_awvalid);
 
+  c_read_first_cycle :
+  cover property (@(posedge clk) bus.rst_n && high_edges == 2'd0 && bus.s_axil_arvalid);
+
   c_sample_held :
   cover property (@(posedge clk) high_edges == 2'd3 && bus.s_axis_tvalid && !bus.s_axis_tready);
 

@@ -17,7 +17,11 @@ package fm_tb_pkg;
     CmdOutput,
     CmdSync,
     CmdIdle,
-    CmdReset
+    CmdReset,
+    CmdQuick,
+    CmdHold,
+    CmdRelease,
+    CmdWaitOutput
   } fm_cmd_e;
 
   typedef struct {
@@ -41,6 +45,15 @@ package fm_tb_pkg;
     bit        tlast;
     int        line;
   } fm_beat_t;
+
+  typedef struct {
+    bit [19:0] addr;
+    bit [31:0] data;
+    bit [31:0] mask;
+    bit [1:0]  resp;
+    bit        check_data;
+    int        line;
+  } fm_access_t;
 
   // Check counts and failure lines
   class fm_log;
@@ -272,6 +285,15 @@ package fm_tb_pkg;
             cmd.cycles = field[0];
             line_ok &= fields == 1 && (cmd.kind == CmdIdle || field[0] != 0);
           end
+          "QUICK", "HOLD", "RELEASE", "WAIT_OUTPUT": begin
+            case (words[0])
+              "QUICK": cmd.kind = CmdQuick;
+              "HOLD": cmd.kind = CmdHold;
+              "RELEASE": cmd.kind = CmdRelease;
+              default: cmd.kind = CmdWaitOutput;
+            endcase
+            line_ok &= fields == 0;
+          end
           default: line_ok = 1'b0;
         endcase
 
@@ -319,6 +341,23 @@ package fm_tb_pkg;
     bit quick;
     int unsigned checks;
 
+    // Back-to-back mode: a run of writes or a run of reads is issued without waiting for
+    // the responses, valid stays high from one transfer to the next and both response
+    // readies stay high.
+    bit back_to_back;
+    local fm_access_t address_queue[$];
+    local fm_access_t data_queue[$];
+    local fm_access_t read_queue[$];
+    local fm_access_t write_responses[$];
+    local fm_access_t read_responses[$];
+    local bit address_on;
+    local bit data_on;
+    local bit read_on;
+    local bit responses_ready;
+
+    // Set by an injected reset so that no task waits for a response any longer
+    bit abandon;
+
     function new(virtual fm_tb_if vif, int unsigned seed);
       this.vif = vif;
       rng = new("axil", seed);
@@ -341,6 +380,117 @@ package fm_tb_pkg;
       if (quick) return 0;
       return rng.below(max_delay + 1);
     endfunction
+
+    function int unsigned outstanding();
+      return write_responses.size() + read_responses.size();
+    endfunction
+
+    // Reset drops every access not yet answered
+    function void flush();
+      address_queue.delete();
+      data_queue.delete();
+      read_queue.delete();
+      write_responses.delete();
+      read_responses.delete();
+      address_on = 1'b0;
+      data_on = 1'b0;
+      read_on = 1'b0;
+      abandon = 1'b0;
+    endfunction
+
+    local function void check_write(fm_access_t access, bit [1:0] resp);
+      if (resp != access.resp)
+        fm_log::fail($sformatf(
+                     "line %0d: write %05x data %08x: bresp %0d, expected %0d",
+                     access.line,
+                     access.addr,
+                     access.data,
+                     resp,
+                     access.resp
+                     ));
+      else fm_log::pass();
+      checks++;
+    endfunction
+
+    local function void check_read(fm_access_t access, bit [1:0] resp, bit [31:0] seen);
+      if (resp != access.resp)
+        fm_log::fail($sformatf(
+                     "line %0d: read %05x: rresp %0d, expected %0d",
+                     access.line,
+                     access.addr,
+                     resp,
+                     access.resp
+                     ));
+      else if (access.check_data && (seen & access.mask) != access.data)
+        fm_log::fail($sformatf(
+                     "line %0d: read %05x: data %08x mask %08x, expected %08x",
+                     access.line,
+                     access.addr,
+                     seen,
+                     access.mask,
+                     access.data
+                     ));
+      else fm_log::pass();
+      checks++;
+    endfunction
+
+    // Cycle loop of the back-to-back mode
+    task run();
+      forever begin
+        @(vif.cb);
+
+        // Transfers of the cycle that ended at this edge
+        if (vif.cb.rst_n) begin
+          if (address_on && vif.cb.s_axil_awready) void'(address_queue.pop_front());
+          if (data_on && vif.cb.s_axil_wready) void'(data_queue.pop_front());
+          if (read_on && vif.cb.s_axil_arready) void'(read_queue.pop_front());
+          if (responses_ready && vif.cb.s_axil_bvalid) begin
+            if (write_responses.size() == 0)
+              fm_log::fail("write response with no write outstanding in the driver");
+            else check_write(write_responses.pop_front(), vif.cb.s_axil_bresp);
+          end
+          if (responses_ready && vif.cb.s_axil_rvalid) begin
+            if (read_responses.size() == 0)
+              fm_log::fail("read response with no read outstanding in the driver");
+            else check_read(read_responses.pop_front(), vif.cb.s_axil_rresp, vif.cb.s_axil_rdata);
+          end
+        end
+
+        // Next transfers
+        address_on = address_queue.size() != 0;
+        data_on = data_queue.size() != 0;
+        read_on = read_queue.size() != 0;
+        responses_ready = 1'b1;
+        vif.cb.s_axil_awvalid <= address_on;
+        vif.cb.s_axil_awaddr  <= address_on ? address_queue[0].addr : 20'(rng.next());
+        vif.cb.s_axil_wvalid  <= data_on;
+        vif.cb.s_axil_wdata   <= data_on ? data_queue[0].data : rng.next();
+        vif.cb.s_axil_wstrb   <= data_on ? 4'hf : 4'(rng.next());
+        vif.cb.s_axil_arvalid <= read_on;
+        vif.cb.s_axil_araddr  <= read_on ? read_queue[0].addr : 20'(rng.next());
+        vif.cb.s_axil_bready  <= 1'b1;
+        vif.cb.s_axil_rready  <= 1'b1;
+      end
+    endtask
+
+    task drain();
+      while (outstanding() != 0 && !abandon) @(vif.cb);
+    endtask
+
+    // Reads and writes are not ordered against each other, so a change of direction
+    // waits for the responses of the other direction.
+    task post(fm_access_t access, bit is_write);
+      if (is_write) begin
+        while (read_responses.size() != 0 && !abandon) @(vif.cb);
+        address_queue.push_back(access);
+        data_queue.push_back(access);
+        write_responses.push_back(access);
+      end else begin
+        while (write_responses.size() != 0 && !abandon) @(vif.cb);
+        read_queue.push_back(access);
+        read_responses.push_back(access);
+      end
+    endtask
 
     local task send_address(bit [19:0] addr, int unsigned wait_cycles);
       repeat (wait_cycles) @(vif.cb);
@@ -479,6 +629,7 @@ package fm_tb_pkg;
     bit held;
     int unsigned offer_ctx;
     fm_beat_t offer;
+    time offer_time;
     int unsigned high_edges;
 
     longint unsigned accepted;
@@ -514,25 +665,64 @@ package fm_tb_pkg;
       vif.cb.s_axis_tlast  <= 1'(rng.next());
     endfunction
 
+    local function void drive_offer();
+      vif.cb.s_axis_tvalid <= 1'b1;
+      vif.cb.s_axis_tdata  <= offer.data[23:0];
+      vif.cb.s_axis_tuser  <= 6'(offer_ctx);
+      vif.cb.s_axis_tlast  <= offer.tlast;
+    endfunction
+
+    // Puts the head of ctx on the bus in the cycle that starts at this edge. The caller
+    // runs in the same time step as the run loop, in either order, so offer_time keeps
+    // the loop from taking this edge as the beat's handshake.
+    function void offer_now(int unsigned ctx, bit after_reset);
+      if (offering) begin
+        fm_log::fail($sformatf(
+                     "line %0d: the sample cannot go out at once, a beat of context %0d is on the bus",
+                     pending[ctx][0].line,
+                     offer_ctx
+                     ));
+        return;
+      end
+      if (!after_reset && !ignore_room && !vif.cb.s_axis_room[ctx]) begin
+        fm_log::fail($sformatf(
+                     "line %0d: the sample cannot go out at once, context %0d has no room",
+                     pending[ctx][0].line,
+                     ctx
+                     ));
+        return;
+      end
+      offer_ctx = ctx;
+      offer = pending[ctx][0];
+      offering = 1'b1;
+      held = 1'b0;
+      quick = 1'b0;
+      offer_time = $time;
+      drive_offer();
+    endfunction
+
     task run();
       int unsigned ready_ctx[MaxContexts];
       int unsigned ready_count;
       int unsigned pick;
+      bit on_bus;
 
       drive_idle();
       forever begin
         @(vif.cb);
         high_edges = vif.cb.rst_n ? high_edges + 1 : 0;
 
-        // Handshake of the beat offered since the last edge
-        if (offering && vif.cb.rst_n && vif.cb.s_axis_tready && !flushing) begin
+        // Handshake of the beat offered since the last edge. A beat that offer_now put on
+        // the bus at this very edge has not been seen by the engine yet.
+        on_bus = offering && offer_time != $time;
+        if (on_bus && vif.cb.rst_n && vif.cb.s_axis_tready && !flushing) begin
           if (!accepted_any) first_accept = $time;
           accepted_any = 1'b1;
           accepted++;
           void'(pending[offer_ctx].pop_front());
           queued--;
           offering = 1'b0;
-        end else if (offering && !flushing && !ignore_room && high_edges > 3 && !held) begin
+        end else if (on_bus && !flushing && !ignore_room && high_edges > 3 && !held) begin
           held = 1'b1;
           fm_log::fail($sformatf(
                        "s_axis_tready low for a beat of context %0d offered with room (line %0d)",
@@ -563,17 +753,12 @@ package fm_tb_pkg;
             offering = 1'b1;
             held = 1'b0;
             quick = 1'b0;
+            offer_time = $time;
           end
         end
 
-        if (offering) begin
-          vif.cb.s_axis_tvalid <= 1'b1;
-          vif.cb.s_axis_tdata  <= offer.data[23:0];
-          vif.cb.s_axis_tuser  <= 6'(offer_ctx);
-          vif.cb.s_axis_tlast  <= offer.tlast;
-        end else begin
-          drive_idle();
-        end
+        if (offering) drive_offer();
+        else drive_idle();
       end
     endtask
   endclass
@@ -671,6 +856,10 @@ package fm_tb_pkg;
     int unsigned stall_percent;
     bit ready;
 
+    // HOLD keeps m_axis_tready low until RELEASE
+    bit hold;
+    int unsigned held_edges;
+
     function new(virtual fm_tb_if vif, int unsigned seed, fm_scoreboard scoreboard);
       this.vif = vif;
       this.scoreboard = scoreboard;
@@ -685,7 +874,8 @@ package fm_tb_pkg;
         if (vif.cb.rst_n && vif.cb.m_axis_tvalid && ready)
           scoreboard.observe(int'(vif.cb.m_axis_tdest), vif.cb.m_axis_tdata, vif.cb.m_axis_tuser,
                              vif.cb.m_axis_tlast);
-        ready = !rng.chance(stall_percent);
+        held_edges = (hold && !ready) ? held_edges + 1 : 0;
+        ready = !rng.chance(stall_percent) && !hold;
         vif.cb.m_axis_tready <= ready;
       end
     endtask
@@ -718,6 +908,10 @@ package fm_tb_pkg;
     fm_scoreboard scoreboard;
     int current_line;
 
+    // The next sample goes out at once: after a reset, or after the command before QUICK
+    bit prompt;
+    bit prompt_after_reset;
+
     function new(virtual fm_tb_if vif, string build, int unsigned contexts);
       this.vif = vif;
       this.build = build;
@@ -747,6 +941,7 @@ package fm_tb_pkg;
       source.gap_percent = 20;
       if ($value$plusargs("gap=%d", percent)) source.gap_percent = percent;
       source.ignore_room = $test$plusargs("ignore_room");
+      axil.back_to_back  = $test$plusargs("axil_back_to_back");
       sink.stall_percent = 0;
       if ($value$plusargs("bp=%d", percent)) sink.stall_percent = percent;
     endfunction
@@ -802,6 +997,8 @@ package fm_tb_pkg;
       if (test_case.outputs == 0 && axil.checks == 0) fm_log::fail("no check ran");
       $display("case %s: %0d checks, %0d output beats compared, %0d failures", test_case.name,
                fm_log::checks, scoreboard.compared, fm_log::failures);
+      if (axil.outstanding() != 0)
+        fm_log::fail($sformatf("%0d register accesses never answered", axil.outstanding()));
       if (fm_log::failures == 0) $display("TEST PASSED");
       $finish;
       forever @(vif.cb);
@@ -844,21 +1041,67 @@ package fm_tb_pkg;
       vif.rst_n = 1'b0;
       source.flush();
       scoreboard.flush();
+      axil.flush();
       axil.park();
       repeat (cycles) @(vif.cb);
       vif.rst_n <= 1'b1;
-      axil.quick   = 1'b1;
+      axil.quick = 1'b1;
       source.quick = 1'b1;
+      prompt = 1'b1;
+      prompt_after_reset = 1'b1;
     endtask
 
     local task wait_cycles(int unsigned cycles);
       for (int unsigned i = 0; i < cycles && !reset_due; i++) @(vif.cb);
     endtask
 
+    // Waits until an output beat has waited for m_axis_tready for two edges
+    local task wait_output();
+      int unsigned seen;
+      int unsigned quiet;
+      if (!sink.hold) begin
+        fm_log::fail($sformatf("line %0d: WAIT_OUTPUT without HOLD", current_line));
+        return;
+      end
+      seen  = 0;
+      quiet = 0;
+      while (seen < 2 && !reset_due) begin
+        @(vif.cb);
+        if (vif.cb.rst_n && vif.cb.m_axis_tvalid && sink.held_edges >= 2) seen++;
+        else seen = 0;
+        quiet++;
+        if (quiet >= stall_cycles) begin
+          fm_log::fail(
+              $sformatf(
+              "line %0d: no output beat waited within %0d cycles", current_line, stall_cycles));
+          return;
+        end
+      end
+    endtask
+
     local task reset_trigger();
       wait (source.accepted_any);
       repeat (reset_after) @(vif.cb);
       reset_due = 1'b1;
+      axil.abandon = 1'b1;
+    endtask
+
+    local task register_access(fm_command_t cmd);
+      fm_access_t request;
+      if (!axil.back_to_back) begin
+        if (cmd.kind == CmdWrite) axil.write(cmd.addr, cmd.data, cmd.resp, cmd.line);
+        else axil.read(cmd.addr, cmd.check_data, cmd.data, cmd.mask, cmd.resp, cmd.line);
+        return;
+      end
+      request = '{
+          addr: cmd.addr,
+          data: cmd.data,
+          mask: cmd.mask,
+          resp: cmd.resp,
+          check_data: cmd.check_data,
+          line: cmd.line
+      };
+      axil.post(request, cmd.kind == CmdWrite);
     endtask
 
     // Runs the commands in file order until the end or an injected reset
@@ -868,17 +1111,37 @@ package fm_tb_pkg;
         if (reset_due) break;
         cmd = test_case.commands[i];
         current_line = cmd.line;
+
+        // A run of register accesses ends before anything else happens
+        if (!(cmd.kind inside {CmdWrite, CmdRead, CmdOutput})) axil.drain();
+        if (reset_due) break;
+
         case (cmd.kind)
-          CmdWrite:  axil.write(cmd.addr, cmd.data, cmd.resp, cmd.line);
-          CmdRead:   axil.read(cmd.addr, cmd.check_data, cmd.data, cmd.mask, cmd.resp, cmd.line);
-          CmdSample: source.push(cmd.ctx, cmd.data[23:0], cmd.tlast, cmd.line);
+          CmdWrite, CmdRead: register_access(cmd);
+          CmdSample: begin
+            source.push(cmd.ctx, cmd.data[23:0], cmd.tlast, cmd.line);
+            if (prompt) source.offer_now(cmd.ctx, prompt_after_reset);
+          end
           CmdOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);
-          CmdSync:   settle();
-          CmdIdle:   wait_cycles(cmd.cycles);
-          CmdReset:  apply_reset(cmd.cycles);
-          default:   ;
+          CmdSync: settle();
+          CmdIdle: wait_cycles(cmd.cycles);
+          CmdReset: apply_reset(cmd.cycles);
+          CmdHold: sink.hold = 1'b1;
+          CmdRelease: sink.hold = 1'b0;
+          CmdWaitOutput: wait_output();
+          default: ;
         endcase
+
+        // QUICK applies to the sample and the register access that follow it
+        if (cmd.kind == CmdQuick) begin
+          prompt = 1'b1;
+          prompt_after_reset = 1'b0;
+          axil.quick = 1'b1;
+        end else if (!(cmd.kind inside {CmdReset, CmdBuild, CmdOutput})) begin
+          prompt = 1'b0;
+        end
       end
+      axil.drain();
       if (!reset_due) begin
         current_line = 0;
         settle();
@@ -895,9 +1158,10 @@ package fm_tb_pkg;
 
       read_plusargs(case_path);
       axil.park();
-      $display("case %s, build %s, seed %0d, gap %0d%%, backpressure %0d%%, room %s", case_path,
+      $display("case %s, build %s, seed %0d, gap %0d%%, backpressure %0d%%, room %s%s", case_path,
                build, seed, source.gap_percent, sink.stall_percent,
-               source.ignore_room ? "ignored" : "respected");
+               source.ignore_room ? "ignored" : "respected",
+               axil.back_to_back ? ", registers back to back" : "");
 
       test_case = new();
       if (case_path == "") begin
@@ -912,12 +1176,18 @@ package fm_tb_pkg;
         source.run();
         sink.run();
       join_none
+      if (axil.back_to_back)
+        fork
+          axil.run();
+        join_none
 
       // Power-up reset, then an access may start in the first cycle after it
       repeat (reset_cycles) @(vif.cb);
       vif.rst_n <= 1'b1;
-      axil.quick   = 1'b1;
+      axil.quick = 1'b1;
       source.quick = 1'b1;
+      prompt = 1'b1;
+      prompt_after_reset = 1'b1;
 
       if (inject)
         fork
