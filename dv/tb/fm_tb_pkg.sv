@@ -1058,19 +1058,19 @@ package fm_tb_pkg;
     // Waits until an output beat has waited for m_axis_tready for two edges
     local task wait_output();
       int unsigned seen;
-      int unsigned quiet;
+      int unsigned waited;
       if (!sink.hold) begin
         fm_log::fail($sformatf("line %0d: WAIT_OUTPUT without HOLD", current_line));
         return;
       end
-      seen  = 0;
-      quiet = 0;
+      seen   = 0;
+      waited = 0;
       while (seen < 2 && !reset_due) begin
         @(vif.cb);
         if (vif.cb.rst_n && vif.cb.m_axis_tvalid && sink.held_edges >= 2) seen++;
         else seen = 0;
-        quiet++;
-        if (quiet >= stall_cycles) begin
+        waited++;
+        if (waited >= stall_cycles) begin
           fm_log::fail(
               $sformatf(
               "line %0d: no output beat waited within %0d cycles", current_line, stall_cycles));
