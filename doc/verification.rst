@@ -365,6 +365,30 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
+The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
+in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that
+cycle is the one after the write response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - alone
+     - in mid-traffic
+     - first cycle after it
+   * - ``rst_n``
+     - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
+       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+     - sample, write and read in ``top_reset_first_cycle_large`` and
+       ``top_reset_first_cycle_small``, a write in ``top_reset_mid_traffic`` and
+       ``top_interleaved_8ctx_reset``, and a read in ``top_reset_output_waiting_large``
+       and ``top_reset_output_waiting_small``
+   * - CTRL.reset
+     - ``top_reset_context_first_cycle`` (idle context)
+     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``
+     - sample and read in ``top_reset_context_first_cycle``
+
 Three cases also run with ``+axil_back_to_back``: ``top_registers_large_back_to_back``,
 ``top_config_refused_small_back_to_back`` (SLVERR responses in a run) and
 ``top_reconfigure_while_running_back_to_back`` (configuration runs while other contexts
@@ -610,7 +634,12 @@ one must check it directly.
 Results
 ~~~~~~~
 
-Measured with ``make coverage``, all 46 Verilator tests passing.
+Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
+machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish
+within the build timeout of ``scripts/run_test.sh``. Every other Verilator test of
+``dv/tests.list`` passed, apart from ``top_dropped_flag``, a listed known issue whose data
+is not merged. The figures below come from those 55 tests, merged and reported with the
+script's own functions, so they leave out what the two register unit tests add.
 
 .. list-table::
    :header-rows: 1
@@ -624,30 +653,26 @@ Measured with ``make coverage``, all 46 Verilator tests passing.
    * - ``fm_ingress.sv``
      - 29/29
      - 57/58 (98.3 %)
+   * - ``fm_regs.sv``
+     - 53/53
+     - 59/60 (98.3 %)
    * - ``fm_regs_check.sv``
      - 23/23
      - 24/26 (92.3 %)
-   * - the other 22 files with points
-     - 393/393
-     - 488/488
+   * - ``fm_regs_stats.sv``
+     - 14/14
+     - 14/16 (87.5 %)
+   * - the other 20 files with points
+     - 326/326
+     - 412/412
    * - total
      - 475/475 (100 %)
-     - 673/678 (99.3 %)
+     - 670/678 (98.8 %)
 
-No file is below 90 %. Without the exclusions the totals are 31.2 % of line points
-(nearly all of the gap is the trig table) and 97.3 % of branch points. ``fm_control``,
+``fm_regs_stats`` is the only file below 90 %, and ``fm_regs_tb`` covered its missed
+points in the earlier full run, whose total was 673/678 branch points. ``fm_control``,
 ``fm_mlse_large``, ``fm_mlse_small`` and ``fm_pkg`` have no procedural code, and
 ``fm_ram_1p`` is in the file lists but has no instance.
-
-The five missed branch points are:
-
-- ``fm_burst`` line 417, a tail step for a burst that saw no data
-- ``fm_burst`` line 448, an unterminated burst whose last block is partly full at its
-  final step
-- ``fm_ingress`` line 301, a queue that takes the head burst's TLAST in the cycle the
-  previous burst is consumed
-- ``fm_regs_check`` line 139, a configuration with fewer trellis rows than one group
-- ``fm_regs_check`` line 208, a record read that waits for its grant
 
 Cover points
 ~~~~~~~~~~~~
@@ -658,26 +683,28 @@ Cover points
    * - cover point
      - hits
    * - ``c_held``: input, output, AXI4-Lite address (both), write data, read data, write response
-     - 10070, 23927, 57, 75, 605, 4969
+     - 10088, 65742, 2904, 2850, 911, 5853
    * - ``c_back_to_back``: input, output
-     - 29605, 19139
+     - 35319, 22638
    * - ``c_back_to_back``: every AXI4-Lite channel
      - 0
    * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
-     - 2661, 2661, 1273
+     - 3107, 3107, 2085
    * - ``c_write_slverr``, ``c_read_slverr``
-     - 8, 4
-   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
-     - 17, 0
+     - 10, 6
+   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
+     - 26, 7, 6
    * - ``c_sample_held``, ``c_status_end``, ``c_irq``
-     - 10070, 140, 177
+     - 10070, 240, 441
    * - ``c_reset_with_output_waiting``
-     - 0
+     - 2
    * - ``c_back_to_back`` of ``fm_sched``, top level and ``fm_control_tb``
-     - 15050, 3790
+     - 17315, 3790
 
 Verilator merges the two AXI4-Lite address channels into one point
-(``u_*_address``). Six cover points are never hit, so ``make coverage`` fails. The
-AXI4-Lite driver waits for each response before it starts the next access, so no channel
-can carry two transfers in consecutive cycles. No case offers a sample in the first cycle
-after a reset, and no reset falls on a cycle with an output beat waiting.
+(``u_*_address``). The four AXI4-Lite ``c_back_to_back`` points are never hit, so
+``make coverage`` fails. The back-to-back register tests offer every access of a run
+without a gap, so the missing hits belong to the register slave, which never takes two
+transfers on one channel in consecutive cycles (see Tests). Either the slave gains a
+register stage that accepts a transfer every cycle, or the test plan drops these points
+for AXI4-Lite, and that choice is open.
