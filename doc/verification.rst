@@ -28,7 +28,8 @@ build's narrower context fields are zero-extended into it.
      - reads and checks the case file before the run starts
    * - ``fm_axil_driver``
      - AXI4-Lite master. Each write puts the address first, the data first, or both in the
-       same cycle, at random. Valid delays and the ready of the response are random.
+       same cycle, at random. Valid delays and the ready of the response are random. In
+       back-to-back mode it issues a run of accesses without waiting for responses.
    * - ``fm_stream_source``
      - keeps one queue of samples per context and offers the head of a random context
        whose ``s_axis_room`` bit is set, with random gaps
@@ -83,12 +84,34 @@ RESET, which are decimal.
    * - ``RESET cycles``
      - hold ``rst_n`` low that long. Samples and expected beats still pending are
        discarded.
+   * - ``QUICK``
+     - the next sample and the next register access start in the first cycle after the
+       command before ``QUICK`` has ended
+   * - ``HOLD``, ``RELEASE``
+     - hold ``m_axis_tready`` low from here, and return to the random backpressure
+   * - ``WAIT_OUTPUT``
+     - after HOLD, wait until an output beat has waited for ``m_axis_tready``
 
 Register accesses run in file order and wait for their response. S and O lines only
 queue their beat, so samples can still be in flight when a later register access runs.
 A case that needs a sample accepted before a register access puts a SYNC between them.
 The beats of one context keep their order, and the order between contexts is free.
 Beats that leave before a RESET are compared with the expected beats given before it.
+A SYNC between HOLD and RELEASE waits in vain and fails on the progress check, so a case
+lets time pass with IDLE while the output is held.
+
+A sample that must start in the first cycle after a reset or a register access is put
+on the bus by the command loop itself, in the same time step as the edge at which the
+reset or the response ended. After a reset the beat goes out before ``s_axis_room``
+rises. After QUICK it needs room for its context and a free input bus, and the test
+fails when either is missing, because the case could then not do what it says.
+
+With ``+axil_back_to_back`` the driver keeps awvalid, wvalid and arvalid high from one
+access of a run to the next and holds both response readies high, so every AXI4-Lite
+channel can carry transfers in consecutive cycles. A run is a sequence of accesses in
+the same direction. Reads and writes are not ordered against each other on AXI4-Lite,
+so a read waits for the responses of the writes before it, and the other way round.
+Any other command waits until every response of the run has arrived.
 
 Checks
 ------
@@ -133,9 +156,9 @@ synchronizer sees no reset edge when the synchronizer output starts at 0, and it
 its random value until that edge. Every later reset is checked from its first edge.
 
 When the testbench releases reset, the next register access is offered in the same
-cycle. A sample that directly follows a RESET line is offered in that cycle too, before
-``s_axis_room`` rises. Beats handshaked while ``rst_n`` is low are not transfers and are
-ignored.
+cycle. A sample that directly follows a RESET line, or the ``build`` line for power-up,
+is offered in that cycle too, before ``s_axis_room`` rises. Beats handshaked while
+``rst_n`` is low are not transfers and are ignored.
 
 Throughput
 ----------
@@ -217,6 +240,9 @@ For the small build, use ``rtl/fm_small.f`` and add ``+define+FM_TB_SMALL``.
    * - ``+drain_cycles=<n>``
      - 1,000
      - cycles after the last expected beat in which no further beat may arrive
+   * - ``+axil_back_to_back``
+     - off
+     - issue runs of register accesses without waiting for each response
 
 With ``+reset_after`` the testbench waits for the next command boundary or waiting cycle,
 resets the engine with beats pending on both streams, discards what is pending and runs
@@ -291,6 +317,32 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_reset_mid_traffic``
      - large
      - block reset with traffic queued, then a register access in the first cycle after it
+   * - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
+     - both
+     - a sample and a write in the first cycle after power-up, a sample and a write after
+       a block reset, and a sample without TLAST and a read after a second one. Each
+       sample is for a disabled context, so it is held until the block leaves reset,
+       then accepted, dropped and counted. The context of the last one is enabled in
+       mid-burst, so its next burst is dropped up to TLAST and the one after decodes.
+   * - ``top_reset_context_first_cycle``
+     - large
+     - CTRL.reset of an idle context and of a context in mid-burst, each followed in the
+       first cycle after the write response by a sample of that context and a read. The
+       idle context loses nothing, and the other drops up to TLAST and decodes its next
+       burst from the saved state.
+   * - ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+     - both
+     - block reset while a beat waits with ``m_axis_tready`` held low and samples of three
+       contexts are queued, then a read in the first cycle, reset values, and new bursts
+       that must decode with no stale beat
+   * - ``top_status_room_large``, ``top_status_room_small``
+     - both
+     - status-record room (finding I3): ten bursts in each of four contexts, six of them
+       short (status beats only) or of one data symbol, with the output held for 20,000
+       cycles, then every data and status beat compared
+   * - ``top_dropped_flag``
+     - small
+     - ERR bit 6 after beats for a disabled context
    * - ``top_frozen_write``
      - small
      - SLVERR on writes to a frozen configuration until INIT takes it
@@ -359,6 +411,40 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
+The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
+in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that
+cycle is the one after the write response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - alone
+     - in mid-traffic
+     - first cycle after it
+   * - ``rst_n``
+     - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
+       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+     - sample, write and read in ``top_reset_first_cycle_large`` and
+       ``top_reset_first_cycle_small``, a write in ``top_reset_mid_traffic`` and
+       ``top_interleaved_8ctx_reset``, and a read in ``top_reset_output_waiting_large``
+       and ``top_reset_output_waiting_small``
+   * - CTRL.reset
+     - ``top_reset_context_first_cycle`` (idle context)
+     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``
+     - sample and read in ``top_reset_context_first_cycle``
+
+Three cases also run with ``+axil_back_to_back``: ``top_registers_large_back_to_back``,
+``top_config_refused_small_back_to_back`` (SLVERR responses in a run) and
+``top_reconfigure_while_running_back_to_back`` (configuration runs while other contexts
+stream, with 30 % output stalls). They check every response of a run in order with up to
+two accesses outstanding. In these runs the register slave never takes a transfer in the
+cycle after another on the same channel. It lowers awready, wready and arready for at least
+one cycle after each transfer, holds at most two accesses of each direction, and spaces
+its responses by two cycles or more, so the AXI4-Lite ``c_back_to_back`` points stay at
+zero whatever the master does.
+
 The RLS and front-filter cases are generated by a model that contains those features,
 while the release build check still refuses them with reason 15. They fail until the RTL
 has the feature and are listed in ``dv/known_issues.list`` until then.
@@ -380,7 +466,10 @@ Review findings
    * - R4 disable, reset and enable in mid-burst
      - ``top_disable_mid_burst``, ``top_reset_context_mid_burst``, ``top_enable_mid_burst``
    * - R5 reset in mid-traffic, access right after reset, random initial state
-     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``, and every test
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
+       ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``,
+       ``top_reset_context_first_cycle``, ``top_reset_output_waiting_large``,
+       ``top_reset_output_waiting_small``, and every test
    * - R6 conflict-free columns at the target configuration
      - ``top_throughput_large_8ctx``
    * - R7 butterflies over several issue cycles
@@ -395,6 +484,8 @@ Review findings
      - ``top_config_refused_large``, ``top_config_refused_small``
    * - S5 one full queue must not block the others
      - the room check in every test, ``top_interleaved_8ctx_ignore_room``
+   * - I3 status records wait for room under output backpressure
+     - ``top_status_room_large``, ``top_status_room_small``
    * - R8 filter error in the filter frame
      - ``top_ff_survivor_large``, ``top_ff_survivor_small``, and the model check that the
        large case decodes
@@ -431,9 +522,9 @@ build with ``--coverage-user`` counts them in ``coverage.dat``.
    * - ``c_write_slverr``, ``c_read_slverr``
      - AXI4-Lite
      - SLVERR responses
-   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
+   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
      - ``fm_tb``
-     - a register access or a sample offered in the first cycle after reset
+     - a write, a read or a sample offered in the first cycle after reset
    * - ``c_sample_held``
      - ``fm_tb``
      - ``s_axis_tready`` low for an offered sample outside reset
@@ -598,7 +689,13 @@ compares the cosine and sine of all 1,024 indices with values computed in real a
 Results
 ~~~~~~~
 
-Measured with ``make coverage``, all 46 Verilator tests passing.
+Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
+machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish
+within the build timeout of ``scripts/run_test.sh``. Every other Verilator test then in
+``dv/tests.list`` passed, apart from ``top_dropped_flag``, a listed known issue whose data
+is not merged. The RLS and front-filter cases were added after that run, and as listed
+known issues they would add no data. The figures below come from those 55 tests, merged and reported with the
+script's own functions, so they leave out what the two register unit tests add.
 
 .. list-table::
    :header-rows: 1
@@ -612,30 +709,26 @@ Measured with ``make coverage``, all 46 Verilator tests passing.
    * - ``fm_ingress.sv``
      - 29/29
      - 57/58 (98.3 %)
+   * - ``fm_regs.sv``
+     - 53/53
+     - 59/60 (98.3 %)
    * - ``fm_regs_check.sv``
      - 23/23
      - 24/26 (92.3 %)
-   * - the other 22 files with points
-     - 393/393
-     - 488/488
+   * - ``fm_regs_stats.sv``
+     - 14/14
+     - 14/16 (87.5 %)
+   * - the other 20 files with points
+     - 326/326
+     - 412/412
    * - total
      - 475/475 (100 %)
-     - 673/678 (99.3 %)
+     - 670/678 (98.8 %)
 
-No file is below 90 %. Without the exclusions the totals are 31.2 % of line points
-(nearly all of the gap is the trig table) and 97.3 % of branch points. ``fm_control``,
+``fm_regs_stats`` is the only file below 90 %, and ``fm_regs_tb`` covered its missed
+points in the earlier full run, whose total was 673/678 branch points. ``fm_control``,
 ``fm_mlse_large``, ``fm_mlse_small`` and ``fm_pkg`` have no procedural code, and
 ``fm_ram_1p`` is in the file lists but has no instance.
-
-The five missed branch points are:
-
-- ``fm_burst`` line 417, a tail step for a burst that saw no data
-- ``fm_burst`` line 448, an unterminated burst whose last block is partly full at its
-  final step
-- ``fm_ingress`` line 301, a queue that takes the head burst's TLAST in the cycle the
-  previous burst is consumed
-- ``fm_regs_check`` line 139, a configuration with fewer trellis rows than one group
-- ``fm_regs_check`` line 208, a record read that waits for its grant
 
 Cover points
 ~~~~~~~~~~~~
@@ -646,29 +739,31 @@ Cover points
    * - cover point
      - hits
    * - ``c_held``: input, output, AXI4-Lite address (both), write data, read data, write response
-     - 10070, 23927, 57, 75, 605, 4969
+     - 10088, 65742, 2904, 2850, 911, 5853
    * - ``c_back_to_back``: input, output
-     - 29605, 19139
+     - 35319, 22638
    * - ``c_back_to_back``: every AXI4-Lite channel
      - 0
    * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
-     - 2661, 2661, 1273
+     - 3107, 3107, 2085
    * - ``c_write_slverr``, ``c_read_slverr``
-     - 8, 4
-   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
-     - 17, 0
+     - 10, 6
+   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
+     - 26, 7, 6
    * - ``c_sample_held``, ``c_status_end``, ``c_irq``
-     - 10070, 140, 177
+     - 10070, 240, 441
    * - ``c_reset_with_output_waiting``
-     - 0
+     - 2
    * - ``c_back_to_back`` of ``fm_sched``, top level and ``fm_control_tb``
-     - 15050, 3790
+     - 17315, 3790
 
 Verilator merges the two AXI4-Lite address channels into one point
-(``u_*_address``). Six cover points are never hit, so ``make coverage`` fails. The
-AXI4-Lite driver waits for each response before it starts the next access, so no channel
-can carry two transfers in consecutive cycles. No case offers a sample in the first cycle
-after a reset, and no reset falls on a cycle with an output beat waiting.
+(``u_*_address``). The four AXI4-Lite ``c_back_to_back`` points are never hit, so
+``make coverage`` fails. The back-to-back register tests offer every access of a run
+without a gap, so the missing hits belong to the register slave, which never takes two
+transfers on one channel in consecutive cycles (see Tests). Either the slave gains a
+register stage that accepts a transfer every cycle, or the test plan drops these points
+for AXI4-Lite, and that choice is open.
 
 Statistical figures
 -------------------
