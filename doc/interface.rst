@@ -807,7 +807,8 @@ Errors
    * - configuration beyond the build
      - commit refused, ERR bit 0, GLB_ERR bit 0, active configuration unchanged
    * - sample for a disabled or nonexistent context
-     - beat accepted and dropped, DROP_COUNT and DROPPED, GLB_ERR bit 1
+     - beat accepted and dropped, DROP_COUNT, DROPPED and ERR bit 6 of the context,
+       GLB_ERR bit 1
    * - short burst or odd sample count
      - status flag, ERR bit 2 or 3, GLB_ERR bit 2, no hang
    * - disable or reset during a burst

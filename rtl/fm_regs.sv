@@ -668,7 +668,7 @@ module fm_regs
       if (sat_valid && sat_count != '0 && sat_ctx[CW-1:0] == CW'(c)) begin
         err_set[ErrSaturation] = 1'b1;
       end
-      if (drop_ev_valid && !drop_ev_disabled && drop_ev_ctx == CW'(c)) begin
+      if (drop_ev_valid && drop_ev_ctx == CW'(c)) begin
         err_set[ErrDropped] = 1'b1;
       end
       if (check_here && !check_pass && (check_commit || enable_want_q[c])) begin

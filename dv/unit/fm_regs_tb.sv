@@ -815,11 +815,10 @@ module fm_regs_tb;
     @(negedge clk);
     drop_ev_valid = 1'b0;
     dropped_m[c]  = sat_add(dropped_m[c], 1);
+    err_m[c][6] = 1'b1;
     if (disabled) begin
       drop_count_m = sat_add(drop_count_m, 1);
       glb_m[1] = 1'b1;
-    end else begin
-      err_m[c][6] = 1'b1;
     end
   endtask
 
@@ -1265,6 +1264,7 @@ module fm_regs_tb;
       join
       dropped_m[c] = sat_add(dropped_m[c], 1);
       drop_count_m = sat_add(drop_count_m, 1);
+      err_m[c][6] = 1'b1;
       glb_m = 6'h02;
       glb_check();
     end
