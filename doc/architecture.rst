@@ -25,8 +25,10 @@ Units
        addresses
    * - ``fm_burst``
      - per-context burst state, step types, traceback jobs, status records, saved state
+   * - ``fm_ffe``
+     - T/2 front filter, per survivor (mode 1) or shared per context (mode 2)
    * - ``fm_phase``
-     - per-survivor rotation and second-order phase loop
+     - per-survivor rotation and second-order phase loop, ε for the front filter
    * - ``fm_est``
      - per-survivor channel taps, residual ISI, LMS update
    * - ``fm_branch``
@@ -138,6 +140,105 @@ INIT steps use the same issue pattern as an ordinary step, and every unit writes
 initial value for each destination on the select bus. A FINAL step is one issue cycle
 with the best state as its only source.
 
+Front filter
+------------
+
+``fm_ffe`` sits ahead of the rotator and stays out of the recursion loop. In mode 1 every
+survivor slot of the filter pool holds the survivor's taps and its next output z, so the
+rotator of step j takes z straight from the slot read at issue, just as it takes the
+sample in bypass. While step j runs, ``fm_ffe`` forms each source's look-ahead sum P on
+the pair of symbol j + 1 and keeps it with the source in its own ``fm_survivor_buf``.
+After selection a destination needs only its winner's P, one product α·ε·c_j with the
+step's lag product, and the LMS update of the winner's taps. This is the copy-on-select
+of the channel estimator, with the filter state in place of the channel taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - what ``fm_ffe`` does (mode 1)
+   * - 0
+     - reads the source's slot {bank, ``FF.base``, state} and the context's sample history
+   * - 1 .. 3
+     - sends the stored z to ``fm_phase`` as the sample of the column, forms x_(j+1) from
+       the history and the look-ahead pair on the issue bus
+   * - 2 .. 6
+     - P of the source and c_j of the step (products, then two adds per stage)
+   * - 6
+     - P, c_j and the source taps enter the survivor buffer
+   * - StSel + 2
+     - ε of every select lane arrives from ``fm_phase``
+   * - StSel + 3 .. 5
+     - α·ε, then its products with conj(x_j[i]) and c_j, then the rounded sums
+   * - StSel + 6
+     - writes taps and z of the destination to the other bank
+
+The filter write lands one cycle after StWrite, so the scheduler lets a mode-1 context
+issue its next step StWrite + 1 + 2^out cycles after its last issue cycle.
+
+Geometry and rate
+~~~~~~~~~~~~~~~~~
+
+A mode-1 context carries one survivor per issue cycle (``fm_geometry`` gives g = 0 for
+it in both builds), so one filter datapath of N_f complex taps serves every issue cycle.
+A step of a 16-state QPSK context then takes 16 issue cycles, and its slot-pool range is
+slot_base .. slot_base + S - 1. Alone, such a context runs one step every 16 + 20 + 4
+cycles, about 8 Msym/s at 320 MHz. The measured figure is in the throughput case of
+``make test``.
+
+Filter pool
+~~~~~~~~~~~
+
+The filter slot memory is one ``fm_ram_1r1w`` of two banks, each of 256 slots in the
+large build and 128 in the small build. Banks alternate with the step exactly as the
+slot pool does. A slot holds the build's filter taps (16 or 8 complex, 16 bits per
+component) and z (24 bits). The pool is cut into blocks of 16 slots, since a mode-1
+context never has more than 16 survivors. ``FF.base`` names the context's block, and the
+slot of state s is 16·base + s. The build check refuses a block beyond the pool, and a
+block that another mode-1 context owns while it is enabled, frozen or still has work in
+flight, at commit and again at enable (reason 14), which gives 16 filter contexts in the
+large build and 8 in the small build.
+
+Sample history and look-ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In filter modes the queue read of a symbol step moves to the pair after the popped one,
+and INIT reads the first pair of the burst without popping it. The pair travels on the
+issue bus beside the bypass sample. ``fm_burst`` issues a symbol step in a filter mode
+only when the next pair is queued or the burst's TLAST is, and it zeroes the look-ahead
+of the last symbol. ``fm_ffe`` keeps the N_f + 2 newest samples of each context in a
+history memory: read at issue, written once per step after its last issue cycle, and
+copied in a second memory that the select side reads for x_j. The two oldest samples
+serve mode 2, which updates with x_(j-1).
+
+Shared filter
+~~~~~~~~~~~~~
+
+In mode 2 ``fm_ffe`` keeps one record per context: taps, the output z_j of the next step,
+and ε* of the last finished step. The record is read at every issue cycle of step j and
+z_j goes to every column. The update starts from the first read, and the record is
+rewritten with b^(j+1) and z_(j+1) after the step's last issue cycle. ε* comes from a running best-state reduction over the select lanes that follows
+the ACS rule, and the end-of-step record of the ACS closes it. The best state of step
+j - 1 is known before step j issues, so the update needs no extra cycle.
+
+Error in the filter frame
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fm_phase`` keeps the C and S of each source's rotation with the source in its survivor
+buffer. At the select stage it multiplies the winning error by C + jS and sends ε for
+every select lane two cycles behind the select bus. ``fm_ffe`` uses it in mode 1 for each
+destination and in mode 2 for the best state.
+
+Start, saved state and readback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The initial-value record ``fm_init_t`` carries the filter start taps with the channel
+taps, so ``FF_INIT_TAPS`` and the saved filter taps take the same path from the registers
+to the INIT step. A FINAL step reads the terminal survivor's filter (mode 1) or the
+context's record (mode 2) onto the final bus, and the status record and saved state take
+them from there. Egress appends F filter beats to the status record of a context in a
+filter mode.
+
 Traceback and output
 --------------------
 
@@ -179,6 +280,15 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - sample-pair queues
      - ``fm_ingress``
      - 64 contexts × 32 pairs
+   * - front-filter slots
+     - ``fm_ffe``
+     - 2 banks × 256 slots × (16 complex taps + z)
+   * - front-filter history
+     - ``fm_ffe``
+     - 2 copies × 64 contexts × 18 samples
+   * - shared front filter
+     - ``fm_ffe``
+     - 64 contexts × (16 complex taps + z + ε*)
    * - pending configuration and tables
      - ``fm_regs``
      - per context

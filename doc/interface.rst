@@ -236,6 +236,10 @@ w-bit range. Complex products are formed exactly before any rounding.
      - 16-bit signed per component, 2 fraction bits
    * - channel tap f_i
      - 16-bit signed per component, 13 fraction bits (1.0 is 8192)
+   * - front-filter tap b_i
+     - 16-bit signed per component, 14 fraction bits (1.0 is 16384)
+   * - front-filter output z
+     - 12-bit signed integer per component, like r
    * - ISI sum
      - 26-bit signed per component, 13 fraction bits
    * - branch metric
@@ -256,8 +260,101 @@ w-bit range. Complex products are formed exactly before any rounding.
 Symbol-spaced input
 ~~~~~~~~~~~~~~~~~~~
 
-Samples of a burst are paired in arrival order. Symbol j uses samples 2j and 2j + 1. With
-the front filter bypassed, r_j is sample 2j and sample 2j + 1 is not used.
+The samples of a burst are numbered s(0), s(1), ... in arrival order, and symbol j owns
+the pair s(2j), s(2j + 1). With the front filter bypassed (mode 0), r_j = s(2j) and
+s(2j + 1) is not used. In filter modes 1 and 2, r_j is the filter output z_j of the next
+section, and the rotator treats it exactly like a sample.
+
+Front filter
+~~~~~~~~~~~~
+
+The filter has N_f T/2 taps b_0 .. b_(N_f - 1), where N_f is ``FF.taps`` (2 .. 16 in the
+large build, 2 .. 8 in the small build). A tap is 16-bit signed per component with 14 fraction
+bits, so 1.0 is 16384. Taps from N_f up to the build's filter length are 0 and never
+change. The regressor of symbol j holds the N_f newest samples up to s(2j + 1):
+
+- x_j[i] = s(2j + 1 - i) for i = 0 .. N_f - 1, with s(m) = 0 for m < 0
+
+So tap 1 weighs s(2j), tap 0 the later sample s(2j + 1), and the filter uses no sample
+beyond the symbol's own pair. The output is a sample in the input format:
+
+- z_j = sat_12(rnd(Σ_{i<N_f} b_i·x_j[i], 14)) per component
+
+with the exact form of each mode given below. Because the filter of a survivor changes at
+every step, its next output is formed while the current step runs. This needs the pair of
+symbol j + 1 while step j runs, so in filter modes a symbol step issues only when the
+queue also holds the next pair, or the burst's TLAST is queued (see Bursts). For the
+last symbol of a burst (j = N - 1, see Bursts), the samples s(2j + 2) and s(2j + 3) are
+taken as 0. They never reach a symbol decision, but
+the outputs formed from them still count saturation.
+
+Two quantities of a step are shared by every survivor of the step:
+
+- the lag product c_j = rnd(Σ_{i<N_f} x_(j+1)[i]·conj(x_j[i]), 8) per component, formed
+  exactly and never saturated (it fits 21 bits)
+- the filter step size α, which is the register value ``MU[31:16]``
+
+The filter is adapted with the winner's error taken back to the frame of the filter,
+before the rotator. With C and S looked up from the winner's θ exactly as for its
+rotation in the same step:
+
+- ε.re = sat_16(rnd(e.re·C - e.im·S, 14))
+- ε.im = sat_16(rnd(e.im·C + e.re·S, 14))
+
+ε has two fraction bits like e. Its saturation is not counted, because it needs an error
+near full scale, where the branch metric has already saturated.
+
+Per-survivor filter (mode 1)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Mode 1 is legal for S ≤ 16. Every survivor s holds its own taps b(s) and its next output
+z(s). Step j rotates z(s), the value stored in the slot, as its r_j. While step j runs,
+every source also forms its look-ahead sum
+
+- P(s) = Σ_{i<N_f} b_i(s)·x_(j+1)[i], exact
+
+At the select stage, destination d with winner w and winning error e (so ε from w's θ)
+writes:
+
+- b_i(d) = sat_16(b_i(w) - rnd(α·(ε·conj(x_j[i])), 16)) for i < N_f, per component
+- z(d) = sat_12(rnd(P(w)·2^8 - α·(ε·c_j), 22)) per component
+
+z(d) is a look-ahead output. It equals the output of the updated taps on x_(j+1) up to
+the rounding of the tap update and of c_j, and a model must form it with this rule rather
+than from b(d). Every product is formed
+exactly before the one rounding. With α = 0 the taps are copied and z(d) is
+sat_12(rnd(P(w), 14)).
+
+Shared filter (mode 2)
+^^^^^^^^^^^^^^^^^^^^^^
+
+Mode 2 is legal for any S. The context holds one filter b^(j) that every survivor of
+step j uses, so r_j = z_j = sat_12(rnd(Σ_{i<N_f} b_i^(j)·x_j[i], 14)) for every source.
+The filter is adapted decision-directed from the best survivor. Let d*_j be the best
+state after step j (see Best state), and ε*_j the ε of its winning branch. One update is
+made per step, and it reaches the output two symbols later:
+
+- b^(0) = b^(1) = the start taps
+- b_i^(j) = sat_16(b_i^(j-1) - rnd(α·(ε*_(j-2)·conj(x_(j-2)[i])), 16)) for j ≥ 2
+
+Step j forms b^(j+1) and z_(j+1), so the filter that a burst reports after its last step
+j is b^(j+1). The delay lets the output of symbol j + 1 be formed while step j runs,
+because the best state of step j - 1 is known by then. The channel estimator and the
+phase loop stay per survivor.
+
+Filter counting and f_0
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Saturation is counted as for the channel taps. In mode 1 each destination whose tap
+update saturates any component counts one event, and each destination whose z(d)
+saturates counts one more. In mode 2 each b^(j) whose update saturates any component
+counts one event, and each z_j that saturates counts one. Outputs written at INIT count
+in the same way (S events in mode 1 when the start output saturates, one in mode 2).
+
+While the filter adapts (mode 1 or 2 with α > 0), the channel tap f_0 keeps the value
+that INIT wrote: the LMS update copies f_0 and updates f_1 .. f_L only, and RLS leaves
+f_0 out of its regressor. Otherwise the filter and f_0 would both shrink toward zero
+together. With α = 0 or the filter bypassed, every channel tap adapts as usual.
 
 Rotation
 ~~~~~~~~
@@ -333,7 +430,9 @@ the winning symbol a (label l) and error e:
 - tail(d) = (tail(s) << 4) | l, keeping seven labels (three in the small build)
 - LMS estimator: for i = 0 .. L, with â_0 = a,
   ``f_i(d) = sat_16(f_i(s) + rnd(μ·(e·conj(â_i)), 14))`` per component. Taps above L are
-  copied. With the estimator set to fixed, every tap is copied.
+  copied. With the estimator set to fixed, every tap is copied. While the front filter
+  adapts, i starts at 1 (see Filter counting and f_0).
+- front filter in mode 1: b(d) and z(d) as in Per-survivor filter
 - ŝ = y'(s) - e, formed exactly in 17 bits, and φ = sat_16(rnd(y'.im·ŝ.re - y'.re·ŝ.im, 6))
 - θ(d) = (θ(s) + ω(s) + rnd(γ1·φ, 2)) mod 2^24
 - ω(d) = sat_24(ω(s) + rnd(γ2·φ, 10))
@@ -342,7 +441,9 @@ A tap update that saturates any component counts one saturation event for the co
 Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``, so 0.01 is
 583. With points of magnitude 24 the detector gives φ ≈ 144·Δθ for a phase error Δθ in
 radians, so the gains are γ1 ≈ γ1_n·74168 and γ2 ≈ γ2_n·18986000 for normalized loop
-gains, and γ1_n = 0.1 gives 7417.
+gains, and γ1_n = 0.1 gives 7417. For the front filter, α ≈ μ_n·2^28/(N_f·P) for a
+sample power P per component pair (576 for a unit channel), so μ_n = 0.01 with 16 taps
+gives 291.
 
 INIT values
 ~~~~~~~~~~~
@@ -352,6 +453,20 @@ The INIT step writes every slot of the context. Metrics are 0. With a trained st
 Taps, θ and ω come from the saved state when ``from_saved`` is set and a saved state
 exists for the context, and otherwise from ``INIT_TAPS``, ``INIT_PHASE`` and
 ``INIT_FREQ``.
+
+In filter modes 1 and 2 the INIT step also writes the filter. The start taps are the saved
+filter taps when ``from_saved`` is set and the saved state holds filter taps, otherwise
+``FF_INIT_TAPS`` when ``FF.init`` is set, and otherwise a unit tap: b_1 = 1.0 (16384, 0)
+and every other tap 0, so an untrained filter passes s(2j) as the bypass does. In mode 1
+every slot gets the start taps and the first output z_0 = sat_12(rnd(Σ_{i<N_f} b_i·x_0[i],
+14)) of those taps, and in mode 2 the context's filter is set the same way. x_0 holds
+s(1) and s(0), and zeros.
+
+The FINAL step of a burst that is neither short nor aborted writes the saved state from
+the terminal survivor: its channel taps, θ and ω, and in filter modes its filter taps (in
+mode 2 the context's filter b^(N)) with ``SAVED_FF`` set. A burst in bypass saves zero
+filter taps with ``SAVED_FF`` clear, so a later burst that starts from it takes its
+filter from ``FF_INIT_TAPS`` or the unit tap.
 
 Bursts
 ------
@@ -383,12 +498,13 @@ INIT step and ends with a FINAL step.
      - reads the best survivor for the status beats and the saved state
 
 A step is issued only when the queue holds the samples of the symbol and of the next
-tail_len symbols, or the burst's last sample has arrived. The type of every step is
+tail_len symbols (the next max(tail_len, 1) symbols in filter modes 1 and 2), or the
+burst's last sample has arrived. The type of every step is
 therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
 its TLAST is queued no further step issues, its remaining samples are dropped, and it
 sends no data beats. Because a short burst may have run some TRAIN steps before
 its end was known, its status beats carry metric 0, the phase, frequency and taps that
-its INIT step wrote, lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
+its INIT step wrote (filter taps included), lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
 flag. Neither case hangs the context.
 
 INIT of a burst waits until every traceback block of the previous burst of the same
@@ -441,8 +557,9 @@ Status beats
 ~~~~~~~~~~~~
 
 After the last data beat of a burst the block sends 3 + T status beats, where T is the
-build's tap count (8 large, 4 small). They carry ``tuser = 1``, and the last has
-``tlast = 1``.
+build's tap count (8 large, 4 small). A context in filter mode 1 or 2 sends F more, where
+F is the build's filter length (16 large, 8 small). They carry ``tuser = 1``, and the last
+has ``tlast = 1``.
 
 .. list-table::
    :header-rows: 1
@@ -458,6 +575,10 @@ build's tap count (8 large, 4 small). They carry ``tuser = 1``, and the last has
      - ω of the best survivor, sign-extended to 32 bits
    * - 3 + i
      - tap f_i of the best survivor, re in bits 15:0, im in bits 31:16
+   * - 3 + T + i
+     - filter modes only: filter tap b_i, re in bits 15:0, im in bits 31:16. In mode 1
+       it is the best survivor's own filter, and in mode 2 the context's filter b^(N)
+       after the last step
 
 Lock is asserted when tail_len > 0, every TAIL step ran, and the signed 18-bit difference
 between the final best metric and the best metric after the last non-TAIL step is at most
@@ -495,7 +616,9 @@ steps of different contexts. A context is ready when its next step's samples are
 space is granted. A ready context waits for at most contexts - 1 steps of other contexts.
 A step takes 2^(n - g + r) issue cycles, where g and r come from the build's lane count
 (see the architecture document). A context's next step issues after its previous step's
-last survivor write, which is at most 22 cycles after its last issue cycle.
+last survivor write, which is at most 22 cycles after its last issue cycle. A context
+in filter mode 1 carries one survivor per issue cycle (g = 0), and its filter writes land
+one cycle after the other units' writes, so its next step issues one cycle later.
 
 Registers
 ---------
@@ -580,7 +703,8 @@ effect.
    * - 0x020
      - FF
      - pending
-     - 1:0 mode (0 bypass, 1 per survivor, 2 shared), 8:4 taps, 21:16 base
+     - 1:0 mode (0 bypass, 1 per survivor, 2 shared), 8:4 taps N_f, 21:16 base (blocks
+       of 16 filter slots), 24 init (start from ``FF_INIT_TAPS``)
    * - 0x024
      - BURST
      - pending
@@ -610,6 +734,11 @@ effect.
      - pending
      - eight 4-bit labels per word, entry j in bits 4(j mod 8)+3 : 4(j mod 8). Entries
        0 .. 63 are preamble symbols and 64 .. 79 are tail labels
+   * - 0x0C0 .. 0x0FC
+     - FF_INIT_TAPS
+     - pending
+     - filter start tap i at 0x0C0 + 4i, re 15:0, im 31:16 (taps 0 .. 15 large, 0 .. 7
+       small)
    * - 0x100 .. 0x17C
      - SUBSET
      - pending
@@ -650,6 +779,14 @@ effect.
      - SAVED_TAPS
      - RO
      - saved taps, as INIT_TAPS
+   * - 0x2A8
+     - SAVED_FF
+     - RO
+     - 0 the saved state holds filter taps
+   * - 0x2C0 .. 0x2FC
+     - SAVED_FF_TAPS
+     - RO
+     - saved filter taps, as FF_INIT_TAPS
 
 Counters are 32 bits and saturate. Every register resets to 0.
 
@@ -690,7 +827,8 @@ configuration drops its samples as a disabled context does.
      - estimator 3, or RLS with no RLS in the build, more than 4 taps or more than 64
        states
    * - 11
-     - front-filter mode 3, more taps than the build, or per-survivor mode with S > 16
+     - front-filter mode 3, more taps than the build, fewer than 2 taps in mode 1 or 2, or
+       mode 1 with S > 16
    * - 12
      - pre_len > 64, tail_len > 16 (15 in the small build, whose queue must hold the
        lookahead), tb_depth of 0 or above 64, sova_win > 64
@@ -706,6 +844,13 @@ A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G i
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
 128 in the small build. A disabled context keeps its rows until its last survivor write
 and its last traceback block have finished.
+
+A context in filter mode 1 also owns block ``FF.base`` of the filter pool, which holds 16
+filter slots per bank. The pool has 16 blocks in the large build and 8 in the small
+build. Reason 14 is set when the block is beyond the pool or another context in mode 1
+that is enabled, frozen or still has work in flight owns the same block, at commit and
+again at enable, like the slot range. Modes 0 and 2 own no block, and their ``FF.base``
+is ignored.
 
 Errors
 ------
@@ -769,7 +914,7 @@ Features
    * - RLS estimator
      - refused with reason 15
    * - front filter modes 1 and 2
-     - refused with reason 15
+     - specified above, refused with reason 15
    * - SOVA (sova_win > 0)
      - refused with reason 15
 
@@ -779,9 +924,6 @@ Planned behaviour
 These rules hold for the features that a later release adds, so the model can carry
 them already.
 
-- Front filter: while the filter adapts, f_0 is held at 1.0 and excluded from the LMS and
-  RLS updates, and every channel tap adapts only when the filter is bypassed or fixed.
-  The filter gradient uses the derotated winner error ε = e·e^(jθ).
 - SOVA: every label bit of every symbol on the path keeps the smallest metric
   difference of a competitor that differs in that bit. For each label bit, the decision
   ring stores the best losing candidate that differs in that bit with its metric
