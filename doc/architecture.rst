@@ -166,15 +166,20 @@ of the channel estimator, with the filter state in place of the channel taps.
      - P of the source and c_j of the step (products, then two adds per stage)
    * - 6
      - P, c_j and the source taps enter the survivor buffer
-   * - StSel + 2
-     - ε of every select lane arrives from ``fm_phase``
-   * - StSel + 3 .. 5
-     - α·ε, then its products with conj(x_j[i]) and c_j, then the rounded sums
+   * - StSel + 1 .. 2
+     - the winner's taps, P and c_j leave the buffer, and α multiplies conj(x_j[i]) and c_j
+   * - StSel + 3
+     - ε of the select lane arrives from ``fm_phase`` and multiplies those products
+   * - StSel + 4 .. 5
+     - rounded sums, then saturation
    * - StSel + 6
      - writes taps and z of the destination to the other bank
 
 The filter write lands one cycle after StWrite, so the scheduler lets a mode-1 context
-issue its next step StWrite + 1 + 2^out cycles after its last issue cycle.
+issue its next step StWrite + 1 + 2^out cycles after its last issue cycle. The history
+of a step is written from its first issue cycle, because a long step's first select
+cycles come before its last issue cycle. Later issue cycles of the step reuse the value
+read at the first.
 
 Geometry and rate
 ~~~~~~~~~~~~~~~~~
@@ -204,20 +209,21 @@ Sample history and look-ahead
 
 In filter modes the queue read of a symbol step moves to the pair after the popped one,
 and INIT reads the first pair of the burst without popping it. The pair travels on the
-issue bus beside the bypass sample. ``fm_burst`` issues a symbol step in a filter mode
-only when the next pair is queued or the burst's TLAST is, and it zeroes the look-ahead
-of the last symbol. ``fm_ffe`` keeps the N_f + 2 newest samples of each context in a
-history memory: read at issue, written once per step after its last issue cycle, and
-copied in a second memory that the select side reads for x_j. The two oldest samples
-serve mode 2, which updates with x_(j-1).
+issue bus (``ahead``) beside the bypass sample. ``fm_burst`` issues a symbol step in a
+filter mode only when the next pair is queued or the burst's TLAST is, and for the last
+symbol it reads the popped pair instead and the scheduler zeroes ``ahead``. ``fm_ffe``
+keeps the N_f + 2 newest samples of each context in a history memory, read and rewritten
+once per step, and in a second copy that the select side reads for x_j. The two oldest
+samples serve mode 2, which updates with x_(j-1).
 
 Shared filter
 ~~~~~~~~~~~~~
 
 In mode 2 ``fm_ffe`` keeps one record per context: taps, the output z_j of the next step,
 and ε* of the last finished step. The record is read at every issue cycle of step j and
-z_j goes to every column. The update starts from the first read, and the record is
-rewritten with b^(j+1) and z_(j+1) after the step's last issue cycle. ε* comes from a running best-state reduction over the select lanes that follows
+z_j goes to every column. The update starts at the step's last issue cycle and rewrites
+the record with b^(j+1) and z_(j+1) eleven cycles later, long before the context's next
+step. ε* comes from a running best-state reduction over the select lanes that follows
 the ACS rule, and the end-of-step record of the ACS closes it. The best state of step
 j - 1 is known before step j issues, so the update needs no extra cycle.
 
@@ -226,8 +232,18 @@ Error in the filter frame
 
 ``fm_phase`` keeps the C and S of each source's rotation with the source in its survivor
 buffer. At the select stage it multiplies the winning error by C + jS and sends ε for
-every select lane two cycles behind the select bus. ``fm_ffe`` uses it in mode 1 for each
+every select lane three cycles behind the select bus. Because ε comes last, ``fm_ffe``
+applies α to the regressor and to c_j first, which keeps its write one cycle behind
+StWrite. ``fm_ffe`` uses it in mode 1 for each
 destination and in mode 2 for the best state.
+
+Saturation events
+~~~~~~~~~~~~~~~~~
+
+Saturation counts reach the registers and burst control on one event port. ``fm_ffe``
+delays the estimator's events by three cycles, so that they meet the filter events of
+the same select cycle, which always belong to the same context, and adds the counts. A
+mode-2 step reports its update with its last select cycle.
 
 Start, saved state and readback
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -46,8 +46,10 @@ First review
      - RLS and front-filter memories smaller than the slot pool aliased between contexts.
      - high
      - Separate RLS and filter bases, each checked against its own pool and for overlap.
-     - ``fm_regs_tb`` (pool end and overlap refusals)
-     - passes for the slot pool, the other pools belong to refused features
+       The filter pool is cut into blocks of 16 slots, one per per-survivor filter context.
+     - ``fm_regs_tb`` (pool end and overlap refusals, filter block past the pool)
+     - passes for the slot pool and the filter block range. Filter block overlap is not
+       yet exercised, because per-survivor filter commits are still refused
    * - R4
      - A context reset in mid-burst turned the rest of the burst into a phantom burst, or
        a flush deleted the next burst's preamble.
@@ -84,10 +86,11 @@ First review
    * - R8
      - The front-filter update used the rotated-frame error and diverged past π/2.
      - high
-     - The filter gradient uses ε = e·e^(jθ). The front filter is not in this release
-       and its modes are refused by the build check.
-     - planned with the front filter
-     - not built
+     - The filter gradient uses ε = e·e^(jθ), formed by ``fm_phase`` from the winner's
+       own table entry and sent three cycles behind the select bus.
+     - ``fm_phase_tb`` (ε of every lane), ``fm_ffe_tb`` (updates from ε), planned
+       top-level case with a carrier offset of 3π/4
+     - unit tests pass, the top-level case waits for the model
    * - R9
      - A one-step-per-cycle ring read caps traceback below the ingress rate for one-cycle
        steps.
@@ -144,10 +147,10 @@ Second review
    * - S3
      - A front filter and channel taps adapting together decay toward zero.
      - high
-     - While the filter adapts, f_0 is held at 1.0 and excluded from the updates. The
-       front filter is not in this release.
-     - planned with the front filter
-     - not built
+     - While the filter adapts, f_0 keeps the value INIT wrote and is left out of the
+       LMS and RLS updates.
+     - ``fm_est_tb`` (LMS with the rule), planned top-level cases
+     - LMS rule passes in the unit test, RLS follows with the RLS estimator
    * - S4
      - Two disabled contexts committed on the same rows and then enabled overwrite each
        other, and a disabled context's waiting traceback read another context's rows.
@@ -222,4 +225,13 @@ one changed the design.
      - medium
      - Short picks, which issue nothing, leave the round-robin pointer alone.
      - ``make formal`` (``sched_fairness_small``), ``a_round_robin_bound`` in ``fm_sched``
+     - passes
+   * - I6
+     - With the filter history written after a step's last issue cycle, the first select
+       cycles of a 16-cycle step read the history before the write and the later ones
+       after it, so one step updated with two different regressors.
+     - high
+     - The history is written from the step's first issue cycle and held for the rest of
+       the step on the issue side.
+     - ``fm_ffe_tb``, ``a_no_collision`` of the history memory
      - passes

@@ -33,6 +33,9 @@ module fm_burst
     input  logic [Contexts-1:0]             q_stable,
     output logic [Contexts-1:0]             head_active,
     output logic                            pop_valid,
+    output logic                            pop_ahead,
+    output logic                            peek_valid,
+    output logic                            ahead_zero,
     output logic [  CtxIdW-1:0]             pop_ctx,
     output logic                            skip_valid,
     output logic [  CtxIdW-1:0]             skip_ctx,
@@ -185,7 +188,9 @@ module fm_burst
       remaining[c] = q_head_len[c] - CountW'(q_head_odd[c]);
       end_here[c] = q_end_known[c] && !consumed_q[c];
       tail_next[c] = end_here[c] && 7'(remaining[c]) <= 7'(tail_len);
-      fed = end_here[c] || (8'(q_count[c]) >= 8'(tail_len) + 8'd1);
+      // A filter also needs the next symbol's pair
+      fed = end_here[c] || (8'(q_count[c]) >= 8'(tail_len) + 8'd1 &&
+                            (active_cfg[c].ff_mode == FfBypass || q_count[c] >= CountW'(2)));
       short_now = !abort_q[c] && end_here[c] && !data_seen_q[c] && !tail_seen_q[c] &&
           8'(remaining[c]) < 8'(train_left_q[c]) + 8'(tail_len) + 8'd1;
       final_now = !done_wait_q[c] &&
@@ -242,6 +247,9 @@ module fm_burst
 
   assign pop_valid = act_sym;
   assign pop_ctx = pick_ctx;
+  assign ahead_zero = act_sym && end_here[pick_ctx] && remaining[pick_ctx] == CountW'(1);
+  assign pop_ahead = act_sym && active_cfg[pick_ctx].ff_mode != FfBypass && !ahead_zero;
+  assign peek_valid = act_issue && cand_init[pick_ctx] && active_cfg[pick_ctx].ff_mode != FfBypass;
   assign skip_valid = act_short || (act_final && !consumed_q[pick_ctx]);
   assign skip_ctx = pick_ctx;
 
@@ -701,6 +709,8 @@ module fm_burst
     fs1_values_q.taps <= final_bus.taps;
     fs1_values_q.phase <= final_bus.phase;
     fs1_values_q.freq <= final_bus.freq;
+    fs1_values_q.ff_taps <= final_bus.ff_taps;
+    fs1_values_q.ff_saved <= active_cfg[final_bus.ctx[CtxIdW-1:0]].ff_mode != FfBypass;
     fs1_metric_q <= final_bus.metric;
     fs1_snap_q <= snap_q[final_bus.ctx[CtxIdW-1:0]];
     fs1_tail_len_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].tail_len;
@@ -720,6 +730,10 @@ module fm_burst
       hold_init_q <= short_init_data;
     end
   end
+
+  // The saved-filter flag plays no part in a short burst's record
+  logic unused_hold;
+  assign unused_hold = hold_init_q.ff_saved;
 
   assign fs2_lock = fs2_has_tail_q && !fs2_abort_q && $signed(
       fs2_diff_q
@@ -742,6 +756,8 @@ module fm_burst
       status_d.phase = fs2_values_q.phase;
       status_d.freq = fs2_values_q.freq;
       status_d.taps = fs2_values_q.taps;
+      status_d.ff_on = fs2_values_q.ff_saved;
+      status_d.ff_taps = fs2_values_q.ff_taps;
     end else begin
       status_d.short_burst = 1'b1;
       status_d.odd = odd_q[hold_ctx_q];
@@ -749,6 +765,12 @@ module fm_burst
       status_d.phase = hold_init_q.phase;
       status_d.freq = hold_init_q.freq;
       status_d.taps = hold_init_q.taps;
+      status_d.ff_on = active_cfg[hold_ctx_q].ff_mode != FfBypass;
+      for (int i = 0; i < FfTapsAll; i++) begin
+        if (status_d.ff_on && 5'(i) < active_cfg[hold_ctx_q].ff_len) begin
+          status_d.ff_taps[i] = hold_init_q.ff_taps[i];
+        end
+      end
     end
   end
 

@@ -81,6 +81,10 @@ module fm_control
   logic pop_valid;
   logic [CtxIdW-1:0] pop_ctx;
   fm_sample_t pop_sample;
+  fm_pair_t pop_pair;
+  logic pop_ahead;
+  logic peek_valid;
+  logic ahead_zero;
   logic skip_valid;
   logic [CtxIdW-1:0] skip_ctx;
   logic [Contexts-1:0][CountW-1:0] q_count;
@@ -127,8 +131,11 @@ module fm_control
       .ctx_reset       (ctx_reset),
       .head_active     (head_active),
       .pop_valid       (pop_valid),
+      .pop_ahead       (pop_ahead),
+      .peek_valid      (peek_valid),
       .pop_ctx         (pop_ctx),
       .pop_sample      (pop_sample),
+      .pop_pair        (pop_pair),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
       .q_count         (q_count),
@@ -177,6 +184,8 @@ module fm_control
       .init_rd_ctx     (init_rd_ctx),
       .init_rd_data    (init_rd_data),
       .pop_sample      (pop_sample),
+      .pop_pair        (pop_pair),
+      .ahead_zero      (ahead_zero),
       .short_init_valid(short_init_valid),
       .short_init_ctx  (short_init_ctx),
       .short_init_data (short_init_data),
@@ -206,6 +215,9 @@ module fm_control
       .q_stable        (q_stable),
       .head_active     (head_active),
       .pop_valid       (pop_valid),
+      .pop_ahead       (pop_ahead),
+      .peek_valid      (peek_valid),
+      .ahead_zero      (ahead_zero),
       .pop_ctx         (pop_ctx),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),

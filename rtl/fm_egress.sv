@@ -44,8 +44,10 @@ module fm_egress
   localparam int unsigned FifoW = $clog2(FifoDepth);
   localparam int unsigned SkidDepth = 3;
   localparam int unsigned SkidW = 2;
-  localparam int unsigned BeatW = 4;
+  localparam int unsigned FfTaps = int'(CFG.ff_taps);
+  localparam int unsigned BeatW = 5;
   localparam logic [BeatW-1:0] LastBeat = BeatW'(StatusBeats + Taps - 1);
+  localparam logic [BeatW-1:0] LastFfBeat = BeatW'(StatusBeats + Taps + FfTaps - 1);
 
   // Status beat 0 layout
   localparam int unsigned FlagLock = 24;
@@ -186,7 +188,7 @@ module fm_egress
   assign load = out_free && head_valid
       && ((state_q == EmitSymbol && !head.marker) || state_q == EmitStatus);
   assign beat_status = state_q == EmitStatus;
-  assign beat_last = beat_status && beat_q == LastBeat;
+  assign beat_last = beat_status && beat_q == (status.ff_on ? LastFfBeat : LastBeat);
   assign pop = load && (!beat_status || beat_last);
 
   always_comb begin
@@ -204,8 +206,10 @@ module fm_egress
       beat_data = 32'(status.phase);
     end else if (beat_q == BeatW'(2)) begin
       beat_data = {{(32 - FreqW) {status.freq[FreqW-1]}}, status.freq};
-    end else begin
+    end else if (beat_q < BeatW'(StatusBeats + Taps)) begin
       beat_data = status.taps[3'(beat_q-BeatW'(StatusBeats))];
+    end else begin
+      beat_data = status.ff_taps[4'(beat_q-BeatW'(StatusBeats+Taps))];
     end
   end
 

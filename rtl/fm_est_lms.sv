@@ -58,6 +58,7 @@ module fm_est_lms
   logic                init1_q;
   logic  [        2:0] l1_q;
   logic  [        2:0] m_log1_q;
+  logic                hold_f0_1_q;
   taps_t               init_taps1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -77,6 +78,8 @@ module fm_est_lms
       init1_q <= sel.step == StepInit;
       l1_q <= sel.cfg.l;
       m_log1_q <= sel.cfg.m_log;
+      // f_0 stays put while a front filter adapts, or both would shrink together
+      hold_f0_1_q <= sel.cfg.ff_mode != FfBypass && sel.cfg.ff_mu != '0;
     end
     if (writes && sel.step == StepInit) begin
       for (int i = 0; i < Taps; i++) begin
@@ -170,7 +173,7 @@ module fm_est_lms
       // Regressor a_0 = symbol, a_i = winner tail label i, zero above L
       always_comb begin
         regressor = '0;
-        regressor[0] = point0_1_q;
+        regressor[0] = hold_f0_1_q ? '0 : point0_1_q;
         for (int i = 1; i < Taps; i++) begin
           if (3'(i) <= l1_q) begin
             regressor[i] = fm_point(m_log1_q, win_tail[c][LabelW*(i-1)+:LabelW]);

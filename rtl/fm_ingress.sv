@@ -29,8 +29,11 @@ module fm_ingress
     input logic [Contexts-1:0] head_active,
 
     input  logic                    pop_valid,
+    input  logic                    pop_ahead,
+    input  logic                    peek_valid,
     input  logic       [CtxIdW-1:0] pop_ctx,
     output fm_sample_t              pop_sample,
+    output fm_pair_t                pop_pair,
     input  logic                    skip_valid,
     input  logic       [CtxIdW-1:0] skip_ctx,
 
@@ -364,10 +367,10 @@ module fm_ingress
     end
   end
 
-  // Queue memory
-  // The second sample and the flags stay in the entry for the front filter.
+  // Queue memory. In filter modes a symbol step reads the pair after the one it pops, and
+  // INIT reads the first pair without popping it.
   /* verilator lint_off UNUSEDSIGNAL */
-  pair_t pop_pair;
+  pair_t read_pair;
   /* verilator lint_on UNUSEDSIGNAL */
 
   fm_ram_1r1w #(
@@ -375,15 +378,17 @@ module fm_ingress
       .data_t(pair_t)
   ) u_queue (
       .clk    (clk),
-      .rd_en  (pop_valid),
-      .rd_addr({pop_ctx, rd_ptr_q[pop_ctx]}),
-      .rd_data(pop_pair),
+      .rd_en  (pop_valid || peek_valid),
+      .rd_addr({pop_ctx, PtrW'(rd_ptr_q[pop_ctx] + PtrW'(pop_ahead))}),
+      .rd_data(read_pair),
       .wr_en  (q_wr_en),
       .wr_addr(q_wr_addr),
       .wr_data(q_wr_data)
   );
 
-  assign pop_sample = pop_pair.sample0;
+  assign pop_sample = read_pair.sample0;
+  assign pop_pair.even = read_pair.sample0;
+  assign pop_pair.odd = read_pair.sample1;
 
   // Burst lengths
   fm_ram_1r1w #(
@@ -559,7 +564,12 @@ module fm_ingress
   logic                    order_pop;
   logic                    order_removed;
 
+  // A filter step reads the pair after the one it pops, and INIT reads without popping
+  logic                    order_read;
+
   assign order_pop = pop_valid && pop_ctx == order_ctx_q;
+  assign order_read = (order_pop || (peek_valid && pop_ctx == order_ctx_q)) &&
+      order_ahead_q == (CountW + 1)'(pop_valid && pop_ahead);
   assign order_removed = (skip_valid && skip_ctx == order_ctx_q) || flush_head[order_ctx_q] ||
       flush_all[order_ctx_q] || flush_open[order_ctx_q];
 
@@ -582,10 +592,12 @@ module fm_ingress
         end
       end else if (order_removed) begin
         order_tracking_q <= 1'b0;
+      end else if (order_read) begin
+        order_tracking_q <= 1'b0;
+        order_expect_q   <= 1'b1;
       end else if (order_pop) begin
         if (order_ahead_q == '0) begin
           order_tracking_q <= 1'b0;
-          order_expect_q   <= 1'b1;
         end else begin
           order_ahead_q <= order_ahead_q - 1'b1;
         end

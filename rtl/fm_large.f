@@ -11,6 +11,10 @@ rtl/fm_acs_route.sv
 rtl/fm_acs_best.sv
 rtl/fm_acs.sv
 rtl/fm_trig_table.sv
+rtl/fm_ffe_dot.sv
+rtl/fm_ffe_update.sv
+rtl/fm_ffe_shared.sv
+rtl/fm_ffe.sv
 rtl/fm_phase.sv
 rtl/fm_smu_trace.sv
 rtl/fm_smu.sv

@@ -102,6 +102,12 @@ module fm_mlse
   logic        [             CtxW-1:0]             final_ctx;
   logic        [             MetW-1:0]             final_metric;
   logic                                            sat_valid;
+  logic                                            est_sat_valid;
+  logic        [             CtxW-1:0]             est_sat_ctx;
+  logic        [$clog2(GMaxAll+1)-1:0]             est_sat_count;
+  fm_sample_t  [          GMaxAll-1:0]             rot_in;
+  fm_cy_t      [          GMaxAll-1:0]             sel_eps;
+  fm_ff_taps_t                                     final_ff_taps;
   logic        [             CtxW-1:0]             sat_ctx;
   logic        [$clog2(GMaxAll+1)-1:0]             sat_count;
 
@@ -247,14 +253,34 @@ module fm_mlse
       .status_room     (status_room)
   );
 
+  fm_ffe #(
+      .CFG(CFG)
+  ) u_ffe (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .issue        (issue),
+      .sel          (sel),
+      .sel_eps      (sel_eps),
+      .rot_in       (rot_in),
+      .final_ff_taps(final_ff_taps),
+      .est_sat_valid(est_sat_valid),
+      .est_sat_ctx  (est_sat_ctx),
+      .est_sat_count(est_sat_count),
+      .sat_valid    (sat_valid),
+      .sat_ctx      (sat_ctx),
+      .sat_count    (sat_count)
+  );
+
   fm_phase #(
       .CFG(CFG)
   ) u_phase (
       .clk        (clk),
       .rst_n      (rst_sync_n),
       .issue      (issue),
+      .rot_in     (rot_in),
       .sel        (sel),
       .fwd_y      (fwd_y),
+      .sel_eps    (sel_eps),
       .final_phase(final_phase),
       .final_freq (final_freq)
   );
@@ -270,9 +296,9 @@ module fm_mlse
       .fwd_isi   (fwd_isi),
       .fwd_f0    (fwd_f0),
       .final_taps(final_taps),
-      .sat_valid (sat_valid),
-      .sat_ctx   (sat_ctx),
-      .sat_count (sat_count)
+      .sat_valid (est_sat_valid),
+      .sat_ctx   (est_sat_ctx),
+      .sat_count (est_sat_count)
   );
 
   // Forward bus
@@ -310,13 +336,14 @@ module fm_mlse
 
   // Terminal survivor record
   always_comb begin
-    final_bus        = '0;
-    final_bus.valid  = final_valid;
-    final_bus.ctx    = final_ctx;
-    final_bus.taps   = final_taps;
-    final_bus.phase  = final_phase;
-    final_bus.freq   = final_freq;
-    final_bus.metric = final_metric;
+    final_bus         = '0;
+    final_bus.valid   = final_valid;
+    final_bus.ctx     = final_ctx;
+    final_bus.taps    = final_taps;
+    final_bus.phase   = final_phase;
+    final_bus.freq    = final_freq;
+    final_bus.metric  = final_metric;
+    final_bus.ff_taps = final_ff_taps;
   end
 
   fm_smu #(

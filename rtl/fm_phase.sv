@@ -11,8 +11,10 @@ module fm_phase
     input  logic                      clk,
     input  logic                      rst_n,
     input  fm_issue_t                 issue,
+    input  fm_sample_t  [GMaxAll-1:0] rot_in,
     input  fm_sel_t                   sel,
     output fm_cy_t      [GMaxAll-1:0] fwd_y,
+    output fm_cy_t      [GMaxAll-1:0] sel_eps,
     output logic        [ PhaseW-1:0] final_phase,
     output logic signed [  FreqW-1:0] final_freq
 );
@@ -38,8 +40,10 @@ module fm_phase
 
   // Source values kept with the survivor until the select stage
   typedef struct packed {
-    fm_cy_t y_rot;
-    phase_t loop;
+    fm_cy_t                  y_rot;
+    phase_t                  loop;
+    logic signed [TrigW-1:0] cos_value;
+    logic signed [TrigW-1:0] sin_value;
   } source_t;
 
   typedef logic [AddrW-1:0] addr_t;
@@ -54,6 +58,16 @@ module fm_phase
     return PhiW'(value);
   endfunction
 
+  function automatic logic signed [YW-1:0] sat_eps(input logic signed [2*TrigW:0] value);
+    logic signed [2*TrigW:0] high;
+    logic signed [2*TrigW:0] low;
+    high = (2 * TrigW + 1)'(2 ** (YW - 1) - 1);
+    low  = -high - 1;
+    if (value > high) return YW'(high);
+    if (value < low) return YW'(low);
+    return YW'(value);
+  endfunction
+
   function automatic logic signed [FreqW-1:0] sat_freq(input logic signed [FreqW:0] value);
     logic signed [FreqW:0] high;
     logic signed [FreqW:0] low;
@@ -66,18 +80,15 @@ module fm_phase
 
   // Issue side
 
-  logic       [Cols-1:0] rd_en;
-  addr_t      [Cols-1:0] rd_addr;
-  phase_t     [Cols-1:0] rd_data;
+  logic   [Cols-1:0] rd_en;
+  addr_t  [Cols-1:0] rd_addr;
+  phase_t [Cols-1:0] rd_data;
 
-  logic       [Cols-1:0] valid_s1;
-  logic       [Cols-1:0] valid_s2;
-  logic       [Cols-1:0] valid_s3;
-  logic       [Cols-1:0] valid_s4;
-  logic       [Cols-1:0] valid_s5;
-  fm_sample_t            sample_s1;
-  fm_sample_t            sample_s2;
-  fm_sample_t            sample_s3;
+  logic   [Cols-1:0] valid_s1;
+  logic   [Cols-1:0] valid_s2;
+  logic   [Cols-1:0] valid_s3;
+  logic   [Cols-1:0] valid_s4;
+  logic   [Cols-1:0] valid_s5;
 
   always_comb begin
     for (int c = 0; c < Cols; c++) begin
@@ -100,12 +111,6 @@ module fm_phase
       valid_s4 <= valid_s3;
       valid_s5 <= valid_s4;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    sample_s1 <= issue.sample;
-    sample_s2 <= sample_s1;
-    sample_s3 <= sample_s2;
   end
 
   // Column memories, rotation and source delay line
@@ -152,6 +157,10 @@ module fm_phase
     logic signed [   TrigW-1:0] sin_s2;
     logic signed [   TrigW-1:0] cos_s3;
     logic signed [   TrigW-1:0] sin_s3;
+    logic signed [   TrigW-1:0] cos_s4;
+    logic signed [   TrigW-1:0] sin_s4;
+    logic signed [   TrigW-1:0] cos_s5;
+    logic signed [   TrigW-1:0] sin_s5;
     logic signed [   ProdW-1:0] re_cos_s4;
     logic signed [   ProdW-1:0] im_sin_s4;
     logic signed [   ProdW-1:0] im_cos_s4;
@@ -193,11 +202,13 @@ module fm_phase
 
     // Products
     always_ff @(posedge clk) begin
-      re_cos_s4 <= sample_s3.re * cos_s3;
-      im_sin_s4 <= sample_s3.im * sin_s3;
-      im_cos_s4 <= sample_s3.im * cos_s3;
-      re_sin_s4 <= sample_s3.re * sin_s3;
+      re_cos_s4 <= rot_in[c].re * cos_s3;
+      im_sin_s4 <= rot_in[c].im * sin_s3;
+      im_cos_s4 <= rot_in[c].im * cos_s3;
+      re_sin_s4 <= rot_in[c].re * sin_s3;
       state_s4  <= state_s3;
+      cos_s4    <= cos_s3;
+      sin_s4    <= sin_s3;
     end
 
     // Sums, rounded by 12 bits
@@ -208,18 +219,25 @@ module fm_phase
       y_s5.re     <= YW'(rot_re >>> RotShift);
       y_s5.im     <= YW'(rot_im >>> RotShift);
       state_s5[c] <= state_s4;
+      cos_s5      <= cos_s4;
+      sin_s5      <= sin_s4;
     end
 
     always_ff @(posedge clk) begin
-      source_s6[c].y_rot <= y_s5;
-      source_s6[c].loop  <= state_s5[c];
+      source_s6[c].y_rot     <= y_s5;
+      source_s6[c].loop      <= state_s5[c];
+      source_s6[c].cos_value <= cos_s5;
+      source_s6[c].sin_value <= sin_s5;
     end
 
     assign fwd_y[c] = source_s6[c].y_rot;
   end
 
   for (genvar c = Cols; c < GMaxAll; c++) begin : g_unused_col
+    logic unused_rot_in;
+    assign unused_rot_in = ^rot_in[c];
     assign fwd_y[c] = '0;
+    assign sel_eps[c] = '0;
   end
 
   // Terminal survivor of a FINAL cycle
@@ -379,6 +397,31 @@ module fm_phase
     always_ff @(posedge clk) begin
       wr_addr[c] <= {lane_s18[c].bank, lane_s18[c].row};
       wr_data[c] <= next_value;
+    end
+  end
+
+  // Winning error in the frame ahead of the rotator, e·(C + jS), for the front filter
+  for (genvar c = 0; c < Cols; c++) begin : g_eps
+    logic signed [2*TrigW-1:0] e_cos_re_s16;
+    logic signed [2*TrigW-1:0] e_sin_im_s16;
+    logic signed [2*TrigW-1:0] e_cos_im_s16;
+    logic signed [2*TrigW-1:0] e_sin_re_s16;
+    logic signed [  2*TrigW:0] eps_re;
+    logic signed [  2*TrigW:0] eps_im;
+
+    always_ff @(posedge clk) begin
+      e_cos_re_s16 <= error_s15[c].re * win_state[c].cos_value;
+      e_sin_im_s16 <= error_s15[c].im * win_state[c].sin_value;
+      e_cos_im_s16 <= error_s15[c].im * win_state[c].cos_value;
+      e_sin_re_s16 <= error_s15[c].re * win_state[c].sin_value;
+    end
+
+    assign eps_re = e_cos_re_s16 - e_sin_im_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
+    assign eps_im = e_cos_im_s16 + e_sin_re_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
+
+    always_ff @(posedge clk) begin
+      sel_eps[c].re <= sat_eps(eps_re >>> TrigFrac);
+      sel_eps[c].im <= sat_eps(eps_im >>> TrigFrac);
     end
   end
 

@@ -86,6 +86,11 @@ package fm_pkg;
   localparam int unsigned TailW = 28;  // seven labels, newest in the low nibble
   localparam int unsigned RingRowW = 7;
   localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
+  localparam int unsigned FfTapsAll = 16;
+  localparam int unsigned FfTapFrac = 14;  // front-filter tap, 1.0 is 16384
+  localparam int unsigned FfHistAll = FfTapsAll + 2;  // samples kept per context
+  localparam int unsigned FfBlock = 16;  // filter slots per pool block
+  localparam int unsigned FfBlockW = 4;
 
   localparam logic [BmW-1:0] BmMax = '1;
   localparam logic [DeltaW-1:0] DeltaMax = '1;
@@ -116,6 +121,13 @@ package fm_pkg;
   } fm_point_t;
 
   typedef fm_tap_t [TapsAll-1:0] fm_taps_t;
+  typedef fm_tap_t [FfTapsAll-1:0] fm_ff_taps_t;
+
+  // One symbol's samples, s(2j + 1) and s(2j)
+  typedef struct packed {
+    fm_sample_t odd;
+    fm_sample_t even;
+  } fm_pair_t;
 
   // Step types
   typedef enum logic [2:0] {
@@ -157,6 +169,7 @@ package fm_pkg;
     fm_ff_e            ff_mode;
     logic [4:0]        ff_len;
     logic [GainW-1:0]  ff_mu;
+    logic              ff_init;     // start from FF_INIT_TAPS, else a unit tap 1
     logic              blind;
     logic              from_saved;
     logic [StateW-1:0] init_state;
@@ -169,6 +182,12 @@ package fm_pkg;
     logic [5:0]        ff_base;
     logic [BmW-1:0]    lock_thr;
   } fm_ctx_cfg_t;
+
+  // Filter pool block of a context, for the build check
+  typedef struct packed {
+    logic       own;    // per-survivor filter, so the block is taken
+    logic [5:0] block;
+  } fm_ff_owner_t;
 
   // Step geometry, derived from the record and the build
   typedef struct packed {
@@ -187,6 +206,8 @@ package fm_pkg;
     fm_taps_t                taps;
     logic [PhaseW-1:0]       phase;
     logic signed [FreqW-1:0] freq;
+    fm_ff_taps_t             ff_taps;   // filter start taps, already chosen
+    logic                    ff_saved;  // saved state holds filter taps
   } fm_init_t;
 
   // One source survivor of an issue cycle, placed in its column
@@ -211,6 +232,7 @@ package fm_pkg;
     fm_ctx_cfg_t                     cfg;
     fm_geom_t                        geom;
     fm_sample_t sample;
+    fm_pair_t                        ahead;       // filter modes: pair of the next symbol
     logic [LabelW-1:0]               known;       // TRAIN symbol or TAIL label
     logic [LabelW-1:0]               x_base;      // first branch label of the cycle
     logic [TableAll-1:0][LabelW-1:0] code_table;  // SUBSET entries c*U + x
@@ -287,6 +309,7 @@ package fm_pkg;
     logic [PhaseW-1:0]       phase;
     logic signed [FreqW-1:0] freq;
     logic [MetW-1:0]         metric;
+    fm_ff_taps_t             ff_taps;
   } fm_final_t;
 
   // Traceback job from burst control
@@ -323,6 +346,8 @@ package fm_pkg;
     logic [PhaseW-1:0]       phase;
     logic signed [FreqW-1:0] freq;
     fm_taps_t                taps;
+    logic                    ff_on;        // filter taps follow the channel taps
+    fm_ff_taps_t             ff_taps;
   } fm_status_t;
 
   // Pipeline stages, counted from the issue cycle
@@ -333,6 +358,9 @@ package fm_pkg;
   localparam int unsigned StSel = 14;
   localparam int unsigned StWrite = 19;
   localparam int unsigned StFinal = StFwd;
+  localparam int unsigned StRotIn = 3;  // rotator input, sample or filter output
+  localparam int unsigned StEps = StSel + 3;  // filter-frame error from fm_phase
+  localparam int unsigned StWriteFf = StWrite + 1;
 
   // Register map, byte addresses
   localparam logic [19:0] RegId = 20'h0_0000;
@@ -359,9 +387,12 @@ package fm_pkg;
   localparam logic [9:0] CtxInitFreq = 10'h034;
   localparam logic [9:0] CtxInitTaps = 10'h040;  // 8 words
   localparam logic [9:0] CtxKnown = 10'h080;  // 64 preamble then 16 tail, 8 per word
+  localparam logic [9:0] CtxFfInitTaps = 10'h0C0;  // 16 words
   localparam logic [9:0] CtxSubset = 10'h100;  // 256 entries, 8 per word
   localparam logic [9:0] CtxStats = 10'h200;
   localparam logic [9:0] CtxSaved = 10'h280;
+  localparam logic [9:0] CtxSavedFf = 10'h2A8;
+  localparam logic [9:0] CtxSavedFfTaps = 10'h2C0;  // 16 words
 
   // Constellation point of a symbol label, Ungerboeck set-partition labels
   function automatic fm_point_t fm_point(input logic [2:0] m_log, input logic [LabelW-1:0] label);
@@ -435,8 +466,11 @@ package fm_pkg;
     int unsigned g_log;
     int unsigned r_log;
     int unsigned m_log;
+    int unsigned g_cap;
     n = int'(cfg.n);
     k = int'(cfg.k);
+    // A per-survivor filter has one datapath, so its contexts take one survivor per cycle
+    g_cap = (cfg.ff_mode == FfSurvivor) ? 0 : gmax_log;
     p_log = int'(cfg.m_log) - int'(cfg.z);
     up_log = k + p_log;
     if (up_log > lanes_log) begin
@@ -445,7 +479,7 @@ package fm_pkg;
     end else begin
       r_log = 0;
       g_log = lanes_log - up_log;
-      if (g_log > gmax_log) g_log = gmax_log;
+      if (g_log > g_cap) g_log = g_cap;
       if (g_log > n) g_log = n;
       // Butterflies only pair when the middle digits leave room
       if (g_log > k && g_log < n && n < 2 * k + (g_log - k)) g_log = k;

@@ -95,7 +95,9 @@ module fm_regs
   localparam int unsigned SubsetWords = TableEntries / 8;
 
   typedef logic [RecordWords-1:0][31:0] record_row_t;
-  typedef logic [TapsAll-1:0][31:0] taps_row_t;
+  localparam int unsigned TapRowWords = TapsAll + FfTapsAll;
+
+  typedef logic [TapRowWords-1:0][31:0] taps_row_t;
   typedef logic [KnownWords-1:0][31:0] known_row_t;
   typedef logic [RowWords-1:0][31:0] subset_row_t;
 
@@ -109,8 +111,12 @@ module fm_regs
   localparam logic [7:0] WordSubset = 8'(CtxSubset >> 2);
   localparam logic [7:0] WordStats = 8'(CtxStats >> 2);
   localparam logic [7:0] WordSaved = 8'(CtxSaved >> 2);
+  localparam logic [7:0] WordFfTaps = 8'(CtxFfInitTaps >> 2);
   localparam int unsigned StatsWords = 6;
-  localparam int unsigned SavedWords = 2 + TapsAll;
+  localparam int unsigned FfTaps = int'(CFG.ff_taps);
+  localparam int unsigned SavedWords = 32;  // through SAVED_FF_TAPS
+  localparam logic [7:0] SavedFfIndex = 8'((CtxSavedFf - CtxSaved) >> 2);
+  localparam logic [7:0] SavedFfTapsIndex = 8'((CtxSavedFfTaps - CtxSaved) >> 2);
 
   // Global registers, as in the interface specification
   localparam logic [9:0] GlobalId = 10'd0;
@@ -165,6 +171,7 @@ module fm_regs
     TgtErr,
     TgtRecord,
     TgtTaps,
+    TgtFfTaps,
     TgtKnown,
     TgtSubset,
     TgtStats,
@@ -192,6 +199,7 @@ module fm_regs
     cfg.ff_mode = fm_ff_e'(row[4][1:0]);
     cfg.ff_len = row[4][8:4];
     cfg.ff_base = row[4][21:16];
+    cfg.ff_init = row[4][24];
     cfg.pre_len = row[5][6:0];
     cfg.tail_len = row[5][12:8];
     cfg.tb_depth = row[5][22:16];
@@ -263,6 +271,9 @@ module fm_regs
   logic [HiW-1:0] active_hi_q[Contexts];
   logic [RowW-1:0] frozen_lo_q[Contexts];
   logic [HiW-1:0] frozen_hi_q[Contexts];
+  fm_ff_owner_t active_ff_q[Contexts];
+  fm_ff_owner_t frozen_ff_q[Contexts];
+  fm_ff_owner_t check_ff;
   fm_ctx_cfg_t active_cfg_q[Contexts];
   logic [GlbW-1:0] glb_err_q;
   logic [GlbW-1:0] irq_en_q;
@@ -380,13 +391,16 @@ module fm_regs
       .active_hi      (active_hi_q),
       .frozen_lo      (frozen_lo_q),
       .frozen_hi      (frozen_hi_q),
+      .active_ff      (active_ff_q),
+      .frozen_ff      (frozen_ff_q),
       .done_valid     (check_done),
       .done_ctx       (check_ctx),
       .done_commit    (check_commit),
       .done_pass      (check_pass),
       .done_reasons   (check_reasons),
       .done_lo        (check_lo),
-      .done_hi        (check_hi)
+      .done_hi        (check_hi),
+      .done_ff        (check_ff)
   );
 
   // Access decode
@@ -406,6 +420,8 @@ module fm_regs
       target = TgtRecord;
     end else if (ctx_word >= WordTaps && ctx_word < WordTaps + 8'(TapsAll)) begin
       target = TgtTaps;
+    end else if (ctx_word >= WordFfTaps && ctx_word < WordFfTaps + 8'(FfTaps)) begin
+      target = TgtFfTaps;
     end else if (ctx_word >= WordKnown && ctx_word < WordKnown + 8'(KnownWords)) begin
       target = TgtKnown;
     end else if (ctx_word >= WordSubset && ctx_word < WordSubset + 8'(SubsetWords)) begin
@@ -424,7 +440,7 @@ module fm_regs
     core_ram_req = 1'b0;
     if (core_q == CoreExec && !acc_bad) begin
       unique case (target)
-        TgtRecord, TgtTaps, TgtKnown, TgtSubset: core_ram_req = 1'b1;
+        TgtRecord, TgtTaps, TgtFfTaps, TgtKnown, TgtSubset: core_ram_req = 1'b1;
         TgtSaved: core_ram_req = !acc_write && saved_exists_q[acc_ctx];
         default: core_ram_req = 1'b0;
       endcase
@@ -433,6 +449,10 @@ module fm_regs
       TgtTaps: begin
         core_group = 2'd1;
         core_word  = ctx_word - WordTaps;
+      end
+      TgtFfTaps: begin
+        core_group = 2'd1;
+        core_word  = ctx_word - WordFfTaps + 8'(TapsAll);
       end
       TgtKnown: begin
         core_group = 2'd2;
@@ -486,12 +506,17 @@ module fm_regs
 
   // Saved state words
   always_comb begin
+    saved_word = '0;
     if (word_index_q == 8'd0) begin
       saved_word = 32'(saved_data.phase);
     end else if (word_index_q == 8'd1) begin
       saved_word = 32'(unsigned'(saved_data.freq));
-    end else begin
+    end else if (word_index_q < 8'(2 + TapsAll)) begin
       saved_word = saved_data.taps[3'(word_index_q-8'd2)];
+    end else if (word_index_q == SavedFfIndex) begin
+      saved_word = 32'(saved_data.ff_saved);
+    end else if (word_index_q >= SavedFfTapsIndex && word_index_q < SavedFfTapsIndex + 8'(FfTaps)) begin
+      saved_word = saved_data.ff_taps[4'(word_index_q-SavedFfTapsIndex)];
     end
   end
 
@@ -609,10 +634,19 @@ module fm_regs
     take_done_ctx <= take_ctx_q;
   end
 
+  // Filter start taps: FF_INIT_TAPS, or a unit tap at position 1
   always_comb begin
-    take_init.taps  = taps_row;
+    take_init.taps = taps_row[TapsAll-1:0];
     take_init.phase = record_row[8][PhaseW-1:0];
-    take_init.freq  = record_row[9][FreqW-1:0];
+    take_init.freq = record_row[9][FreqW-1:0];
+    take_init.ff_saved = 1'b0;
+    for (int i = 0; i < FfTapsAll; i++) begin
+      if (record_row[4][24]) begin
+        take_init.ff_taps[i] = (i < FfTaps) ? fm_tap_t'(taps_row[TapsAll+i]) : '0;
+      end else begin
+        take_init.ff_taps[i] = (i == 1) ? fm_tap_t'({16'd0, 16'(2 ** FfTapFrac)}) : '0;
+      end
+    end
   end
 
   fm_regs_active #(
@@ -694,6 +728,8 @@ module fm_regs
         active_hi_q[c] <= '0;
         frozen_lo_q[c] <= '0;
         frozen_hi_q[c] <= '0;
+        active_ff_q[c] <= '0;
+        frozen_ff_q[c] <= '0;
         active_cfg_q[c] <= '0;
       end else begin
         err_q[c]   <= (err_q[c] & ~err_clear) | err_set;
@@ -707,6 +743,7 @@ module fm_regs
           frozen_q[c] <= 1'b1;
           frozen_lo_q[c] <= check_lo;
           frozen_hi_q[c] <= check_hi;
+          frozen_ff_q[c] <= check_ff;
         end
         if (check_here && !check_commit) begin
           enable_q[c] <= enable_q[c] || (check_pass && enable_want_q[c]);
@@ -729,6 +766,7 @@ module fm_regs
           active_valid_q[c] <= 1'b1;
           active_lo_q[c] <= frozen_lo_q[c];
           active_hi_q[c] <= frozen_hi_q[c];
+          active_ff_q[c] <= frozen_ff_q[c];
           active_cfg_q[c] <= record_cfg;
         end
 

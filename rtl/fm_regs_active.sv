@@ -122,7 +122,13 @@ module fm_regs_active
 
   assign known_rd_label = (32'(known_index_q) < KnownEntries)
       ? known_row[known_index_q[6:3]][known_index_q[2:0]] : '0;
-  assign init_rd_data = init_saved_q ? saved_data : active_init;
+  // A saved state from a burst in bypass holds no filter, so the filter starts as configured
+  always_comb begin
+    init_rd_data = init_saved_q ? saved_data : active_init;
+    if (init_saved_q && !saved_data.ff_saved) begin
+      init_rd_data.ff_taps = active_init.ff_taps;
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS

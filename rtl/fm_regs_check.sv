@@ -27,22 +27,25 @@ module fm_regs_check
     input  logic                 record_rd_grant,
     input  fm_ctx_cfg_t          record_cfg,
 
-    input logic [CFG.contexts-1:0] ctx_enable,
-    input logic [CFG.contexts-1:0] busy,
-    input logic [CFG.contexts-1:0] active_valid,
-    input logic [CFG.contexts-1:0] frozen,
-    input logic [        RowW-1:0] active_lo   [CFG.contexts],
-    input logic [         HiW-1:0] active_hi   [CFG.contexts],
-    input logic [        RowW-1:0] frozen_lo   [CFG.contexts],
-    input logic [         HiW-1:0] frozen_hi   [CFG.contexts],
+    input logic         [CFG.contexts-1:0] ctx_enable,
+    input logic         [CFG.contexts-1:0] busy,
+    input logic         [CFG.contexts-1:0] active_valid,
+    input logic         [CFG.contexts-1:0] frozen,
+    input logic         [        RowW-1:0] active_lo   [CFG.contexts],
+    input logic         [         HiW-1:0] active_hi   [CFG.contexts],
+    input logic         [        RowW-1:0] frozen_lo   [CFG.contexts],
+    input logic         [         HiW-1:0] frozen_hi   [CFG.contexts],
+    input fm_ff_owner_t                    active_ff   [CFG.contexts],
+    input fm_ff_owner_t                    frozen_ff   [CFG.contexts],
 
-    output logic               done_valid,
-    output logic [     CW-1:0] done_ctx,
-    output logic               done_commit,
-    output logic               done_pass,
-    output logic [ReasonW-1:0] done_reasons,
-    output logic [   RowW-1:0] done_lo,
-    output logic [    HiW-1:0] done_hi
+    output logic                       done_valid,
+    output logic         [     CW-1:0] done_ctx,
+    output logic                       done_commit,
+    output logic                       done_pass,
+    output logic         [ReasonW-1:0] done_reasons,
+    output logic         [   RowW-1:0] done_lo,
+    output logic         [    HiW-1:0] done_hi,
+    output fm_ff_owner_t               done_ff
 );
 
   localparam int unsigned Contexts = int'(CFG.contexts);
@@ -54,6 +57,7 @@ module fm_regs_check
   localparam int unsigned TableLog = (NLogMax + 2 < 8) ? NLogMax + 2 : 8;
   localparam int unsigned ReleaseTableLog = $clog2(TableAll);
   localparam int unsigned SpanW = 17;
+  localparam int unsigned FfBlocks = int'(CFG.ff_slots) / FfBlock;
 
   // Reason bits, STATUS bit 8 upwards
   localparam int unsigned ReasonTrellis = 0;
@@ -93,6 +97,7 @@ module fm_regs_check
   logic cand_valid_q[2];
   logic [SpanW-1:0] cand_lo_q[2];
   logic [SpanW-1:0] cand_hi_q[2];
+  fm_ff_owner_t cand_ff_q[2];
 
   // Scan stage A, the owner ranges of one other context
   logic scan_valid_q;
@@ -100,6 +105,7 @@ module fm_regs_check
   logic own_valid_q[2];
   logic [SpanW-1:0] own_lo_q[2];
   logic [SpanW-1:0] own_hi_q[2];
+  fm_ff_owner_t own_ff_q[2];
   logic overlap_q;
 
   logic [Contexts-1:0] requests;
@@ -148,11 +154,13 @@ module fm_regs_check
     reasons[ReasonEstimator] = cfg_q.est == fm_est_e'(2'd3)
         || (cfg_q.est == EstRls && (!CFG.rls || cfg_q.l > 3'd3 || cfg_q.n > 4'd6));
     reasons[ReasonFilter] = cfg_q.ff_mode == fm_ff_e'(2'd3) || cfg_q.ff_len > CFG.ff_taps
-        || (cfg_q.ff_mode == FfSurvivor && cfg_q.n > 4'd4);
+        || (cfg_q.ff_mode == FfSurvivor && cfg_q.n > 4'd4)
+        || (cfg_q.ff_mode != FfBypass && cfg_q.ff_len < 5'd2);
     reasons[ReasonBurst] = cfg_q.pre_len > 7'd64 || cfg_q.tail_len > TailMax
         || cfg_q.tb_depth == 7'd0 || cfg_q.tb_depth > 7'd64 || cfg_q.sova_win > 7'd64;
     reasons[ReasonTable] = 32'(cfg_q.nu) + 32'(cfg_q.k) > TableLog;
-    reasons[ReasonPool] = range_hi > SpanW'(PoolRows);
+    reasons[ReasonPool] = range_hi > SpanW'(PoolRows)
+        || (cfg_q.ff_mode == FfSurvivor && 32'(cfg_q.ff_base) >= FfBlocks);
     reasons[ReasonFeature] = cfg_q.est == EstRls || cfg_q.ff_mode == FfSurvivor
         || cfg_q.ff_mode == FfShared || cfg_q.sova_win != 7'd0
         || (cfg_q.nu != 4'd0 && 32'(cfg_q.nu) + 32'(cfg_q.k) > ReleaseTableLog);
@@ -165,6 +173,9 @@ module fm_regs_check
       for (int o = 0; o < 2; o++) begin
         if (cand_valid_q[c] && own_valid_q[o] && cand_lo_q[c] < own_hi_q[o]
             && own_lo_q[o] < cand_hi_q[c]) begin
+          overlap_now = 1'b1;
+        end
+        if (cand_ff_q[c].own && own_ff_q[o].own && cand_ff_q[c].block == own_ff_q[o].block) begin
           overlap_now = 1'b1;
         end
       end
@@ -238,6 +249,10 @@ module fm_regs_check
         cand_valid_q[1] <= frozen[pick];
         cand_lo_q[1] <= SpanW'(frozen_lo[pick]);
         cand_hi_q[1] <= SpanW'(frozen_hi[pick]);
+        cand_ff_q[0] <= active_ff[pick];
+        cand_ff_q[0].own <= active_ff[pick].own && active_valid[pick];
+        cand_ff_q[1] <= frozen_ff[pick];
+        cand_ff_q[1].own <= frozen_ff[pick].own && frozen[pick];
       end
       EngDecode: cfg_q <= record_cfg;
       EngReasons: begin
@@ -246,6 +261,9 @@ module fm_regs_check
         cand_lo_q[0] <= SpanW'(cfg_q.slot_base);
         cand_hi_q[0] <= range_hi;
         cand_valid_q[1] <= 1'b0;
+        cand_ff_q[0].own <= cfg_q.ff_mode == FfSurvivor;
+        cand_ff_q[0].block <= cfg_q.ff_base;
+        cand_ff_q[1].own <= 1'b0;
       end
       EngScan:   scan_q <= scan_q + CW'(1);
       default:   ;
@@ -258,6 +276,11 @@ module fm_regs_check
     own_valid_q[1] <= frozen[scan_q];
     own_lo_q[1] <= SpanW'(frozen_lo[scan_q]);
     own_hi_q[1] <= SpanW'(frozen_hi[scan_q]);
+    own_ff_q[0] <= active_ff[scan_q];
+    own_ff_q[0].own <= active_ff[scan_q].own && active_valid[scan_q] &&
+        (ctx_enable[scan_q] || busy[scan_q]);
+    own_ff_q[1] <= frozen_ff[scan_q];
+    own_ff_q[1].own <= frozen_ff[scan_q].own && frozen[scan_q];
 
     // Stage B, accumulate
     if (scan_valid_q && !scan_self_q && overlap_now) begin
@@ -283,6 +306,7 @@ module fm_regs_check
   assign done_pass = done_reasons == '0;
   assign done_lo = RowW'(cand_lo_q[0]);
   assign done_hi = HiW'(cand_hi_q[0]);
+  assign done_ff = cand_ff_q[0];
 
   // Assertions
 `ifndef SYNTHESIS

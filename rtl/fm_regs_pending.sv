@@ -12,7 +12,8 @@ module fm_regs_pending
     localparam int unsigned CW = $clog2(CFG.contexts),
     localparam int unsigned RecordWords = 10,
     localparam int unsigned KnownWords = 10,
-    localparam int unsigned RowWords = 4
+    localparam int unsigned RowWords = 4,
+    localparam int unsigned TapRowWords = TapsAll + FfTapsAll
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,7 @@ module fm_regs_pending
 
     // Rows read the cycle before
     output logic [RecordWords-1:0][31:0] record_row,
-    output logic [    TapsAll-1:0][31:0] taps_row,
+    output logic [TapRowWords-1:0][31:0] taps_row,
     output logic [ KnownWords-1:0][31:0] known_row,
     output logic [   RowWords-1:0][31:0] subset_row
 );
@@ -57,7 +58,7 @@ module fm_regs_pending
   localparam logic [1:0] GroupSubset = 2'd3;
 
   typedef logic [RecordWords-1:0][31:0] record_row_t;
-  typedef logic [TapsAll-1:0][31:0] taps_row_t;
+  typedef logic [TapRowWords-1:0][31:0] taps_row_t;
   typedef logic [KnownWords-1:0][31:0] known_row_t;
   typedef logic [RowWords-1:0][31:0] subset_row_t;
 
@@ -68,7 +69,7 @@ module fm_regs_pending
       4'd1: return 32'hFFFF_03F3;  // EST
       4'd2: return 32'hFFFF_FFFF;  // MU
       4'd3: return 32'hFFFF_FFFF;  // PHASE
-      4'd4: return 32'h003F_01F3;  // FF
+      4'd4: return 32'h013F_01F3;  // FF
       4'd5: return 32'h7F7F_1F7F;  // BURST
       4'd6: return 32'h0000_0FFF;  // OUTPUT
       4'd7: return 32'h00FF_01FF;  // POOL
@@ -99,7 +100,7 @@ module fm_regs_pending
   subset_row_t subset_raw;
 
   logic [1:0] group_q;
-  logic [3:0] word_q;
+  logic [4:0] word_q;
   logic [SubsetRowW-1:0] row_q;
   logic [31:0] byte_mask;
   logic [31:0] word_mask;
@@ -141,7 +142,7 @@ module fm_regs_pending
     subset_valid_rd_q <= subset_valid_q[{rd_ctx, rd_row}];
     if (core_grant) begin
       group_q <= core_group;
-      word_q  <= core_word[3:0];
+      word_q  <= core_word[4:0];
       row_q   <= SubsetRowW'(core_word >> 2);
     end
   end
@@ -215,7 +216,7 @@ module fm_regs_pending
         word_mask  = record_mask(word_q[3:0]);
       end
       GroupTaps: begin
-        core_rdata = taps_row[word_q[2:0]];
+        core_rdata = taps_row[word_q];
         word_mask  = '1;
       end
       GroupKnown: begin
@@ -234,7 +235,7 @@ module fm_regs_pending
     record_wr_row = record_row;
     record_wr_row[word_q[3:0]] = merged;
     taps_wr_row = taps_row;
-    taps_wr_row[word_q[2:0]] = merged;
+    taps_wr_row[word_q] = merged;
     known_wr_row = known_row;
     known_wr_row[word_q[3:0]] = merged;
     subset_wr_row = subset_row;
@@ -308,7 +309,7 @@ module fm_regs_pending
   a_core_word_range :
   assert property (@(posedge clk) disable iff (!checks_on)
     core_req |-> (core_group == GroupRecord && 32'(core_word) < RecordWords)
-        || (core_group == GroupTaps && 32'(core_word) < TapsAll)
+        || (core_group == GroupTaps && 32'(core_word) < TapRowWords)
         || (core_group == GroupKnown && 32'(core_word) < KnownWords)
         || (core_group == GroupSubset && 32'(core_word) < SubsetRows * RowWords));
 `endif

@@ -175,7 +175,7 @@ module fm_regs_stats
   end
 
   a_sat_count_range :
-  assert property (@(posedge clk) disable iff (!checks_on) sat_valid |-> sat_count <= SatCountW'(GMaxAll));
+  assert property (@(posedge clk) disable iff (!checks_on) sat_valid |-> sat_count <= SatCountW'(GMaxAll + 2));
 
   a_counter_never_wraps :
   assert property (@(posedge clk) disable iff (!checks_on) burst_q |=> bursts_q[$past(

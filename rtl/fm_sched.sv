@@ -49,6 +49,8 @@ module fm_sched
     input  fm_init_t                            init_rd_data,
 
     input fm_sample_t pop_sample,
+    input fm_pair_t pop_pair,
+    input logic ahead_zero,
 
     output logic                  short_init_valid,
     output logic     [CtxIdW-1:0] short_init_ctx,
@@ -78,6 +80,7 @@ module fm_sched
     fm_ctx_cfg_t                     cfg;
     fm_geom_t                        geom;
     fm_sample_t sample;
+    fm_pair_t                        ahead;
     logic [LabelW-1:0]               known;
     logic [TableAll-1:0][LabelW-1:0] code_table;
     fm_init_t                        init;
@@ -218,7 +221,9 @@ module fm_sched
       end
       if (arb_valid && !arb_short) begin
         window_q <= window_base + arb_len - 1'b1;
+        // A per-survivor filter writes one cycle after the other units
         timer_q[arb_ctx] <= window_base + arb_len - 1'b1 + WriteGap +
+            LenW'(active_cfg[arb_ctx].ff_mode == FfSurvivor) +
             (arb_final ? LenW'(1) : LenW'(1) << out_log_q[arb_ctx]) - IssueLead;
       end else begin
         if (window_q != '0) begin
@@ -258,6 +263,7 @@ module fm_sched
   logic d_known_en_q;
   logic [StateW-1:0] d_final_state_q;
   fm_ctx_cfg_t d_cfg_q;
+  logic d_ahead_zero_q;
   step_t d_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,6 +285,7 @@ module fm_sched
       d_known_en_q <= act_known_en;
       d_final_state_q <= act_final_state;
       d_cfg_q <= active_cfg[pick_ctx];
+      d_ahead_zero_q <= ahead_zero;
     end
   end
 
@@ -292,6 +299,8 @@ module fm_sched
     d_step.cfg = d_cfg_q;
     d_step.geom = fm_geometry(d_cfg_q, LanesLog, GMaxLog);
     d_step.sample = symbol_step ? pop_sample : '0;
+    d_step.ahead = ((symbol_step || d_step_q == StepInit) && d_cfg_q.ff_mode != FfBypass &&
+                    !d_ahead_zero_q) ? pop_pair : '0;
     d_step.known = d_known_en_q ? known_rd_label : '0;
     d_step.code_table = table_rd_data;
     d_step.init = d_step_q == StepInit ? init_rd_data : '0;
@@ -423,6 +432,7 @@ module fm_sched
     issue_d.cfg = s1_step_q.cfg;
     issue_d.geom = s1_step_q.geom;
     issue_d.sample = s1_step_q.sample;
+    issue_d.ahead = s1_step_q.ahead;
     issue_d.known = s1_step_q.known;
     issue_d.x_base = s1_x_base_q;
     issue_d.code_table = s1_step_q.code_table;

@@ -164,13 +164,15 @@ module fm_est_tb;
 
   // LMS update of one survivor; returns whether any component saturated
   function automatic bit lms_of(ref taps_model_t f, input logic [TailW-1:0] t, input int label,
-                                input cpx_t e, input int l, input int m_log, input int mu);
+                                input cpx_t e, input int l, input int m_log, input int mu,
+                                input bit hold_f0);
     bit saturated;
     cpx_t a;
     longint grad_re;
     longint grad_im;
     saturated = 1'b0;
-    for (int i = 0; i <= l; i++) begin
+    // While a front filter adapts, f_0 keeps its value
+    for (int i = hold_f0 ? 1 : 0; i <= l; i++) begin
       a = (i == 0) ? point_of(m_log, label) : point_of(m_log, tail_label(t, i));
       grad_re = longint'(e.re) * a.re + longint'(e.im) * a.im;
       grad_im = longint'(e.im) * a.re - longint'(e.re) * a.im;
@@ -317,6 +319,8 @@ module fm_est_tb;
     cfg.k = 3'(set.k);
     cfg.z = 3'(set.z);
     cfg.nu = 4'(set.nu);
+    // A per-survivor filter is legal only up to 16 states
+    if (cfg.ff_mode == FfSurvivor && set.n > 4) cfg.ff_mode = FfShared;
     cfg.l = 3'($urandom_range(Taps - 1));
     if (ctx_bursts[m] == 0) begin
       cfg.l = 3'(Taps - 1);
@@ -622,7 +626,16 @@ module fm_est_tb;
             f = model_taps[m][p][src];
             saturated = 1'b0;
             if (cfg.est == EstLms) begin
-              saturated = lms_of(f, model_tail[m][p][src], label, e, cfg.l, cfg.m_log, cfg.mu);
+              saturated = lms_of(
+                  f,
+                  model_tail[m][p][src],
+                  label,
+                  e,
+                  cfg.l,
+                  cfg.m_log,
+                  cfg.mu,
+                  cfg.ff_mode != FfBypass && cfg.ff_mu != 0
+              );
             end
             if (!model_known[m][p][src]) sat_known = 1'b0;
             else if (saturated) sat_in_cycle++;

@@ -27,6 +27,8 @@ module fm_phase_tb;
   fm_issue_t issue;
   fm_sel_t sel;
   fm_cy_t [GMaxAll-1:0] fwd_y;
+  fm_sample_t [GMaxAll-1:0] rot_in;
+  fm_cy_t [GMaxAll-1:0] sel_eps;
   logic [PhaseW-1:0] final_phase;
   logic signed [FreqW-1:0] final_freq;
 
@@ -36,11 +38,24 @@ module fm_phase_tb;
       .clk        (clk),
       .rst_n      (rst_n),
       .issue      (issue),
+      .rot_in     (rot_in),
       .sel        (sel),
       .fwd_y      (fwd_y),
+      .sel_eps    (sel_eps),
       .final_phase(final_phase),
       .final_freq (final_freq)
   );
+
+  // Rotator input as the front filter gives it in bypass: the step's sample, three cycles on
+  fm_sample_t [2:0] sample_line;
+
+  always_ff @(posedge clk) begin
+    sample_line <= {sample_line[1:0], issue.sample};
+  end
+
+  always_comb begin
+    for (int c = 0; c < GMaxAll; c++) rot_in[c] = sample_line[2];
+  end
 
   // A reset edge at time 1 clears every flop before the first clock edge.
   initial begin
@@ -57,6 +72,7 @@ module fm_phase_tb;
 
   int unsigned checks;
   int unsigned failures;
+  int unsigned eps_checks;
 
   function automatic void fail(string what);
     failures++;
@@ -80,6 +96,18 @@ module fm_phase_tb;
     if (value > high) return high;
     if (value < -high - 1) return -high - 1;
     return value;
+  endfunction
+
+  // Winning error in the frame ahead of the rotator, from the winner's own table entry
+  function automatic fm_cy_t derotate(fm_cy_t e, longint theta);
+    longint idx;
+    fm_cy_t eps;
+    idx = ((theta + 8192) >> 14) & 1023;
+    eps.re = YW'(sat(rnd(longint'(e.re) * cos_table[idx[9:0]] -
+                         longint'(e.im) * sin_table[idx[9:0]], 14), 16));
+    eps.im = YW'(sat(rnd(longint'(e.im) * cos_table[idx[9:0]] +
+                         longint'(e.re) * sin_table[idx[9:0]], 14), 16));
+    return eps;
   endfunction
 
   function automatic fm_cy_t rotate(fm_sample_t r, longint theta);
@@ -170,6 +198,7 @@ module fm_phase_tb;
   fm_issue_t issue_at[int];
   fm_sel_t sel_at[int];
   fwd_expect_t fwd_at[int];
+  fwd_expect_t eps_at[int];
   final_expect_t final_at[int];
 
   function automatic fm_issue_t idle_issue();
@@ -363,6 +392,9 @@ module fm_phase_tb;
               end else begin
                 sel_one.lane[col].win_pos = (cx.geom.g_log >= 3'(cx.k)) ?
                     LabelW'(column_of(cx, pred)) : LabelW'(y);
+                if (!eps_at.exists(last_issue + StEps + j)) eps_at[last_issue+StEps+j] = '0;
+                eps_at[last_issue+StEps+j].mask[col] = 1'b1;
+                eps_at[last_issue+StEps+j].y[col] = derotate(e, theta_model[cx.ctx][pred]);
                 loop_update(theta_model[cx.ctx][pred], omega_model[cx.ctx][pred], y_src[pred], e,
                             longint'(cx.cfg.g1), longint'(cx.cfg.g2), theta_next[dest],
                             omega_next[dest]);
@@ -529,6 +561,27 @@ module fm_phase_tb;
         end
         fwd_at.delete(cycle);
       end
+      if (eps_at.exists(cycle)) begin
+        for (int c = 0; c < Cols; c++) begin
+          if (eps_at[cycle].mask[c]) begin
+            checks++;
+            eps_checks++;
+            if (sel_eps[c] !== eps_at[cycle].y[c]) begin
+              fail($sformatf(
+                   "%s cycle %0d lane %0d: filter-frame error (%0d, %0d), expected (%0d, %0d)",
+                   BuildName,
+                   cycle,
+                   c,
+                   sel_eps[c].re,
+                   sel_eps[c].im,
+                   eps_at[cycle].y[c].re,
+                   eps_at[cycle].y[c].im
+                   ));
+            end
+          end
+        end
+        eps_at.delete(cycle);
+      end
       if (final_at.exists(cycle)) begin
         checks++;
         if (final_phase !== final_at[cycle].theta || final_freq !== final_at[cycle].omega) begin
@@ -547,7 +600,8 @@ module fm_phase_tb;
 
       all_done = 1;
       foreach (contexts[c]) if (contexts[c].bursts_done < Bursts) all_done = 0;
-      if (issue_at.size() != 0 || sel_at.size() != 0 || fwd_at.size() != 0 || final_at.size() != 0)
+      if (issue_at.size() != 0 || sel_at.size() != 0 || fwd_at.size() != 0 || final_at.size() != 0 ||
+          eps_at.size() != 0)
         all_done = 0;
 
       @(negedge clk);
@@ -564,6 +618,7 @@ module fm_phase_tb;
     if (cross_pi_up == 0 || cross_pi_down == 0) fail("coverage: theta never crossed pi both ways");
     if (wrap_up == 0 || wrap_down == 0) fail("coverage: theta never wrapped through 0 both ways");
     if (index_wrap == 0) fail("coverage: table index never wrapped from 1023 to 0");
+    if (eps_checks < 100) fail($sformatf("only %0d filter-frame errors checked", eps_checks));
     if (phi_saturated == 0) fail("coverage: phase detector never saturated");
     if (freq_saturated == 0) fail("coverage: frequency never saturated");
 

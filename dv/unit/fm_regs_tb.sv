@@ -46,6 +46,10 @@ module fm_regs_tb;
   localparam int unsigned WSavedPhase = 160;
   localparam int unsigned WSavedFreq = 161;
   localparam int unsigned WSavedTaps = 162;
+  localparam int unsigned WFfInitTaps = 48;
+  localparam int unsigned WSavedFf = 170;
+  localparam int unsigned WSavedFfTaps = 176;
+  localparam int unsigned FfBlocks = (Contexts == 64) ? 16 : 8;
 
   localparam logic [1:0] Okay = 2'b00;
   localparam logic [1:0] Slverr = 2'b10;
@@ -232,6 +236,8 @@ module fm_regs_tb;
   int act_hi_m[Contexts];
   int frz_lo_m[Contexts];
   int frz_hi_m[Contexts];
+  int act_block_m[Contexts];
+  int frz_block_m[Contexts];
 
   function automatic logic [31:0] field(int lsb, int width);
     return 32'(((64'd1 << width) - 1) << lsb);
@@ -258,13 +264,14 @@ module fm_regs_tb;
       );
       WEst: return field(0, 2) | field(4, 4) | field(8, 1) | field(9, 1) | field(16, 16);
       WMu, WPhase: return field(0, 16) | field(16, 16);
-      WFf: return field(0, 2) | field(4, 5) | field(16, 6);
+      WFf: return field(0, 2) | field(4, 5) | field(16, 6) | field(24, 1);
       WBurst: return field(0, 7) | field(8, 5) | field(16, 7) | field(24, 7);
       WOutput: return field(0, 12);
       WPool: return field(0, 9) | field(16, 8);
       WInitPhase, WInitFreq: return field(0, 24);
       default: begin
         if (word >= WInitTaps && word < WInitTaps + 8) return '1;
+        if (word >= WFfInitTaps && word < WFfInitTaps + BuildFilterTaps) return '1;
         if (word >= WKnown && word < WKnown + 10) return '1;
         if (word >= WSubset && word < WSubset + TableSize / 8) return '1;
         return '0;
@@ -303,6 +310,7 @@ module fm_regs_tb;
     r.ff_mode = fm_ff_e'(w[WFf][1:0]);
     r.ff_len = w[WFf][8:4];
     r.ff_base = w[WFf][21:16];
+    r.ff_init = w[WFf][24];
     r.pre_len = w[WBurst][6:0];
     r.tail_len = w[WBurst][12:8];
     r.tb_depth = w[WBurst][22:16];
@@ -341,11 +349,12 @@ module fm_regs_tb;
     bits[1] = l + 1 > BuildTaps;
     bits[2] = r.est == 2'd3 || (r.est == EstRls && (!BuildRls || l + 1 > 4 || (1 << n) > 64));
     bits[3] = r.ff_mode == 2'd3 || int'(r.ff_len) > BuildFilterTaps
-        || (r.ff_mode == FfSurvivor && (1 << n) > 16);
+        || (r.ff_mode == FfSurvivor && (1 << n) > 16) || (r.ff_mode != FfBypass && r.ff_len < 2);
     bits[4] = r.pre_len > 64 || r.tail_len > 16 || r.tb_depth == 0 || r.tb_depth > 64
         || r.sova_win > 64;
     bits[5] = (1 << (nu + k)) > TableSize;
-    bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows;
+    bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
+        (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks);
     bits[7] = r.est == EstRls || r.ff_mode == FfSurvivor || r.ff_mode == FfShared
         || r.sova_win != 0 || (nu > 0 && (1 << (nu + k)) > 32);
     return bits;
@@ -355,15 +364,23 @@ module fm_regs_tb;
     return lo1 < hi2 && lo2 < hi1;
   endfunction
 
-  // Does context c's range overlap any range owned by another context
-  function automatic bit pool_conflict(int c, int lo, int hi);
+  // Does context c's range or filter block overlap one owned by another context
+  function automatic bit pool_conflict(int c, int lo, int hi, int block);
     for (int j = 0; j < Contexts; j++) begin
       if (j == c) continue;
       if (act_valid_m[j] && (enable_m[j] || busy[j]) && overlaps(lo, hi, act_lo_m[j], act_hi_m[j]))
         return 1;
       if (frozen_m[j] && overlaps(lo, hi, frz_lo_m[j], frz_hi_m[j])) return 1;
+      if (block >= 0 && act_valid_m[j] && (enable_m[j] || busy[j]) && act_block_m[j] == block)
+        return 1;
+      if (block >= 0 && frozen_m[j] && frz_block_m[j] == block) return 1;
     end
     return 0;
+  endfunction
+
+  // Filter block of a record, -1 when it owns none
+  function automatic int block_of(fm_ctx_cfg_t r);
+    return (r.ff_mode == FfSurvivor) ? int'(r.ff_base) : -1;
   endfunction
 
   task automatic model_reset();
@@ -375,6 +392,8 @@ module fm_regs_tb;
       frozen_m[c] = 0;
       enable_m[c] = 0;
       saved_m[c] = 0;
+      act_block_m[c] = -1;
+      frz_block_m[c] = -1;
       err_m[c] = '0;
       reasons_m[c] = '0;
       bursts_m[c] = '0;
@@ -525,9 +544,12 @@ module fm_regs_tb;
       WLastFlags: return flags_m[c];
       WSavedPhase: return saved_m[c] ? 32'(saved_data_m[c].phase) : '0;
       WSavedFreq: return saved_m[c] ? 32'(unsigned'(saved_data_m[c].freq)) : '0;
+      WSavedFf: return saved_m[c] ? 32'(saved_data_m[c].ff_saved) : '0;
       default: begin
         if (word >= WSavedTaps && word < WSavedTaps + 8)
           return saved_m[c] ? saved_data_m[c].taps[word-WSavedTaps] : '0;
+        if (word >= WSavedFfTaps && word < WSavedFfTaps + BuildFilterTaps)
+          return saved_m[c] ? saved_data_m[c].ff_taps[word-WSavedFfTaps] : '0;
         return '0;
       end
     endcase
@@ -585,7 +607,11 @@ module fm_regs_tb;
         WSavedPhase,
         WSavedFreq,
         WSavedTaps,
-        WSavedTaps + 7
+        WSavedTaps + 7,
+        WSavedFf,
+        WSavedFfTaps,
+        WSavedFfTaps + BuildFilterTaps - 1,
+        WSavedFfTaps + BuildFilterTaps
     };
     foreach (list[i]) reg_check(c, list[i]);
     for (int w = 0; w < Words; w++) begin
@@ -625,13 +651,16 @@ module fm_regs_tb;
     end
     wait_check(c, started);
     expect_reasons = record_reasons(r);
-    if (!expect_reasons[6] && pool_conflict(c, int'(r.slot_base), int'(r.slot_base) + rows_of(r)))
+    if (!expect_reasons[6] && pool_conflict(
+            c, int'(r.slot_base), int'(r.slot_base) + rows_of(r), block_of(r)
+        ))
       expect_reasons[6] = 1'b1;
     passed = expect_reasons == '0;
     if (passed) begin
       frozen_m[c] = 1;
       frz_lo_m[c] = int'(r.slot_base);
       frz_hi_m[c] = int'(r.slot_base) + rows_of(r);
+      frz_block_m[c] = block_of(r);
     end else begin
       reasons_m[c] = expect_reasons;
       err_m[c][0] = 1'b1;
@@ -650,8 +679,8 @@ module fm_regs_tb;
     reg_write(c, WCtrl, 32'h1);
     wait_check(c, started);
     conflict = 0;
-    if (act_valid_m[c] && pool_conflict(c, act_lo_m[c], act_hi_m[c])) conflict = 1;
-    if (frozen_m[c] && pool_conflict(c, frz_lo_m[c], frz_hi_m[c])) conflict = 1;
+    if (act_valid_m[c] && pool_conflict(c, act_lo_m[c], act_hi_m[c], act_block_m[c])) conflict = 1;
+    if (frozen_m[c] && pool_conflict(c, frz_lo_m[c], frz_hi_m[c], frz_block_m[c])) conflict = 1;
     passed = !conflict;
     if (passed) begin
       enable_m[c] = 1;
@@ -696,6 +725,7 @@ module fm_regs_tb;
       frozen_m[c] = 0;
       act_lo_m[c] = frz_lo_m[c];
       act_hi_m[c] = frz_hi_m[c];
+      act_block_m[c] = frz_block_m[c];
     end
     @(negedge clk);
     check_active(c);
@@ -749,7 +779,15 @@ module fm_regs_tb;
     end else begin
       for (int i = 0; i < TapsAll; i++) init_expect.taps[i] = act[c][WInitTaps+i];
       init_expect.phase = act[c][WInitPhase][23:0];
-      init_expect.freq  = act[c][WInitFreq][23:0];
+      init_expect.freq = act[c][WInitFreq][23:0];
+      init_expect.ff_saved = 1'b0;
+    end
+    // Filter start: saved filter, FF_INIT_TAPS, or a unit tap at position 1
+    if (!(r.from_saved && saved_m[c] && saved_data_m[c].ff_saved)) begin
+      for (int i = 0; i < FfTapsAll; i++) begin
+        if (r.ff_init) init_expect.ff_taps[i] = (i < BuildFilterTaps) ? act[c][WFfInitTaps+i] : '0;
+        else init_expect.ff_taps[i] = (i == 1) ? fm_tap_t'(32'h0000_4000) : '0;
+      end
     end
     init_rd_en  = 1'b1;
     init_rd_ctx = CW'(c);
@@ -1004,6 +1042,7 @@ module fm_regs_tb;
     // Reason 11: front filter
     try_reason(c, WFf, 32'h3, ~32'h3, 11);
     try_reason(c, WFf, 32'(BuildFilterTaps + 1) << 4, ~32'h1F0, 11);
+    try_reason(c, WFf, 32'h2 | (32'd1 << 4), ~32'h1F3, 11);  // a shared filter of one tap
 
     // Reason 12: burst fields
     try_reason(c, WBurst, 32'd65, ~32'h7F, 12);
@@ -1018,6 +1057,8 @@ module fm_regs_tb;
 
     // Reason 14: pool end
     try_reason(c, WPool, 32'(PoolRows - legal_rows() + 1), ~32'h1FF, 14);
+    // Per-survivor filter on a block past the filter pool
+    try_reason(c, WFf, 32'h1 | (32'd4 << 4) | (32'(FfBlocks) << 16), ~32'h3F_01F3, 14);
 
     // Reason 15: features this release does not contain
     try_reason(c, WEst, 32'h2, ~32'h3, 15);
@@ -1323,7 +1364,9 @@ module fm_regs_tb;
     c = ctx_list[0];
     for (int i = 0; i < TapsAll; i++) s.taps[i] = $urandom;
     s.phase = PhaseW'($urandom);
-    s.freq = FreqW'($urandom);
+    s.freq  = FreqW'($urandom);
+    for (int i = 0; i < FfTapsAll; i++) s.ff_taps[i] = (i < BuildFilterTaps) ? $urandom : '0;
+    s.ff_saved = 1'($urandom);
     saved_wr_en = 1'b1;
     saved_wr_ctx = CW'(c);
     saved_wr_data = s;
