@@ -47,9 +47,8 @@ First review
      - high
      - Separate RLS and filter bases, each checked against its own pool and for overlap.
        The filter pool is cut into blocks of 16 slots, one per per-survivor filter context.
-     - ``fm_regs_tb`` (pool end and overlap refusals, filter block past the pool)
-     - passes for the slot pool and the filter block range. Filter block overlap is not
-       yet exercised, because per-survivor filter commits are still refused
+     - ``fm_regs_tb`` (pool end and overlap refusals, filter blocks), ``top_ff_pool_refused``
+     - passes for the slot and filter pools, the RLS pool belongs to a refused feature
    * - R4
      - A context reset in mid-burst turned the rest of the burst into a phantom burst, or
        a flush deleted the next burst's preamble.
@@ -88,9 +87,10 @@ First review
      - high
      - The filter gradient uses ε = e·e^(jθ), formed by ``fm_phase`` from the winner's
        own table entry and sent three cycles behind the select bus.
-     - ``fm_phase_tb`` (ε of every lane), ``fm_ffe_tb`` (updates from ε), planned
-       top-level case with a carrier offset of 3π/4
-     - unit tests pass, the top-level case waits for the model
+     - ``fm_phase_tb`` (ε of every lane), ``fm_ffe_tb`` (updates from ε),
+       ``top_ff_survivor_large`` and ``top_ff_survivor_small`` (carrier offset 3π/4 and a
+       frequency offset)
+     - passes
    * - R9
      - A one-step-per-cycle ring read caps traceback below the ingress rate for one-cycle
        steps.
@@ -149,8 +149,8 @@ Second review
      - high
      - While the filter adapts, f_0 keeps the value INIT wrote and is left out of the
        LMS and RLS updates.
-     - ``fm_est_tb`` (LMS with the rule), planned top-level cases
-     - LMS rule passes in the unit test, RLS follows with the RLS estimator
+     - ``fm_est_tb`` (LMS with the rule), ``top_ff_gain_hold``, ``top_ff_with_rls``
+     - passes for LMS, the RLS case waits for the RLS estimator
    * - S4
      - Two disabled contexts committed on the same rows and then enabled overwrite each
        other, and a disabled context's waiting traceback read another context's rows.
@@ -234,4 +234,12 @@ one changed the design.
      - The history is written from the step's first issue cycle and held for the rest of
        the step on the issue side.
      - ``fm_ffe_tb``, ``a_no_collision`` of the history memory
+     - passes
+   * - I7
+     - A traceback that finished in the same cycle as a symbol step of its context returned
+       no ring rows, so the ring of that context filled and it hung. A bypass context next
+       to a per-survivor filter context met the coincidence.
+     - high
+     - The symbol step counts its row on top of the rows already returned in that cycle.
+     - ``top_ff_bypass``
      - passes

@@ -1003,7 +1003,7 @@ Features
    * - RLS estimator
      - refused with reason 15
    * - front filter modes 1 and 2
-     - specified above, refused with reason 15
+     - contained
    * - SOVA (sova_win > 0)
      - refused with reason 15
 

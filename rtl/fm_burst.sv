@@ -395,7 +395,8 @@ module fm_burst
       end
 
       if (here && act_sym) begin
-        live_base = started_q[c] ? live_q[c] : '0;
+        // From live_d, so that a traceback finishing in this cycle still returns its rows
+        live_base = started_q[c] ? live_d[c] : '0;
         row_d[c] = row_q[c] + 1'b1;
         bank_d[c] = !bank_q[c];
         done_wait_d[c] = 1'b1;

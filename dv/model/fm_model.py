@@ -153,7 +153,7 @@ BUILDS = {"large": LARGE, "small": SMALL}
 # RTL does not have yet are generated with it added to the model's features.
 FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
-RELEASE_FEATURES = frozenset()
+RELEASE_FEATURES = frozenset({FEATURE_FRONT_FILTER})
 ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER})
 
 

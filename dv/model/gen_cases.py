@@ -637,7 +637,7 @@ REFUSED_LARGE = [
     ("RLS is not in this release", dict(est=EST_RLS, forget=0xF800), None),
     ("RLS with 128 states", dict(est=EST_RLS, n=7, k=1, z=1, m_log=1), None),
     ("front filter mode 3", dict(ff_mode=3), None),
-    ("per-survivor front filter", dict(ff_mode=FF_SURVIVOR, ff_taps=8), None),
+    ("per-survivor front filter with 32 states", dict(ff_mode=FF_SURVIVOR, ff_taps=8, n=5), None),
     ("shared front filter with 17 taps", dict(ff_mode=FF_SHARED, ff_taps=17), None),
     ("tail_len 17 and tb_depth 0", dict(tail_len=17, tb_depth=0), None),
     ("tail_len 16 passes, estimator 3 does not", dict(tail_len=16, est=3), None),
@@ -1461,6 +1461,20 @@ def ff_gain_hold_cfg() -> ContextConfig:
     return cfg
 
 
+def case_ff_throughput() -> Case:
+    case = Case("ff_throughput_large_1ctx", "large",
+                "throughput workload, one 16-state QPSK context with a per-survivor 16-tap filter, "
+                "300 symbols", FF_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 48)
+    cfg = ff_qpsk16(pre_len=12, slot_base=0, ff_base=0)
+    _, labels = make_labels(cfg, 300, rng)
+    case.configure({0: cfg})
+    case.send(0, half_words(2, labels, FF_PATHS, FF_TIMING, 20, rng),
+              data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
 def case_ff_gain_hold() -> Case:
     case = Case("ff_gain_hold", "large",
                 "a sampled burst of the long gain-hold run: one-tap channel at 10 dB, 8-tap "
@@ -1519,6 +1533,7 @@ CASES.update({
     "ff_saved_state": case_ff_saved_state,
     "ff_pool_refused": case_ff_pool_refused,
     "ff_gain_hold": case_ff_gain_hold,
+    "ff_throughput_large_1ctx": case_ff_throughput,
 })
 
 

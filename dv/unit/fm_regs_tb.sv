@@ -355,8 +355,7 @@ module fm_regs_tb;
     bits[5] = (1 << (nu + k)) > TableSize;
     bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
         (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks);
-    bits[7] = r.est == EstRls || r.ff_mode == FfSurvivor || r.ff_mode == FfShared
-        || r.sova_win != 0 || (nu > 0 && (1 << (nu + k)) > 32);
+    bits[7] = r.est == EstRls || r.sova_win != 0 || (nu > 0 && (1 << (nu + k)) > 32);
     return bits;
   endfunction
 
@@ -1062,8 +1061,6 @@ module fm_regs_tb;
 
     // Reason 15: features this release does not contain
     try_reason(c, WEst, 32'h2, ~32'h3, 15);
-    try_reason(c, WFf, 32'h1, ~32'h3, 15);
-    try_reason(c, WFf, 32'h2, ~32'h3, 15);
     try_reason(c, WBurst, 32'd1 << 24, ~32'h7F00_0000, 15);
     try_reason(c, WTrellis, 32'h0013_3333, 32'h0, 15);  // C 8, U 8: 64 entries
 
@@ -1122,6 +1119,55 @@ module fm_regs_tb;
     disable_ctx(a);
     enable(d, passed);
     check(passed, "enable after the owner left refused");
+    disable_ctx(d);
+  endtask
+
+  // Filter pool blocks: overlap at commit and at enable, and shared filters own no block
+  task automatic test_ff_pool();
+    int a;
+    int b;
+    int d;
+    bit passed;
+    logic [31:0] survivor_block2;
+    logic [31:0] survivor_block3;
+    where = "filter pool";
+    a = 4;
+    b = 5;
+    d = 6;
+    survivor_block2 = 32'h1 | (32'd4 << 4) | (32'd2 << 16);
+    survivor_block3 = 32'h1 | (32'd4 << 4) | (32'd3 << 16);
+
+    write_legal(a, 100);
+    reg_write(a, WFf, survivor_block2);
+    commit(a, passed);
+    check(passed, "per-survivor filter on a free block refused");
+    write_legal(b, 130);
+    reg_write(b, WFf, survivor_block2);
+    commit(b, passed);
+    check(!passed && reasons_m[b][6], "filter block of a frozen context not refused");
+    reg_write(b, WFf, 32'h2 | (32'd4 << 4) | (32'd2 << 16));
+    commit(b, passed);
+    check(passed, "shared filter refused for the base of a per-survivor block");
+    take(b);
+    reg_write(b, WFf, survivor_block3);
+    commit(b, passed);
+    check(passed, "per-survivor filter on the next block refused");
+    take(a);
+    take(b);
+
+    // Two disabled contexts on one block, then both enabled
+    write_legal(d, 160);
+    reg_write(d, WFf, survivor_block3);
+    commit(d, passed);
+    check(passed, "filter block of an idle disabled context refused");
+    take(d);
+    enable(b, passed);
+    check(passed, "first enable on the block refused");
+    enable(d, passed);
+    check(!passed && !ctx_enable[d], "second context on the same filter block enabled");
+    disable_ctx(b);
+    enable(d, passed);
+    check(passed, "enable after the block owner left refused");
     disable_ctx(d);
   endtask
 
@@ -1480,6 +1526,7 @@ module fm_regs_tb;
     test_slverr();
     test_reasons();
     test_pool();
+    test_ff_pool();
     test_freeze();
     test_events();
     test_saved();
