@@ -165,7 +165,7 @@ cycle count. The test fails below the target.
      - 18
    * - ``ff_throughput_large_1ctx``
      - large build, one 16-state QPSK context with a per-survivor 16-tap filter
-     - 7, the architecture's estimate of one step per 41 cycles less a margin, since the
+     - 7, the architecture's estimate of one step per 40 cycles less a margin, since the
        requirements give no filter figure
 
 Running a case
