@@ -154,7 +154,7 @@ BUILDS = {"large": LARGE, "small": SMALL}
 FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
 FEATURE_SOVA = "sova"
-RELEASE_FEATURES = frozenset()
+RELEASE_FEATURES = frozenset({FEATURE_FRONT_FILTER})
 ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA})
 
 
@@ -416,7 +416,8 @@ def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> 
         reasons |= REASON_POOL
     if (cfg.est == EST_RLS and FEATURE_RLS not in features) \
             or (cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and FEATURE_FRONT_FILTER not in features) \
-            or (cfg.sova_win > 0 and FEATURE_SOVA not in features) or (cfg.nu > 0 and table > TABLE_RELEASE):
+            or (cfg.sova_win > 0 and FEATURE_SOVA not in features) \
+            or (cfg.nu > 0 and table > TABLE_RELEASE):
         reasons |= REASON_RELEASE
     return reasons
 
