@@ -81,6 +81,42 @@ every legal configuration of both builds.
      - 2
      - 128
 
+Code tables
+-----------
+
+A coded context keeps its SUBSET table of C·U labels in ``fm_regs``, one RAM row per
+context holding every entry: 256 entries (1,024 bits) in the large build and 64 entries
+(256 bits) in the small build. The pending RAM and the active RAM have the same shape, so a
+take copies the whole table in one cycle, together with the known symbols and the initial
+values. A software write to SUBSET reads the pending row, merges its word and writes the
+row back. Valid flags per group of four words make words that were never written read as
+zero, because reset does not clear the RAM.
+
+``fm_sched`` reads the active row once per step, in the same cycle as the known symbol,
+and loads it with the step into a table register beside the cycle sequencer. The RAM's
+output register holds the table of the next step while the sequencer works through the
+current one, so the two form a double buffer and the table never costs an issue cycle.
+
+An issue cycle does not carry the whole table. The entries of a source s are
+c·U .. c·U + U - 1 with c = s mod C, and since U divides 16 they all lie in one code row
+of 16 entries, the row (c·U) >> 4. In the sequencer stage each source position selects
+its code row from the table register (16 rows in the large build, 4 in the small). The
+row is registered with the source state and placed in the source's column, and the issue
+bus carries it as ``code_row``, 16 labels for each of the 8 columns (512 bits, in place of
+the 32-entry ``code_table``). ``fm_branch`` then takes entry (c·U + x) mod 16 of its
+column's row for each lane, in the stage after issue, and delays the per-lane subset
+labels to StFwd instead of the table.
+
+For example, a 64-state 8-PSK code with U = 4 runs two butterflies per cycle. Cycle 0
+holds sources 0, 16, 32, 48, 5, 21, 37 and 53, whose code states are the states
+themselves. Source 37 needs entries 148 .. 151, which sit in code row 9 at offsets 4 .. 7.
+
+Nothing else changes: the step geometry, the step lengths, the pick-to-issue latency and
+the recursion loop are those of an uncoded context, so every configuration keeps its
+throughput. The cost is the wider table RAMs (64 × 1,024 bits twice in the large build),
+the 1,024-bit table register with eight 16-way row selects in the scheduler, and a wider
+issue register.
+
 Pipeline contract
 -----------------
 
@@ -181,4 +217,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 64 contexts × 32 pairs
    * - pending configuration and tables
      - ``fm_regs``
-     - per context
+     - per context, SUBSET as one row of 1,024 bits
+   * - active tables
+     - ``fm_regs``
+     - per context, SUBSET as one row of 1,024 bits

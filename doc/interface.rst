@@ -613,7 +613,8 @@ effect.
    * - 0x100 .. 0x17C
      - SUBSET
      - pending
-     - entries c·U + x, eight 4-bit subset labels per word as for KNOWN
+     - entries c·U + x, eight 4-bit subset labels per word as for KNOWN. The small build
+       has entries 0 .. 63 (0x100 .. 0x11C), and the rest of its window is unused
    * - 0x200
      - BURSTS
      - RO
@@ -762,10 +763,8 @@ Features
      - this release
    * - uncoded DFSE and RSSE, LMS estimator, per-survivor phase
      - contained
-   * - coded contexts (ν > 0) with C·U up to 32
-     - contained, because each step carries 32 table entries
-   * - coded contexts with C·U above 32
-     - refused with reason 15
+   * - coded contexts (ν > 0) with C·U up to the build's table size
+     - contained
    * - RLS estimator
      - refused with reason 15
    * - front filter modes 1 and 2
