@@ -2,9 +2,10 @@
 //
 // Every lane takes one candidate (source column c, branch label x_base + j, parallel index p)
 // of an issue cycle, forms its error against the forward bus of column c and the squared
-// distance, and a compare tree keeps the best candidate of each subset. The issue fields are
-// delayed so that the lane labels are ready when the forward bus arrives at StFwd, and the
-// results leave at StBm indexed by c * 2^xc + j.
+// distance, and a compare tree keeps the best candidate of each subset. Each lane's subset label
+// is taken from its column's code row right after issue, and it travels with the other issue
+// fields so that the lane labels are ready when the forward bus arrives at StFwd. The results
+// leave at StBm indexed by c * 2^xc + j.
 module fm_branch
   import fm_pkg::*;
 #(
@@ -27,7 +28,8 @@ module fm_branch
   localparam int unsigned EarlyW = $clog2(EarlyLevels + 1);
   localparam int unsigned LateW = (LateLevels > 0) ? $clog2(LateLevels + 1) : 1;
   localparam int unsigned ControlDelay = StFwd - 1;
-  localparam int unsigned TableW = $clog2(TableAll);
+  localparam int unsigned TableEntries = fm_table_entries(CFG);
+  localparam int unsigned XcLogMax = 4;
   localparam int unsigned SumW = 29;
   localparam int unsigned ErrorShift = 11;
   localparam int unsigned SquareW = 2 * YW;
@@ -44,20 +46,18 @@ module fm_branch
   } factor_t;
 
   typedef struct packed {
-    fm_step_e                        step;
-    logic [LabelW-1:0]               known;
-    logic [LabelW-1:0]               x_base;
-    logic [2:0]                      m_log;
-    logic [3:0]                      nu;
-    logic [2:0]                      k;
-    logic [2:0]                      z;
-    logic [3:0]                      bm_shift;
-    logic [2:0]                      g_log;
-    logic [2:0]                      xc_log;
-    logic [2:0]                      p_log;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    logic [GMaxAll-1:0]              src_valid;
-    logic [GMaxAll-1:0][StateW-1:0]  src_state;
+    fm_step_e                     step;
+    logic [LabelW-1:0]            known;
+    logic [LabelW-1:0]            x_base;
+    logic [2:0]                   m_log;
+    logic [3:0]                   nu;
+    logic [2:0]                   z;
+    logic [3:0]                   bm_shift;
+    logic [2:0]                   g_log;
+    logic [2:0]                   xc_log;
+    logic [2:0]                   p_log;
+    logic [Lanes-1:0][LabelW-1:0] subset;
+    logic [GMaxAll-1:0]           src_valid;
   } control_t;
 
   typedef struct packed {
@@ -135,6 +135,33 @@ module fm_branch
     return result;
   endfunction
 
+  // Subset label lookup
+  // A column's entries start at (c*U + x_base) mod 16 in its code row and never wrap. For each
+  // pair of p_log and xc_log a lane reads one fixed entry, which keeps the lookup a small AND-OR.
+  fm_code_row_t [Columns-1:0] column_entries;
+  logic [Lanes-1:0][LabelW-1:0] lane_subset;
+
+  always_comb begin
+    for (int unsigned column = 0; column < Columns; column++) begin
+      logic [StateW-1:0] code_state;
+      logic [3:0] offset;
+      code_state = issue.src[column].state & ((StateW'(1) << issue.cfg.nu) - StateW'(1));
+      offset = 4'(code_state << issue.cfg.k) | issue.x_base;
+      column_entries[column] = issue.code_row[column] >> (LabelW * offset);
+    end
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_subset[lane] = '0;
+      for (int unsigned p_log = 0; p_log <= PLogMax; p_log++) begin
+        for (int unsigned xc_log = 0; xc_log <= XcLogMax; xc_log++) begin
+          if (p_log + xc_log <= LanesLog && (lane >> (p_log + xc_log)) < Columns &&
+              issue.geom.p_log == 3'(p_log) && issue.geom.xc_log == 3'(xc_log)) begin
+            lane_subset[lane] = column_entries[lane>>(p_log+xc_log)][(lane>>p_log)&((1<<xc_log)-1)];
+          end
+        end
+      end
+    end
+  end
+
   // Issue fields delayed to one stage ahead of the forward bus
   control_t control_in;
   control_t control_q[ControlDelay];
@@ -147,17 +174,15 @@ module fm_branch
     control_in.x_base = issue.x_base;
     control_in.m_log = issue.cfg.m_log;
     control_in.nu = issue.cfg.nu;
-    control_in.k = issue.cfg.k;
     control_in.z = issue.cfg.z;
     control_in.bm_shift = issue.cfg.bm_shift;
     control_in.g_log = issue.geom.g_log;
     control_in.xc_log = issue.geom.xc_log;
     control_in.p_log = issue.geom.p_log;
-    control_in.code_table = issue.code_table;
     for (int unsigned column = 0; column < Columns; column++) begin
       control_in.src_valid[column] = issue.src[column].valid;
-      control_in.src_state[column] = issue.src[column].state;
     end
+    control_in.subset = lane_subset;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,8 +215,6 @@ module fm_branch
       logic [7:0] column;
       logic present;
       logic [LabelW-1:0] x;
-      logic [StateW-1:0] code_state;
-      logic [TableW-1:0] code_index;
       logic [LabelW-1:0] subset;
       logic [LabelW-1:0] label;
       logic rule;
@@ -204,9 +227,7 @@ module fm_branch
           control.src_valid[column[ColW-1:0]];
       x = control.x_base + j;
 
-      code_state = control.src_state[column[ColW-1:0]] & ((StateW'(1) << control.nu) - StateW'(1));
-      code_index = TableW'((code_state << control.k) | StateW'(x));
-      subset = (control.nu == '0) ? x : control.code_table[code_index];
+      subset = (control.nu == '0) ? x : control.subset[lane];
       label = subset | LabelW'(p << control.z);
 
       case (control.step)
@@ -393,7 +414,7 @@ module fm_branch
   a_code_index :
   assert property (@(posedge clk) disable iff (!sva_armed)
       issue.valid && issue.step != StepFinal && issue.cfg.nu != 0 |->
-      (32'(1) << (issue.cfg.nu + 4'(issue.cfg.k))) <= TableAll);
+      (32'(1) << (issue.cfg.nu + 4'(issue.cfg.k))) <= TableEntries);
 
   a_x_range :
   assert property (@(posedge clk) disable iff (!sva_armed)

@@ -82,7 +82,9 @@ package fm_pkg;
   localparam int unsigned GainW = 16;
   localparam int unsigned LlrW = 6;
   localparam int unsigned BlockLen = 32;  // traceback block B
-  localparam int unsigned TableAll = 32;  // code table entries carried per step
+  localparam int unsigned TableAll = 256;  // code table entries of the large build
+  localparam int unsigned CodeRowLen = 16;  // table entries per code row
+  localparam int unsigned CodeRowsAll = TableAll / CodeRowLen;
   localparam int unsigned TailW = 28;  // seven labels, newest in the low nibble
   localparam int unsigned RingRowW = 7;
   localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
@@ -116,6 +118,10 @@ package fm_pkg;
   } fm_point_t;
 
   typedef fm_tap_t [TapsAll-1:0] fm_taps_t;
+
+  // Code table, entry c*U + x, and one row of 16 entries of it
+  typedef logic [TableAll-1:0][LabelW-1:0] fm_table_t;
+  typedef logic [CodeRowLen-1:0][LabelW-1:0] fm_code_row_t;
 
   // Step types
   typedef enum logic [2:0] {
@@ -198,24 +204,24 @@ package fm_pkg;
 
   // Issue bus, one issue cycle
   typedef struct packed {
-    logic                            valid;
-    logic [CtxW-1:0]                 ctx;
-    fm_step_e                        step;
-    logic                            step_first;
-    logic                            step_last;
-    logic                            grp_first;
-    logic                            grp_last;
-    logic [CycleW-1:0]               cycle;
-    logic                            bank;        // bank read by this step
-    logic [RingRowW-1:0]             ring_row;    // decision ring row of the step
-    fm_ctx_cfg_t                     cfg;
-    fm_geom_t                        geom;
+    logic                       valid;
+    logic [CtxW-1:0]            ctx;
+    fm_step_e                   step;
+    logic                       step_first;
+    logic                       step_last;
+    logic                       grp_first;
+    logic                       grp_last;
+    logic [CycleW-1:0]          cycle;
+    logic                       bank;        // bank read by this step
+    logic [RingRowW-1:0]        ring_row;    // decision ring row of the step
+    fm_ctx_cfg_t                cfg;
+    fm_geom_t                   geom;
     fm_sample_t sample;
-    logic [LabelW-1:0]               known;       // TRAIN symbol or TAIL label
-    logic [LabelW-1:0]               x_base;      // first branch label of the cycle
-    logic [TableAll-1:0][LabelW-1:0] code_table;  // SUBSET entries c*U + x
-    fm_init_t                        init;
-    fm_src_t [GMaxAll-1:0]           src;         // indexed by column
+    logic [LabelW-1:0]          known;       // TRAIN symbol or TAIL label
+    logic [LabelW-1:0]          x_base;      // first branch label of the cycle
+    fm_code_row_t [GMaxAll-1:0] code_row;    // code row of each column's source
+    fm_init_t                   init;
+    fm_src_t [GMaxAll-1:0]      src;         // indexed by column
   } fm_issue_t;
 
   // Source tails from the survivor memory, per column
@@ -362,6 +368,21 @@ package fm_pkg;
   localparam logic [9:0] CtxSubset = 10'h100;  // 256 entries, 8 per word
   localparam logic [9:0] CtxStats = 10'h200;
   localparam logic [9:0] CtxSaved = 10'h280;
+
+  // Code table entries of a build
+  function automatic int unsigned fm_table_entries(input fm_cfg_t cfg);
+    int unsigned entries;
+    entries = 4 * int'(cfg.states);
+    return (entries < TableAll) ? entries : TableAll;
+  endfunction
+
+  // Code row holding every entry of a source, since U divides the row length
+  function automatic logic [3:0] fm_code_row_index(input logic [StateW-1:0] state,
+                                                   input logic [3:0] nu, input logic [2:0] k);
+    logic [StateW+3:0] first;
+    first = {4'd0, state & ((StateW'(1) << nu) - StateW'(1))} << k;
+    return 4'(first >> 4);
+  endfunction
 
   // Constellation point of a symbol label, Ungerboeck set-partition labels
   function automatic fm_point_t fm_point(input logic [2:0] m_log, input logic [LabelW-1:0] label);

@@ -85,19 +85,17 @@ module fm_regs
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned HiW = RowW + 1;
   localparam int unsigned ReasonW = 8;
-  localparam int unsigned NLogMax = $clog2(CFG.states);
-  localparam int unsigned TableEntries = (NLogMax + 2 < 8) ? 1 << (NLogMax + 2) : 256;
+  localparam int unsigned TableEntries = fm_table_entries(CFG);
 
   // Pending rows
   localparam int unsigned RecordWords = 10;
   localparam int unsigned KnownWords = 10;
-  localparam int unsigned RowWords = 4;
   localparam int unsigned SubsetWords = TableEntries / 8;
 
   typedef logic [RecordWords-1:0][31:0] record_row_t;
   typedef logic [TapsAll-1:0][31:0] taps_row_t;
   typedef logic [KnownWords-1:0][31:0] known_row_t;
-  typedef logic [RowWords-1:0][31:0] subset_row_t;
+  typedef logic [SubsetWords-1:0][31:0] subset_row_t;
 
   // Word offsets inside a context block
   localparam logic [7:0] WordCtrl = 8'(CtxCtrl >> 2);

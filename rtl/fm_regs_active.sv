@@ -1,25 +1,26 @@
 // Active tables and saved state of the register block
 //
-// A take writes a context's known symbols, code table and initial values into their active
-// RAMs in one cycle. Burst control reads each of them with one cycle of latency. The saved
-// state written at FINAL replaces the initial values when the active record asks for it,
-// and software reads it back through the port left free by burst control.
+// A take writes a context's known symbols, whole code table and initial values into their
+// active RAMs in one cycle. Burst control reads each of them with one cycle of latency. The
+// saved state written at FINAL replaces the initial values when the active record asks for
+// it, and software reads it back through the port left free by burst control.
 module fm_regs_active
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned CW = $clog2(CFG.contexts),
-    localparam int unsigned KnownWords = 10
+    localparam int unsigned KnownWords = 10,
+    localparam int unsigned TableEntries = fm_table_entries(CFG)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Copy of a taken context
-    input logic                                  take_copy,
-    input logic     [        CW-1:0]             take_ctx,
-    input logic     [KnownWords-1:0][      31:0] take_known,
-    input logic     [  TableAll-1:0][LabelW-1:0] take_table,
-    input fm_init_t                              take_init,
+    input logic                                    take_copy,
+    input logic     [          CW-1:0]             take_ctx,
+    input logic     [  KnownWords-1:0][      31:0] take_known,
+    input logic     [TableEntries-1:0][LabelW-1:0] take_table,
+    input fm_init_t                                take_init,
 
     // Reads by burst control
     input  logic                                    known_rd_en,
@@ -48,9 +49,10 @@ module fm_regs_active
   localparam int unsigned KnownEntries = 80;
 
   typedef logic [KnownWords-1:0][7:0][LabelW-1:0] known_row_t;
-  typedef logic [TableAll-1:0][LabelW-1:0] table_row_t;
+  typedef logic [TableEntries-1:0][LabelW-1:0] table_row_t;
 
   known_row_t known_row;
+  table_row_t table_row;
   logic [6:0] known_index_q;
   fm_init_t active_init;
   logic init_saved_q;
@@ -75,7 +77,7 @@ module fm_regs_active
       .clk    (clk),
       .rd_en  (table_rd_en),
       .rd_addr(table_rd_ctx),
-      .rd_data(table_rd_data),
+      .rd_data(table_row),
       .wr_en  (take_copy),
       .wr_addr(take_ctx),
       .wr_data(take_table)
@@ -123,6 +125,11 @@ module fm_regs_active
   assign known_rd_label = (32'(known_index_q) < KnownEntries)
       ? known_row[known_index_q[6:3]][known_index_q[2:0]] : '0;
   assign init_rd_data = init_saved_q ? saved_data : active_init;
+
+  always_comb begin
+    table_rd_data = '0;
+    table_rd_data[TableEntries-1:0] = table_row;
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -51,8 +51,8 @@ module fm_regs_check
   localparam int unsigned PoolRows = int'(CFG.slots) / int'(CFG.g_max);
   localparam int unsigned MLogMax = $clog2(CFG.m_max);
   localparam int unsigned NLogMax = $clog2(CFG.states);
-  localparam int unsigned TableLog = (NLogMax + 2 < 8) ? NLogMax + 2 : 8;
-  localparam int unsigned ReleaseTableLog = $clog2(TableAll);
+  localparam int unsigned TableLog = $clog2(fm_table_entries(CFG));
+  localparam int unsigned ReleaseTableLog = 5;
   localparam int unsigned SpanW = 17;
 
   // Reason bits, STATUS bit 8 upwards

@@ -1,10 +1,10 @@
 // Pending configuration store of the register block
 //
 // Each context has one row in each of four RAMs: the record registers, the initial taps, the
-// known symbols and the code table (several rows of four words). A take reads all four rows
-// of a context in one cycle, the check engine reads the record row, and software accesses
-// read a row and write it back with one word merged. Rows never written since reset read as
-// zero through per-row valid flags, because reset does not clear the RAMs.
+// known symbols and the whole code table. A take reads all four rows of a context in one cycle,
+// the check engine reads the record row, and software accesses read a row and write it back
+// with one word merged. Words never written since reset read as zero through valid flags per
+// row (per group of four words for the code table), because reset does not clear the RAMs.
 module fm_regs_pending
   import fm_pkg::*;
 #(
@@ -12,7 +12,7 @@ module fm_regs_pending
     localparam int unsigned CW = $clog2(CFG.contexts),
     localparam int unsigned RecordWords = 10,
     localparam int unsigned KnownWords = 10,
-    localparam int unsigned RowWords = 4
+    localparam int unsigned SubsetWords = fm_table_entries(CFG) / 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,14 +41,14 @@ module fm_regs_pending
     output logic [RecordWords-1:0][31:0] record_row,
     output logic [    TapsAll-1:0][31:0] taps_row,
     output logic [ KnownWords-1:0][31:0] known_row,
-    output logic [   RowWords-1:0][31:0] subset_row
+    output logic [SubsetWords-1:0][31:0] subset_row
 );
 
   localparam int unsigned Contexts = int'(CFG.contexts);
-  localparam int unsigned NLogMax = $clog2(CFG.states);
-  localparam int unsigned TableEntries = (NLogMax + 2 < 8) ? 1 << (NLogMax + 2) : 256;
-  localparam int unsigned SubsetRows = TableEntries / 8 / RowWords;
-  localparam int unsigned SubsetRowW = $clog2(SubsetRows);
+  localparam int unsigned ChunkLog = 2;
+  localparam int unsigned Chunks = SubsetWords >> ChunkLog;
+  localparam int unsigned SubsetW = $clog2(SubsetWords);
+  localparam int unsigned WordW = (SubsetW > 4) ? SubsetW : 4;
 
   // Word groups
   localparam logic [1:0] GroupRecord = 2'd0;
@@ -59,7 +59,7 @@ module fm_regs_pending
   typedef logic [RecordWords-1:0][31:0] record_row_t;
   typedef logic [TapsAll-1:0][31:0] taps_row_t;
   typedef logic [KnownWords-1:0][31:0] known_row_t;
-  typedef logic [RowWords-1:0][31:0] subset_row_t;
+  typedef logic [SubsetWords-1:0][31:0] subset_row_t;
 
   // Bits kept by each record register
   function automatic logic [31:0] record_mask(logic [3:0] index);
@@ -81,26 +81,24 @@ module fm_regs_pending
   logic [Contexts-1:0] record_valid_q;
   logic [Contexts-1:0] taps_valid_q;
   logic [Contexts-1:0] known_valid_q;
-  logic [Contexts*SubsetRows-1:0] subset_valid_q;
+  logic [Contexts-1:0][Chunks-1:0] subset_valid_q;
 
   logic rd_record;
   logic rd_taps;
   logic rd_known;
   logic rd_subset;
   logic [CW-1:0] rd_ctx;
-  logic [SubsetRowW-1:0] rd_row;
   logic record_valid_rd_q;
   logic taps_valid_rd_q;
   logic known_valid_rd_q;
-  logic subset_valid_rd_q;
+  logic [Chunks-1:0] subset_valid_rd_q;
   record_row_t record_raw;
   taps_row_t taps_raw;
   known_row_t known_raw;
   subset_row_t subset_raw;
 
   logic [1:0] group_q;
-  logic [3:0] word_q;
-  logic [SubsetRowW-1:0] row_q;
+  logic [WordW-1:0] word_q;
   logic [31:0] byte_mask;
   logic [31:0] word_mask;
   logic [31:0] merged;
@@ -123,13 +121,11 @@ module fm_regs_pending
     rd_known = take_read;
     rd_subset = take_read;
     rd_ctx = take_read ? take_ctx : record_rd_grant ? record_rd_ctx : core_ctx;
-    rd_row = '0;
     if (core_grant) begin
       rd_record = core_group == GroupRecord;
-      rd_taps = core_group == GroupTaps;
-      rd_known = core_group == GroupKnown;
+      rd_taps   = core_group == GroupTaps;
+      rd_known  = core_group == GroupKnown;
       rd_subset = core_group == GroupSubset;
-      rd_row = SubsetRowW'(core_word >> 2);
     end
   end
 
@@ -138,18 +134,21 @@ module fm_regs_pending
     record_valid_rd_q <= record_valid_q[rd_ctx];
     taps_valid_rd_q   <= taps_valid_q[rd_ctx];
     known_valid_rd_q  <= known_valid_q[rd_ctx];
-    subset_valid_rd_q <= subset_valid_q[{rd_ctx, rd_row}];
+    subset_valid_rd_q <= subset_valid_q[rd_ctx];
     if (core_grant) begin
       group_q <= core_group;
-      word_q  <= core_word[3:0];
-      row_q   <= SubsetRowW'(core_word >> 2);
+      word_q  <= WordW'(core_word);
     end
   end
 
   assign record_row = record_valid_rd_q ? record_raw : '0;
   assign taps_row   = taps_valid_rd_q ? taps_raw : '0;
   assign known_row  = known_valid_rd_q ? known_raw : '0;
-  assign subset_row = subset_valid_rd_q ? subset_raw : '0;
+  always_comb begin
+    for (int unsigned word = 0; word < SubsetWords; word++) begin
+      subset_row[word] = subset_valid_rd_q[word>>ChunkLog] ? subset_raw[word] : '0;
+    end
+  end
 
   fm_ram_1r1w #(
       .Depth (Contexts),
@@ -191,15 +190,15 @@ module fm_regs_pending
   );
 
   fm_ram_1r1w #(
-      .Depth (Contexts * SubsetRows),
+      .Depth (Contexts),
       .data_t(subset_row_t)
   ) u_subset (
       .clk    (clk),
       .rd_en  (rd_subset),
-      .rd_addr({rd_ctx, rd_row}),
+      .rd_addr(rd_ctx),
       .rd_data(subset_raw),
       .wr_en  (subset_wr),
-      .wr_addr({core_ctx, row_q}),
+      .wr_addr(core_ctx),
       .wr_data(subset_wr_row)
   );
 
@@ -223,7 +222,7 @@ module fm_regs_pending
         word_mask  = '1;
       end
       default: begin
-        core_rdata = subset_row[word_q[1:0]];
+        core_rdata = subset_row[word_q[SubsetW-1:0]];
         word_mask  = '1;
       end
     endcase
@@ -238,7 +237,7 @@ module fm_regs_pending
     known_wr_row = known_row;
     known_wr_row[word_q[3:0]] = merged;
     subset_wr_row = subset_row;
-    subset_wr_row[word_q[1:0]] = merged;
+    subset_wr_row[word_q[SubsetW-1:0]] = merged;
     record_wr = core_write && group_q == GroupRecord;
     taps_wr = core_write && group_q == GroupTaps;
     known_wr = core_write && group_q == GroupKnown;
@@ -265,12 +264,12 @@ module fm_regs_pending
       end
     end
 
-    for (genvar r = 0; r < SubsetRows; r++) begin : g_row
+    for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          subset_valid_q[c*SubsetRows+r] <= 1'b0;
-        end else if (subset_wr && core_ctx == CW'(c) && row_q == SubsetRowW'(r)) begin
-          subset_valid_q[c*SubsetRows+r] <= 1'b1;
+          subset_valid_q[c][chunk] <= 1'b0;
+        end else if (subset_wr && core_ctx == CW'(c) && 32'(word_q >> ChunkLog) == chunk) begin
+          subset_valid_q[c][chunk] <= 1'b1;
         end
       end
     end
@@ -310,7 +309,7 @@ module fm_regs_pending
     core_req |-> (core_group == GroupRecord && 32'(core_word) < RecordWords)
         || (core_group == GroupTaps && 32'(core_word) < TapsAll)
         || (core_group == GroupKnown && 32'(core_word) < KnownWords)
-        || (core_group == GroupSubset && 32'(core_word) < SubsetRows * RowWords));
+        || (core_group == GroupSubset && 32'(core_word) < SubsetWords));
 `endif
 
 endmodule

@@ -69,18 +69,19 @@ module fm_sched
   localparam logic [LenW-1:0] PipeLead = LenW'(3);  // arbitration to first sequencer cycle
   localparam logic [LenW-1:0] IssueLead = LenW'(4);  // arbitration to issue, less one
   localparam logic [LenW-1:0] WriteGap = LenW'(StWrite);
+  localparam int unsigned TableRows = fm_table_entries(CFG) / CodeRowLen;
+  localparam int unsigned TableRowW = $clog2(TableRows);
 
   typedef struct packed {
-    logic [CtxIdW-1:0]               ctx;
-    fm_step_e                        step;
-    logic                            bank;
-    logic [RingRowW-1:0]             ring_row;
-    fm_ctx_cfg_t                     cfg;
-    fm_geom_t                        geom;
+    logic [CtxIdW-1:0]   ctx;
+    fm_step_e            step;
+    logic                bank;
+    logic [RingRowW-1:0] ring_row;
+    fm_ctx_cfg_t         cfg;
+    fm_geom_t            geom;
     fm_sample_t sample;
-    logic [LabelW-1:0]               known;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    fm_init_t                        init;
+    logic [LabelW-1:0]   known;
+    fm_init_t            init;
   } step_t;
 
   // Geometry of each context, refreshed after every take
@@ -293,7 +294,6 @@ module fm_sched
     d_step.geom = fm_geometry(d_cfg_q, LanesLog, GMaxLog);
     d_step.sample = symbol_step ? pop_sample : '0;
     d_step.known = d_known_en_q ? known_rd_label : '0;
-    d_step.code_table = table_rd_data;
     d_step.init = d_step_q == StepInit ? init_rd_data : '0;
   end
 
@@ -306,6 +306,7 @@ module fm_sched
   logic [LenW-1:0] seq_cycle_q;
   logic [LenW-1:0] seq_last_q;
   step_t seq_step_q;
+  fm_code_row_t [TableRows-1:0] seq_table_q;
   logic [StateW-1:0] seq_final_state_q;
   logic seq_at_last;
 
@@ -330,6 +331,7 @@ module fm_sched
   always_ff @(posedge clk) begin
     if (d_valid_q) begin
       seq_step_q <= d_step;
+      seq_table_q <= table_rd_data[TableRows*CodeRowLen-1:0];
       seq_final_state_q <= d_final_state_q;
     end
   end
@@ -347,11 +349,13 @@ module fm_sched
   logic [GMaxAll-1:0][StateW-1:0] s1_state_q;
   logic [GMaxAll-1:0][ColW-1:0] s1_col_q;
   logic [GMaxAll-1:0][RowW-1:0] s1_row_q;
+  fm_code_row_t [GMaxAll-1:0] s1_code_row_q;
 
   logic [GMaxAll-1:0] pos_valid;
   logic [GMaxAll-1:0][StateW-1:0] pos_state;
   logic [GMaxAll-1:0][ColW-1:0] pos_col;
   logic [GMaxAll-1:0][RowW-1:0] pos_row;
+  fm_code_row_t [GMaxAll-1:0] pos_code_row;
   logic [LenW-1:0] grp_mask;
   logic [LenW-1:0] rep_mask;
 
@@ -366,6 +370,7 @@ module fm_sched
     pos_state = '0;
     pos_col = '0;
     pos_row = '0;
+    pos_code_row = '0;
     for (int pos = 0; pos < GMax; pos++) begin
       if (seq_step_q.step == StepFinal) begin
         pos_valid[pos] = pos == 0;
@@ -376,6 +381,7 @@ module fm_sched
       end
       pos_col[pos] = fm_column(pos_state[pos], cfg.n, cfg.k, geom.g_log);
       pos_row[pos] = fm_row(pos_state[pos], cfg.slot_base, geom.g_log);
+      pos_code_row[pos] = seq_table_q[TableRowW'(fm_code_row_index(pos_state[pos], cfg.nu, cfg.k))];
     end
   end
 
@@ -400,6 +406,12 @@ module fm_sched
     s1_state_q <= pos_state;
     s1_col_q <= pos_col;
     s1_row_q <= pos_row;
+    s1_code_row_q <= pos_code_row;
+  end
+
+  if (TableRows * CodeRowLen < TableAll) begin : g_table_unused
+    logic unused_rows;
+    assign unused_rows = ^table_rd_data[TableAll-1:TableRows*CodeRowLen];
   end
 
   // Issue register, sources placed in their columns
@@ -425,7 +437,6 @@ module fm_sched
     issue_d.sample = s1_step_q.sample;
     issue_d.known = s1_step_q.known;
     issue_d.x_base = s1_x_base_q;
-    issue_d.code_table = s1_step_q.code_table;
     issue_d.init = s1_step_q.init;
     for (int col = 0; col < GMax; col++) begin
       for (int pos = 0; pos < GMax; pos++) begin
@@ -434,6 +445,7 @@ module fm_sched
           issue_d.src[col].valid = 1'b1;
           issue_d.src[col].state = s1_state_q[pos];
           issue_d.src[col].row = s1_row_q[pos];
+          issue_d.code_row[col] = s1_code_row_q[pos];
         end
       end
     end

@@ -67,6 +67,7 @@ module fm_branch_tb;
 
   // Issue cycles waiting for their forward bus and results
   fm_issue_t issue_line[Depth];
+  fm_table_t table_line[Depth];
   bit issue_live[Depth];
   fm_fwd_t [GMaxAll-1:0] fwd_line[Depth];
 
@@ -87,14 +88,13 @@ module fm_branch_tb;
   endfunction
 
   // Second allowed metric of a subset
-  function automatic int unsigned second_allowed(fm_issue_t cycle, fm_fwd_t source,
-                                                 int unsigned state, int unsigned x);
+  function automatic int unsigned second_allowed(
+      fm_issue_t cycle, fm_table_t code_table, fm_fwd_t source, int unsigned state, int unsigned x);
     int unsigned values[$];
     int unsigned parallel;
     int unsigned subset;
     parallel = 1 << cycle.geom.p_log;
-    subset = (cycle.cfg.nu == 0) ? x :
-        cycle.code_table[((state & ((1 << cycle.cfg.nu) - 1)) << cycle.cfg.k) | x];
+    subset   = (cycle.cfg.nu == 0) ? x : code_table[((state&((1<<cycle.cfg.nu)-1))<<cycle.cfg.k)|x];
     for (int unsigned p = 0; p < parallel; p++) begin
       int unsigned label;
       fm_point_t point;
@@ -126,8 +126,8 @@ module fm_branch_tb;
   endfunction
 
   // Reference result of one source and branch label
-  function automatic fm_bm_t expected_result(fm_issue_t cycle, fm_fwd_t source, int unsigned state,
-                                             int unsigned x);
+  function automatic fm_bm_t expected_result(fm_issue_t cycle, fm_table_t code_table,
+                                             fm_fwd_t source, int unsigned state, int unsigned x);
     int unsigned parallel;
     int unsigned subset;
     fm_bm_t best;
@@ -136,7 +136,7 @@ module fm_branch_tb;
     if (cycle.cfg.nu == 0) begin
       subset = x;
     end else begin
-      subset = cycle.code_table[((state&((1<<cycle.cfg.nu)-1))<<cycle.cfg.k)|x];
+      subset = code_table[((state&((1<<cycle.cfg.nu)-1))<<cycle.cfg.k)|x];
     end
     best = '0;
     have = 0;
@@ -176,7 +176,7 @@ module fm_branch_tb;
         have = 1;
       end
     end
-    best.bm2 = BmW'(second_allowed(cycle, source, state, x));
+    best.bm2 = BmW'(second_allowed(cycle, code_table, source, state, x));
     return best;
   endfunction
 
@@ -205,7 +205,8 @@ module fm_branch_tb;
     return value;
   endfunction
 
-  function automatic fm_issue_t make_issue();
+  // The issue bus carries, for each column, the 16 entries from (c*U) & ~15 of the table
+  function automatic fm_issue_t make_issue(output fm_table_t code_table);
     fm_issue_t value;
     shape_t shape;
     fm_ctx_cfg_t cfg;
@@ -230,11 +231,17 @@ module fm_branch_tb;
         LabelW'($urandom % (1 << shape.k));
     value.x_base = (geom.r_log > 0) ? LabelW'(($urandom % (1 << geom.r_log)) << geom.xc_log) : '0;
     for (int unsigned entry = 0; entry < TableAll; entry++) begin
-      value.code_table[entry] = LabelW'($urandom % (1 << shape.z));
+      code_table[entry] = LabelW'($urandom % (1 << shape.z));
     end
     for (int unsigned column = 0; column < GMaxAll; column++) begin
+      int unsigned first;
       value.src[column].valid = (column < (1 << geom.g_log)) && ($urandom % 8 != 0);
       value.src[column].state = StateW'($urandom % (1 << shape.n));
+      first = (int'(value.src[column].state) % (1 << shape.nu)) * (1 << shape.k);
+      first = first - first % CodeRowLen;
+      for (int unsigned entry = 0; entry < CodeRowLen; entry++) begin
+        value.code_row[column][entry] = code_table[first+entry];
+      end
     end
     return value;
   endfunction
@@ -279,8 +286,13 @@ module fm_branch_tb;
             expect_equal(bm[index].allowed, 0, {where, " allowed without a source"});
             continue;
           end
-          expected = expected_result(cycle, fwd_line[(slot+StFwd)%Depth][column],
-                                     cycle.src[column].state, cycle.x_base + j);
+          expected = expected_result(
+            cycle,
+            table_line[slot],
+            fwd_line[(slot+StFwd)%Depth][column],
+            cycle.src[column].state,
+            cycle.x_base + j
+          );
           if (expected.allowed) allowed_count++;
           expect_equal(bm[index].allowed, expected.allowed, {where, " allowed"});
           expect_equal(bm[index].bm, expected.bm, {where, " bm"});
@@ -317,6 +329,10 @@ module fm_branch_tb;
     shapes.push_back('{m_log: 3, n: 3, k: 3, z: 3, nu: 0});
     shapes.push_back('{m_log: 3, n: 4, k: 1, z: 1, nu: 0});
     shapes.push_back('{m_log: 1, n: 4, k: 1, z: 1, nu: 0});
+    shapes.push_back('{m_log: 3, n: 4, k: 2, z: 3, nu: 4});
+    shapes.push_back('{m_log: 3, n: 4, k: 2, z: 2, nu: 4});
+    shapes.push_back('{m_log: 3, n: 4, k: 1, z: 1, nu: 4});
+    shapes.push_back('{m_log: 2, n: 4, k: 2, z: 2, nu: 3});
 `else
     shapes.push_back('{m_log: 2, n: 6, k: 2, z: 2, nu: 0});
     shapes.push_back('{m_log: 3, n: 2, k: 1, z: 2, nu: 2});
@@ -325,6 +341,12 @@ module fm_branch_tb;
     shapes.push_back('{m_log: 4, n: 2, k: 2, z: 0, nu: 1});
     shapes.push_back('{m_log: 4, n: 3, k: 1, z: 2, nu: 2});
     shapes.push_back('{m_log: 1, n: 8, k: 1, z: 1, nu: 0});
+    shapes.push_back('{m_log: 3, n: 6, k: 2, z: 3, nu: 6});
+    shapes.push_back('{m_log: 4, n: 6, k: 2, z: 2, nu: 6});
+    shapes.push_back('{m_log: 4, n: 8, k: 4, z: 4, nu: 4});
+    shapes.push_back('{m_log: 3, n: 8, k: 2, z: 3, nu: 6});
+    shapes.push_back('{m_log: 2, n: 7, k: 1, z: 1, nu: 7});
+    shapes.push_back('{m_log: 3, n: 5, k: 3, z: 3, nu: 5});
 `endif
     issue = random_issue();
     issue.valid = 1'b0;
@@ -337,9 +359,11 @@ module fm_branch_tb;
     rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
       fm_issue_t value;
-      value = make_issue();
+      fm_table_t code_table;
+      value = make_issue(code_table);
       issue = value;
       issue_line[now%Depth] = value;
+      table_line[now%Depth] = code_table;
       issue_live[now%Depth] = value.valid && value.step != StepFinal && value.step != StepInit;
       fwd = make_fwd();
       fwd_line[now%Depth] = fwd;

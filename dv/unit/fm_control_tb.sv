@@ -357,6 +357,8 @@ module fm_control_tb;
               int'(issue.src[col].row) == int'(cfg.slot_base) +
                 (int'(issue.src[col].state) >> geo.g),
               "source row");
+          check(issue.code_row[col] == expected_code_row(c, cfg, int'(issue.src[col].state)),
+                $sformatf("code row of state %0d", issue.src[col].state));
           if (issue.step != StepFinal) begin
             state_seen[c][int'(issue.src[col].state)]++;
           end else begin
@@ -378,7 +380,6 @@ module fm_control_tb;
         check(issue.grp_first == (q % (1 << geo.grp) == 0), "grp_first");
         check(issue.grp_last == (q % (1 << geo.grp) == (1 << geo.grp) - 1), "grp_last");
         check(int'(issue.x_base) == ((q % (1 << geo.r)) << geo.xc), "x_base");
-        check(issue.code_table == subset_table[c], "code table");
       end
 
       // Step contents against the burst model
@@ -662,8 +663,19 @@ module fm_control_tb;
     pending_cfg[c] = cfg;
     frozen[c] = 1'b1;
     for (int i = 0; i < 80; i++) known_table[c][i] = LabelW'((c + 3 * i) % (1 << cfg.m_log));
-    for (int i = 0; i < TableAll; i++) subset_table[c][i] = LabelW'((i + c) % 16);
+    for (int i = 0; i < TableAll; i++)
+      subset_table[c][i] = LabelW'((5 * i + 3 * (i >> 4) + c) % 16);
   endtask
+
+  // The 16 table entries from (c*U) & ~15, where c is the code state of the source
+  function automatic fm_code_row_t expected_code_row(int c, fm_ctx_cfg_t cfg, int state);
+    fm_code_row_t row;
+    int first;
+    first = (state % (1 << cfg.nu)) * (1 << cfg.k);
+    first = first - first % CodeRowLen;
+    for (int i = 0; i < CodeRowLen; i++) row[i] = subset_table[c][first+i];
+    return row;
+  endfunction
 
   // Queue a burst of the given sample count; returns nothing, model kept in expected[]
   task automatic send_burst(int c, int samples, bit dropped = 1'b0);
@@ -935,6 +947,9 @@ module fm_control_tb;
         cfgs[3] = make_cfg(2, 4, 2, 2, 0, 4, 3, 40, 32);
         cfgs[0] = make_cfg(2, 4, 1, 1, 0, 6, 4, 20, 0);
       end
+      // Code tables of the build's full size
+      cfgs[0].nu = cfgs[0].n;
+      cfgs[3].nu = 4'd4;
       for (int c = 0; c < 6; c++) begin
         configure(c, cfgs[c]);
         ctx_enable[c] = 1'b1;
