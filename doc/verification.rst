@@ -266,6 +266,10 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
      - both
      - 4-state TCM 8-PSK with K = 0, per-survivor phase, tail termination by labels
+   * - ``top_small_ring_release``
+     - small
+     - two uncoded contexts of different step lengths, where a traceback job releases ring
+       rows in the cycle that picks the same context's next symbol (``+seed=153`` hits it)
    * - ``top_phase_wrap``
      - large
      - phase wrapping through ±π in both directions

@@ -387,7 +387,8 @@ module fm_burst
       end
 
       if (here && act_sym) begin
-        live_base = started_q[c] ? live_q[c] : '0;
+        // Count from live_d, because a finished job may release rows in this same cycle.
+        live_base = started_q[c] ? live_d[c] : '0;
         row_d[c] = row_q[c] + 1'b1;
         bank_d[c] = !bank_q[c];
         done_wait_d[c] = 1'b1;

@@ -58,6 +58,23 @@ def g2_word(gain: float) -> int:
 TCM4_SUBSET = [((s & 1) | (((x ^ (s >> 1)) & 1) << 1)) for s in range(4) for x in range(2)]
 
 
+def parity_code(nu: int, k: int, z: int, checks) -> list[int]:
+    """SUBSET table of a feedforward code whose parity bits are checks on the code state.
+
+    Each branch label sits above Z - k parity bits. When Z = k, one parity bit flips the
+    low bit of the branch label instead."""
+    table = []
+    for c in range(1 << nu):
+        parities = [bin(c & h).count("1") & 1 for h in checks]
+        for x in range(1 << k):
+            if z == k:
+                table.append(x ^ parities[0])
+            else:
+                low = sum(bit << i for i, bit in enumerate(parities[: z - k]))
+                table.append((x << (z - k)) | low)
+    return table
+
+
 def encode(cfg: ContextConfig, branch_labels, parallel, start_state=None) -> list[int]:
     """Symbol labels along the trellis path of the given branch labels"""
     state = cfg.init_state if start_state is None else start_state
@@ -499,6 +516,103 @@ def case_small_tcm8psk_k0() -> Case:
     return case
 
 
+def case_tcm_tables_large() -> Case:
+    case = Case("tcm_tables_large", "large",
+                "code tables of 256 entries: 64-state TCM 8-PSK (K=0), 256-state TCM 8-PSK "
+                "over ISI and 64-state TCM 16-QAM with four parallel symbols, interleaved")
+    rng = np.random.default_rng(ch.SEED_CASES + 21)
+    tcm = ContextConfig(m_log=3, n=6, k=2, z=3, nu=6, l=0, est=EST_FIXED, bm_shift=4,
+                        g1=g1_word(0.2), pre_len=6, tail_len=3, tb_depth=30, lock_thr=40)
+    tcm.subset[:256] = parity_code(6, 2, 3, [0o45])
+    isi = ContextConfig(m_log=3, n=8, k=2, z=3, nu=6, l=2, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.05), pre_len=16, tail_len=4, tb_depth=32,
+                        lock_thr=40)
+    isi.subset[:256] = parity_code(6, 2, 3, [0o63])
+    channel_isi = [0.9 + 0.1j, 0.35 - 0.15j, 0.1j]
+    set_taps(isi, channel_isi)
+    qam = ContextConfig(m_log=4, n=6, k=2, z=2, nu=6, l=1, est=EST_LMS, bm_shift=5,
+                        mu=mu_word(0.005), g1=g1_word(0.03), pre_len=12, tail_len=3, tb_depth=24,
+                        lock_thr=60)
+    qam.subset[:256] = parity_code(6, 2, 2, [0o51])
+    channel_qam = [0.95, 0.2 - 0.1j]
+    set_taps(qam, channel_qam)
+    assign_rows([tcm, isi, qam], "large", start=100)
+    path, first = make_labels(tcm, 200, rng)
+    _, second = make_labels(tcm, 160, rng, preamble=path)
+    _, lab_isi = make_labels(isi, 150, rng)
+    _, lab_qam = make_labels(qam, 150, rng)
+    case.configure({2: tcm, 7: isi, 11: qam})
+    for lab in (first, second):
+        phase = ch.wiener_phase(len(lab), rng, start=0.1)
+        case.send(2, channel_words(3, lab, [1.0], 15, rng, phase=phase),
+                  data_labels=data_part(tcm, lab))
+    case.send(7, channel_words(3, lab_isi, channel_isi, 20, rng,
+                               phase=ch.frequency_offset(150, 0.0003, 0.1)),
+              data_labels=data_part(isi, lab_isi))
+    case.send(11, channel_words(4, lab_qam, channel_qam, 26, rng,
+                                phase=ch.frequency_offset(150, 0.0002, -0.1)),
+              data_labels=data_part(qam, lab_qam))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (2, 7, 11):
+        case.counters(ctx)
+    return case
+
+
+def case_small_tcm_tables() -> Case:
+    case = Case("small_tcm_tables", "small",
+                "code tables of 64 entries on the small build: 16-state TCM 8-PSK with k=2, one "
+                "with Z=3 and one with two parallel symbols over two issue cycles per source")
+    rng = np.random.default_rng(ch.SEED_CASES + 22)
+    case.comment("SUBSET words past entry 63 are unused in the small build")
+    case.write(case.ctx_addr(1, 0x120), 0x12345678)
+    case.read(case.ctx_addr(1, 0x120))
+    case.read(case.ctx_addr(1, 0x17C))
+    tcm = ContextConfig(m_log=3, n=4, k=2, z=3, nu=4, l=0, est=EST_FIXED, bm_shift=4,
+                        g1=g1_word(0.2), pre_len=6, tail_len=2, tb_depth=24, lock_thr=40)
+    tcm.subset[:64] = parity_code(4, 2, 3, [0o13])
+    par = ContextConfig(m_log=3, n=4, k=2, z=2, nu=4, l=1, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.1), pre_len=10, tail_len=2, tb_depth=20,
+                        lock_thr=40)
+    par.subset[:64] = parity_code(4, 2, 2, [0o15])
+    channel_par = [0.95 + 0.1j, 0.25 - 0.1j]
+    set_taps(par, channel_par)
+    assign_rows([tcm, par], "small", start=40)
+    _, lab_tcm = make_labels(tcm, 200, rng)
+    _, lab_par = make_labels(par, 150, rng)
+    case.configure({1: tcm, 6: par})
+    phase = ch.wiener_phase(200, rng, start=-0.1)
+    case.send(1, channel_words(3, lab_tcm, [1.0], 15, rng, phase=phase),
+              data_labels=data_part(tcm, lab_tcm))
+    case.send(6, channel_words(3, lab_par, channel_par, 18, rng,
+                               phase=ch.frequency_offset(150, 0.0003, 0.2)),
+              data_labels=data_part(par, lab_par))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (1, 6):
+        case.counters(ctx)
+    return case
+
+
+def case_small_ring_release() -> Case:
+    case = Case("small_ring_release", "small",
+                "two uncoded contexts of different step lengths, where a finished traceback job "
+                "releases ring rows in the cycle that picks the same context's next symbol")
+    rng = np.random.default_rng(ch.SEED_CASES + 23)
+    rsse = ContextConfig(m_log=3, n=4, k=2, z=2, l=0, est=EST_FIXED, bm_shift=4,
+                         g1=g1_word(0.1), pre_len=10, tail_len=2, tb_depth=20, lock_thr=40)
+    dfse = ContextConfig(m_log=3, n=3, k=3, z=3, l=0, est=EST_FIXED, bm_shift=4,
+                         g1=g1_word(0.1), pre_len=10, tail_len=1, tb_depth=20, lock_thr=40)
+    assign_rows([rsse, dfse], "small", start=40)
+    _, lab_r = make_labels(rsse, 150, rng)
+    _, lab_d = make_labels(dfse, 150, rng)
+    case.configure({1: rsse, 6: dfse})
+    case.send(1, channel_words(3, lab_r, [1.0], 18, rng), data_labels=data_part(rsse, lab_r))
+    case.send(6, channel_words(3, lab_d, [1.0], 18, rng), data_labels=data_part(dfse, lab_d))
+    case.sync()
+    return case
+
+
 def case_dfse_k_equals_l() -> Case:
     case = Case("dfse_k_equals_l", "large",
                 "K=L corner: full-state 16-state QPSK (K=L=2) and 8-state BPSK (K=L=3)")
@@ -623,9 +737,9 @@ REFUSED_LARGE = [
     ("log2 M above the build", dict(m_log=5), None),
     ("k above n", dict(n=1, k=2), None),
     ("uncoded with Z different from k", dict(z=1), None),
-    ("code table of 512 entries, above the build and the release",
-     dict(m_log=3, n=8, k=2, z=2, nu=7), None),
-    ("code table of 64 entries, above the release", dict(m_log=3, n=4, k=2, z=2, nu=4), None),
+    ("code table of 512 entries, above the build", dict(m_log=3, n=8, k=2, z=2, nu=7), None),
+    ("code table of 256 entries passes, estimator 3 does not",
+     dict(m_log=3, n=6, k=2, z=2, nu=6, est=3), None),
     ("code table of 32 entries passes, estimator 3 does not",
      dict(m_log=3, n=4, k=1, z=2, nu=4, est=3), None),
     ("Z below k in a coded trellis", dict(m_log=3, n=4, k=2, z=1, nu=2), None),
@@ -647,9 +761,9 @@ REFUSED_SMALL = [
     ("L + 1 above four taps", dict(l=4), None),
     ("RLS is not in the build", dict(est=EST_RLS), None),
     ("per-survivor front filter with 9 taps", dict(ff_mode=FF_SURVIVOR, ff_taps=9), None),
-    ("code table of 128 entries, above the build and the release",
-     dict(m_log=3, n=4, k=3, z=3, nu=4), None),
-    ("code table of 64 entries, above the release", dict(m_log=3, n=4, k=2, z=2, nu=4), None),
+    ("code table of 128 entries, above the build", dict(m_log=3, n=4, k=3, z=3, nu=4), None),
+    ("code table of 64 entries passes, estimator 3 does not",
+     dict(m_log=3, n=4, k=2, z=2, nu=4, est=3), None),
     ("pre_len 65", dict(pre_len=65), None),
     ("tail_len 16, beyond the lookahead the queue holds", dict(tail_len=16), None),
     ("tail_len 15 passes, estimator 3 does not", dict(tail_len=15, est=3), None),
@@ -1020,6 +1134,9 @@ CASES = {
     "throughput_small_16state": case_throughput_small,
     "tcm8psk_phase": case_tcm8psk_phase,
     "small_tcm8psk_k0": case_small_tcm8psk_k0,
+    "tcm_tables_large": case_tcm_tables_large,
+    "small_tcm_tables": case_small_tcm_tables,
+    "small_ring_release": case_small_ring_release,
     "dfse_k_equals_l": case_dfse_k_equals_l,
     "phase_wrap": case_phase_wrap,
     "metric_ties": case_metric_ties,
