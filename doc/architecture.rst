@@ -111,9 +111,8 @@ For example, a 64-state 8-PSK code with U = 4 runs two butterflies per cycle. Cy
 holds sources 0, 16, 32, 48, 5, 21, 37 and 53, whose code states are the states
 themselves. Source 37 needs entries 148 .. 151, which sit in code row 9 at offsets 4 .. 7.
 
-Nothing else changes: the step geometry, the step lengths, the pick-to-issue latency and
-the recursion loop are those of an uncoded context, so every configuration keeps its
-throughput. The cost is the wider table RAMs (64 × 1,024 bits twice in the large build),
+The step geometry, the step lengths, the pick-to-issue latency and the recursion loop stay
+those of an uncoded context, so every configuration keeps its throughput. The cost is the wider table RAMs (64 × 1,024 bits twice in the large build),
 the 1,024-bit table register with eight 16-way row selects in the scheduler, and a wider
 issue register.
 

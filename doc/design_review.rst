@@ -99,11 +99,12 @@ First review
    * - R10
      - The code table could not hold every legal C·U.
      - medium
-     - C·U is capped at 256 (large) and 64 (small) by the build check. This release
-       carries 32 entries per step and refuses larger coded tables with reason 15.
+     - C·U is capped at 256 (large) and 64 (small) by the build check (reason 13). The
+       whole table is read once per step, and each issue cycle carries the code row of
+       each column's source.
      - ``fm_regs_tb`` (table-size refusal), ``top_config_refused_large``,
-       ``top_config_refused_small``
-     - unit test passes, see the known issues for two top-level vectors
+       ``top_config_refused_small``, ``top_tcm_tables_large``, ``top_small_tcm_tables``
+     - passes
    * - R11
      - SOVA could not follow the competitor for U > 2, and the parallel metric difference
        was never stored.

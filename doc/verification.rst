@@ -266,6 +266,16 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
      - both
      - 4-state TCM 8-PSK with K = 0, per-survivor phase, tail termination by labels
+   * - ``top_tcm_tables_large``
+     - large
+     - code tables of 256 entries, interleaved: 64-state TCM 8-PSK with K = 0, 256-state
+       TCM 8-PSK over three ISI taps (C = 64) and 64-state TCM 16-QAM with four parallel
+       symbols, where a butterfly spans two issue cycles
+   * - ``top_small_tcm_tables``
+     - small
+     - code tables of 64 entries: 16-state TCM 8-PSK with k = 2, one with Z = 3 and one
+       with two parallel symbols, where a source spans two issue cycles. Also the unused
+       end of the SUBSET window
    * - ``top_small_ring_release``
      - small
      - two uncoded contexts of different step lengths, where a traceback job releases ring
@@ -342,7 +352,8 @@ Review findings
    * - R9 traceback rate for one-cycle steps
      - no top-level test yet
    * - R10 code table size
-     - ``top_config_refused_small``
+     - ``top_config_refused_large``, ``top_config_refused_small`` (refusal),
+       ``top_tcm_tables_large``, ``top_small_tcm_tables`` (full-size tables)
    * - S1 coded tail termination
      - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
    * - S4 pool check at enable

@@ -52,7 +52,6 @@ module fm_regs_check
   localparam int unsigned MLogMax = $clog2(CFG.m_max);
   localparam int unsigned NLogMax = $clog2(CFG.states);
   localparam int unsigned TableLog = $clog2(fm_table_entries(CFG));
-  localparam int unsigned ReleaseTableLog = 5;
   localparam int unsigned SpanW = 17;
 
   // Reason bits, STATUS bit 8 upwards
@@ -154,8 +153,7 @@ module fm_regs_check
     reasons[ReasonTable] = 32'(cfg_q.nu) + 32'(cfg_q.k) > TableLog;
     reasons[ReasonPool] = range_hi > SpanW'(PoolRows);
     reasons[ReasonFeature] = cfg_q.est == EstRls || cfg_q.ff_mode == FfSurvivor
-        || cfg_q.ff_mode == FfShared || cfg_q.sova_win != 7'd0
-        || (cfg_q.nu != 4'd0 && 32'(cfg_q.nu) + 32'(cfg_q.k) > ReleaseTableLog);
+        || cfg_q.ff_mode == FfShared || cfg_q.sova_win != 7'd0;
   end
 
   // Overlap of one owner with the candidates

@@ -19,7 +19,6 @@ DELTA_MAX = 4095
 PHASE_MOD = 1 << 24
 LLR_MAX = 31
 BLOCK_LEN = 32
-TABLE_RELEASE = 32
 KNOWN_TAIL_BASE = 64
 STATUS_BEATS = 3
 
@@ -347,8 +346,7 @@ def build_check(cfg: ContextConfig, build: Build) -> int:
         reasons |= REASON_TABLE
     if trellis_ok and pool_rows(cfg, build).stop > build.pool_rows:
         reasons |= REASON_POOL
-    if cfg.est == EST_RLS or cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) or cfg.sova_win > 0 \
-            or (cfg.nu > 0 and table > TABLE_RELEASE):
+    if cfg.est == EST_RLS or cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) or cfg.sova_win > 0:
         reasons |= REASON_RELEASE
     return reasons
 
@@ -814,6 +812,12 @@ class FmModel:
             return -1, 0
         return ctx, (addr - CTX_BASE) % CTX_SPAN
 
+    def _pending(self, offset: int) -> bool:
+        """A pending register of this build; SUBSET words past the build's table are unused"""
+        if SUBSET + self.build.table // 2 <= offset < SUBSET + 0x80:
+            return False
+        return offset in PENDING_MASKS
+
     def write(self, addr: int, data: int, wstrb: int = 0xF) -> int:
         addr &= 0xFFFFC
         ctx, offset = self._decode(addr)
@@ -827,7 +831,7 @@ class FmModel:
                 self.irq_en = (self.irq_en & ~byte_mask | data & byte_mask) & 0x3F
             return OKAY
         context = self.contexts[ctx]
-        if offset in PENDING_MASKS:
+        if self._pending(offset):
             if context.frozen is not None:
                 context.err |= ERR_FROZEN_WRITE
                 self.glb_err |= GLB_FROZEN_WRITE
@@ -853,7 +857,7 @@ class FmModel:
                      REG_DROP_COUNT: self.drop_count}.get(offset, 0)
             return value, OKAY
         context = self.contexts[ctx]
-        if offset in PENDING_MASKS:
+        if self._pending(offset):
             return context.pending.get(offset, 0), OKAY
         saved = context.saved
         if offset == CTRL:

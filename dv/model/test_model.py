@@ -359,7 +359,7 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(k=0, z=0), 1 << 8),
     (LARGE, dict(n=3, k=4, z=4, m_log=4), 1 << 8),
     (LARGE, dict(nu=0, z=1), 1 << 8),
-    (LARGE, dict(nu=5, n=4, z=1, k=2), (1 << 8) | (1 << 15)),
+    (LARGE, dict(nu=5, n=4, z=1, k=2), 1 << 8),
     (LARGE, dict(m_log=3, n=4, k=2, z=1, nu=2), 1 << 8),
     (LARGE, dict(l=7), 0),
     (SMALL, dict(l=4), 1 << 9),
@@ -380,10 +380,11 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(tb_depth=65), 1 << 12),
     (LARGE, dict(sova_win=65), (1 << 12) | (1 << 15)),
     (LARGE, dict(sova_win=8), 1 << 15),
-    (LARGE, dict(m_log=3, n=8, k=2, z=2, nu=7), (1 << 13) | (1 << 15)),
-    (SMALL, dict(m_log=3, n=4, k=3, z=3, nu=4), (1 << 13) | (1 << 15)),
-    (SMALL, dict(m_log=3, n=4, k=2, z=2, nu=4), 1 << 15),
-    (LARGE, dict(m_log=3, n=4, k=2, z=2, nu=4), 1 << 15),
+    (LARGE, dict(m_log=3, n=8, k=2, z=2, nu=7), 1 << 13),
+    (SMALL, dict(m_log=3, n=4, k=3, z=3, nu=4), 1 << 13),
+    (SMALL, dict(m_log=3, n=4, k=2, z=2, nu=4), 0),
+    (LARGE, dict(m_log=3, n=4, k=2, z=2, nu=4), 0),
+    (LARGE, dict(m_log=3, n=6, k=2, z=3, nu=6), 0),
     (LARGE, dict(m_log=3, n=4, k=1, z=2, nu=4), 0),
     (LARGE, dict(m_log=4, n=4, k=4, z=4), 0),
     (LARGE, dict(slot_base=509), 1 << 14),
@@ -406,9 +407,19 @@ def test_commit_sets_every_reason_and_keeps_the_active_configuration():
     for offset, value in bad.words():
         model.write(ctx_addr(3, offset), value)
     model.write(ctx_addr(3, CTRL), 5)
-    assert model.read(ctx_addr(3, STATUS))[0] & 0xFF00 == (1 << 12) | (1 << 13) | (1 << 15)
+    assert model.read(ctx_addr(3, STATUS))[0] & 0xFF00 == (1 << 12) | (1 << 13)
     assert model.read(ctx_addr(3, ERR))[0] == 1 and model.read(0x00C)[0] & 1
     assert model.contexts[3].active is active and model.contexts[3].frozen is None
+
+
+def test_subset_window_follows_the_build_table():
+    stored = {"large": (0x11C, 0x120, 0x17C), "small": (0x11C,)}
+    for build, offsets in stored.items():
+        model = FmModel(build)
+        for offset in (0x11C, 0x120, 0x17C):
+            model.write(ctx_addr(2, offset), 0x76543210)
+            expected = 0x76543210 if offset in offsets else 0
+            assert model.read(ctx_addr(2, offset))[0] == expected
 
 
 def test_pool_rows_follow_the_geometry():

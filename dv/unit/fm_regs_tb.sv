@@ -347,7 +347,7 @@ module fm_regs_tb;
     bits[5] = (1 << (nu + k)) > TableSize;
     bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows;
     bits[7] = r.est == EstRls || r.ff_mode == FfSurvivor || r.ff_mode == FfShared
-        || r.sova_win != 0 || (nu > 0 && (1 << (nu + k)) > 32);
+        || r.sova_win != 0;
     return bits;
   endfunction
 
@@ -1024,7 +1024,6 @@ module fm_regs_tb;
     try_reason(c, WFf, 32'h1, ~32'h3, 15);
     try_reason(c, WFf, 32'h2, ~32'h3, 15);
     try_reason(c, WBurst, 32'd1 << 24, ~32'h7F00_0000, 15);
-    try_reason(c, WTrellis, 32'h0013_3333, 32'h0, 15);  // C 8, U 8: 64 entries
 
     // The legal base still passes and is taken
     commit(c, passed);
