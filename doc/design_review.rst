@@ -167,6 +167,17 @@ Second review
        ``top_interleaved_8ctx_ignore_room``
      - passes
 
+Code table review
+-----------------
+
+The full-size code tables (the Code tables section of the architecture document, the
+SUBSET register and the Features table) were reviewed by a reader who had no part in
+them. The cases worked were the row rule for every U from 1 to 16 and every C·U up to
+256, the example of source 37, the table and bus sizes, every step geometry (G at least
+U, a butterfly over U/G cycles, one survivor over R cycles), back-to-back one-cycle steps
+of different contexts, a take that meets a row read of another context, and the small
+build's SUBSET window. No fault was shown.
+
 Found during integration
 ------------------------
 
@@ -223,4 +234,14 @@ one changed the design.
      - medium
      - Short picks, which issue nothing, leave the round-robin pointer alone.
      - ``make formal`` (``sched_fairness_small``), ``a_round_robin_bound`` in ``fm_sched``
+     - passes
+   * - I6
+     - Burst control counted ring rows from the old count when a traceback job released
+       32 rows in the cycle that picked the same context's next symbol. The release was
+       lost, so after a few such cycles the count reached 128 with no job left and the
+       context never issued its last steps. Contexts of different step lengths that share
+       the pipeline hit it in both builds, with or without a code table.
+     - high
+     - The symbol pick counts from the row count after the release.
+     - ``top_small_ring_release``, ``top_small_tcm_tables``, ``top_tcm_tables_large``
      - passes
