@@ -104,11 +104,12 @@ First review
    * - R10
      - The code table could not hold every legal C·U.
      - medium
-     - C·U is capped at 256 (large) and 64 (small) by the build check. This release
-       carries 32 entries per step and refuses larger coded tables with reason 15.
+     - C·U is capped at 256 (large) and 64 (small) by the build check (reason 13). The
+       whole table is read once per step, and each issue cycle carries the code row of
+       each column's source.
      - ``fm_regs_tb`` (table-size refusal), ``top_config_refused_large``,
-       ``top_config_refused_small``
-     - unit test passes, see the known issues for two top-level vectors
+       ``top_config_refused_small``, ``top_tcm_tables_large``, ``top_small_tcm_tables``
+     - passes
    * - R11
      - SOVA could not follow the competitor for U > 2, and the parallel metric difference
        was never stored.
@@ -170,6 +171,17 @@ Second review
      - ``fm_control_tb`` (one full queue), ``top_interleaved_8ctx``,
        ``top_interleaved_8ctx_ignore_room``
      - passes
+
+Code table review
+-----------------
+
+The full-size code tables (the Code tables section of the architecture document, the
+SUBSET register and the Features table) were reviewed by a reader who had no part in
+them. The cases worked were the row rule for every U from 1 to 16 and every C·U up to
+256, the example of source 37, the table and bus sizes, every step geometry (G at least
+U, a butterfly over U/G cycles, one survivor over R cycles), back-to-back one-cycle steps
+of different contexts, a take that meets a row read of another context, and the small
+build's SUBSET window. No fault was shown.
 
 Found during integration
 ------------------------
@@ -244,5 +256,6 @@ one changed the design.
        to a per-survivor filter context met the coincidence.
      - high
      - The symbol step counts its row on top of the rows already returned in that cycle.
-     - ``top_ff_bypass``
+     - ``top_ff_bypass``, ``top_small_ring_release``, ``top_small_tcm_tables``,
+       ``top_tcm_tables_large``
      - passes

@@ -54,8 +54,7 @@ module fm_regs_check
   localparam int unsigned PoolRows = int'(CFG.slots) / int'(CFG.g_max);
   localparam int unsigned MLogMax = $clog2(CFG.m_max);
   localparam int unsigned NLogMax = $clog2(CFG.states);
-  localparam int unsigned TableLog = (NLogMax + 2 < 8) ? NLogMax + 2 : 8;
-  localparam int unsigned ReleaseTableLog = $clog2(TableAll);
+  localparam int unsigned TableLog = $clog2(fm_table_entries(CFG));
   localparam int unsigned SpanW = 17;
   localparam int unsigned FfBlocks = int'(CFG.ff_slots) / FfBlock;
 
@@ -161,8 +160,7 @@ module fm_regs_check
     reasons[ReasonTable] = 32'(cfg_q.nu) + 32'(cfg_q.k) > TableLog;
     reasons[ReasonPool] = range_hi > SpanW'(PoolRows)
         || (cfg_q.ff_mode == FfSurvivor && 32'(cfg_q.ff_base) >= FfBlocks);
-    reasons[ReasonFeature] = cfg_q.est == EstRls || cfg_q.sova_win != 7'd0
-        || (cfg_q.nu != 4'd0 && 32'(cfg_q.nu) + 32'(cfg_q.k) > ReleaseTableLog);
+    reasons[ReasonFeature] = cfg_q.est == EstRls || cfg_q.sova_win != 7'd0;
   end
 
   // Overlap of one owner with the candidates
