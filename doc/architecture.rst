@@ -142,12 +142,162 @@ Traceback and output
 --------------------
 
 ``fm_burst`` turns end-of-step records (``fm_done_t``) into traceback jobs
-(``fm_tb_req_t``) following the block rule of the interface specification.
-``fm_smu`` walks the decision ring one step per cycle, reverses each block and sends
-symbols and an end-of-burst marker (``fm_sym_t``) to ``fm_egress``, which adds the
-status beats from the record that ``fm_burst`` wrote at FINAL. Output backpressure
-stalls only the traceback. The ring then fills and the scheduler stops issuing for the
-contexts whose rows run out.
+(``fm_tb_req_t``) following the block rule of the interface specification, and every job
+carries the geometry it needs. ``fm_smu_trace`` walks the decision ring back from the
+job's start state, stores the decided labels of the block in a small buffer, and sends
+them oldest first, with an end-of-burst marker after the last block, as ``fm_sym_t`` to
+``fm_egress``. Egress adds the status beats from the record that ``fm_burst`` wrote at
+FINAL. Output backpressure stalls only the traceback. The ring then fills and the
+scheduler stops issuing for the contexts whose rows run out.
+
+Decision ring
+~~~~~~~~~~~~~
+
+The ring keeps one entry per survivor slot and step for the last 128 steps of every
+context. Each column has its own ring, and each column ring is split by step parity into
+two banks, so even steps and odd steps sit in different RAMs. Inside a bank the address
+is {row, ring row >> 1}. A bank is further split in depth into groups of 2,048 entries,
+each a ``fm_ram_1r1w`` of its own.
+
+Every group has its own copy of the read address, write address, write data and enables,
+each loaded one cycle before the RAM sees it. No logic sits between these registers and
+the RAM pins, and the largest group (16 tiles of ``fakeregfile_128x64``) is what one
+register can drive. This replaces the single read address net that drove every tile of
+the ring from the traceback logic. The write side keeps ``ring_wr_addr`` (column,
+{row, ring row}) as the logical address of each write, one stage ahead of the group
+registers.
+
+Traceback walkers
+~~~~~~~~~~~~~~~~~
+
+A walk is a loop through the RAM: the read data gives the predecessor digit, the digit
+gives the next state, and the state gives the next column, row and bank. With the
+registered group addresses this loop takes two cycles, so one walker advances one step
+every other cycle. ``fm_smu_trace`` therefore runs four walkers in two pairs. The pairs
+take turns: in one cycle the first pair's addresses are at the RAMs while the second
+pair works out its next addresses from the data it read, and in the next cycle they swap.
+The two walkers of a pair always read opposite banks. Every walk changes parity at each
+step, so once a walker has started on the other parity than its partner it never meets
+it again, and a walker that would start on its partner's parity waits one turn (two
+cycles). Together the four walkers read two ring steps per cycle and no bank ever sees
+two reads in a cycle.
+
+Jobs go to the walkers round robin, and each walker fills one of its own two block
+buffers. The output side reads the buffers in the same round-robin order, so blocks
+leave in job order whatever the walk lengths, and the done pulses stay in job order.
+
+A job of skip s and count c walks s + c steps, which take 2·(s + c) cycles on one walker
+plus three cycles to start and at most two cycles of parity wait. The block rule walks
+tb_depth + 32 steps for a full block of 32 symbols. The walker cycle count does not
+depend on S, U, P, G or the column map, because every step is one read whatever the
+state, so the cost per symbol depends only on tb_depth:
+
+.. list-table:: Traceback cycles per data symbol, four walkers, every legal configuration
+   :header-rows: 1
+
+   * - tb_depth
+     - steps walked per block
+     - walker cycles per block
+     - cycles per symbol
+   * - 16
+     - 48
+     - at most 101
+     - 0.79
+   * - 32
+     - 64
+     - at most 133
+     - 1.04
+   * - 64 (largest)
+     - 96
+     - at most 197
+     - 1.54
+
+The cycles per symbol are the walker cycles per block divided by four walkers and by 32
+symbols. The worst-case step rate of any configuration is set by the input, because a
+symbol takes two T/2 beats of the one input stream, so no configuration delivers more
+than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-state TCM
+8-PSK in the large build) reach that rate when enough of them run together. At 1.54
+cycles per symbol the walkers stay ahead of it for every tb_depth. The output side sends
+one symbol per cycle and adds one cycle per end-of-burst marker, which is below both.
+``fm_smu_tb`` checks the walker rate, and ``top_throughput_large_tcm4`` runs the 4-state
+TCM case at full input rate over 16 contexts.
+
+Ring entry
+~~~~~~~~~~
+
+An entry holds only what cannot be rebuilt from the state and the job. In this release
+the outputs are hard, so the entry is the winning predecessor digit y and the winner's
+label. SOVA adds a competitor digit and a scaled difference for every label bit.
+
+.. list-table:: Decision ring entry (bits)
+   :header-rows: 1
+
+   * - field
+     - large build
+     - small build
+     - content
+   * - y
+     - 4
+     - 3
+     - winning predecessor digit
+   * - label
+     - 4
+     - 3
+     - symbol label of the winner
+   * - competitor digit, per label bit (with SOVA)
+     - 4 × 4
+     - 3 × 3
+     - predecessor digit y_b of the competitor of that bit
+   * - scaled difference, per label bit (with SOVA)
+     - 4 × 5
+     - 3 × 5
+     - D_b = min(31, Δ >> llr_shift)
+
+.. list-table:: Ring size
+   :header-rows: 1
+
+   * - entry
+     - large build (4,096 slots × 128 steps)
+     - small build (128 slots × 128 steps)
+   * - this release, 8 and 6 bits
+     - 4,194,304 bits
+     - 98,304 bits
+   * - with SOVA, 44 and 30 bits
+     - 23,068,672 bits
+     - 491,520 bits
+   * - former entry, 40 bits
+     - 20,971,520 bits
+     - 655,360 bits
+
+The former entry held the runner-up digit and parallel index and two 12-bit differences
+next to y and the label. Nothing read them, and one runner-up per state cannot give
+every label bit its own competitor, so they are gone. With SOVA each difference is
+stored already scaled and clamped to the five bits that an LLR magnitude can use. A
+clamp and a floor shift keep order, so the minimum of stored values equals the stored
+value of the minimum and nothing is lost.
+
+The label is kept although it could be rebuilt. In an uncoded context it is the state's
+low digit and the parallel index, but in a coded context it needs the code table, and
+every walker and competitor pointer would need its own table lookup per step. The
+competitor's own parallel index and label are not stored, because at its start step a
+competitor lowers only its own bit or nothing (see the interface specification), and
+from the step before on its labels are the stored winner labels.
+
+Soft output
+~~~~~~~~~~~
+
+SOVA is specified in the interface specification and is not built in this release,
+which refuses ``sova_win`` above 0. Each label bit's competitor has to come from the ACS,
+which must find, per destination and bit, the best candidate whose key differs in that
+bit. For the bits inside a subset this needs the branch lanes to send, for each
+parallel-index bit, the smallest metric of the parallel symbols with the other value of
+that bit, besides bm and bm2. Neither unit does this yet. The select bus will then carry
+y_b and D_b per label bit in place of y_ru, p_ru, delta and delta_p.
+
+The SOVA walker follows the competitor paths along with the surviving path. Competitors
+that reach the same state at the same step share their path from there on, which bounds
+the work per step by the number of states. Its structure and its throughput with a
+window of 32 are not settled yet.
 
 Memories
 --------
@@ -175,7 +325,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
      - ``fm_smu``
-     - 8 columns × 512 rows × 128 steps
+     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 8 bits
    * - sample-pair queues
      - ``fm_ingress``
      - 64 contexts × 32 pairs

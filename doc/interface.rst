@@ -252,6 +252,8 @@ w-bit range. Complex products are formed exactly before any rounding.
      - 16-bit unsigned register values
    * - LLR
      - 6-bit signed, -31 .. 31
+   * - bit reliability R and scaled difference D
+     - 5-bit unsigned, 0 .. 31
 
 Symbol-spaced input
 ~~~~~~~~~~~~~~~~~~~
@@ -423,7 +425,8 @@ Every DATA symbol produces one data beat with ``tuser = 0`` and ``tlast = 0``.
      - 0
 
 An LLR is positive when the bit is more likely 0. LLRs of bits beyond log2 M are 0. With
-``sova_win = 0`` every LLR has magnitude 31 and the sign of the decided bit.
+``sova_win = 0`` every LLR has magnitude 31 and the sign of the decided bit. With
+``sova_win`` above 0 the magnitude is the bit's reliability from Soft output below.
 
 Traceback
 ~~~~~~~~~
@@ -436,6 +439,86 @@ the way back, the path's state d_j gives the stored winner of that step: the sym
 label of the winning candidate is the decided symbol of step j, and d_(j-1) is the
 winning predecessor p_y. Blocks of a context leave in order, and each block is sent in
 symbol order.
+
+Soft output
+~~~~~~~~~~~
+
+With W = ``sova_win`` above 0, every data symbol gets a 5-bit reliability R per label bit
+from a soft-output Viterbi update along the traceback. The decided labels do not change.
+
+**Per-bit differences.** Take destination d of step j, its winner (y_w, p_w) and the
+winner's label l_w. Every candidate (y, p) of d, including the parallel symbols that the
+subset minimum passed over, has the metric c(y, p) = (m(p_y) + bm(y, p)) mod 2^18, where
+bm(y, p) is that candidate's own branch metric. A candidate counts when p_y is a valid
+survivor and the candidate itself is allowed (see Candidate validity). Its difference is
+
+- Δ(y, p) = min(4095, (c(y, p) - c_win) mod 2^18)
+
+Each candidate has a key κ(y, p). In an uncoded context (ν = 0) the key is y | (p << k),
+and in a coded context it is the candidate's symbol label ``subset | (p << Z)``. The
+winner's key is κ_w. For every label bit b below log2 M, the competitor of bit b is the
+first counted candidate other than the winner with κ[b] ≠ κ_w[b] in the order (Δ, then
+lower y, then lower p). Its scaled difference is
+
+- D_b = min(31, Δ >> llr_shift)
+
+and D_b = 31 when no candidate qualifies, in which case bit b has no competitor path.
+``llr_shift`` is a field of the OUTPUT
+register (0 .. 7). Because a floor shift and a clamp keep order, scaling before the
+minimum below gives the same result as scaling after it.
+
+In an uncoded context the low k key bits are the digit y, which is the branch label of
+the earlier symbol that the decision settles (step j - n/k when k divides n). The bits
+above k are the parallel index, which belongs to symbol j itself. In a coded context the
+key is the label of symbol j.
+
+**Competitor paths.** The competitor of bit b at step j on the surviving path has the
+label λ_j = label(y_b, p_b) at step j and the state c_(j-1) = p_(y_b) before it. At every
+earlier step i its label λ_i is the winner label that state c_i stored at step i, and
+c_(i-1) is that winner's predecessor. The competitor path is therefore the traceback
+from p_(y_b). A parallel competitor (y_b = y_w) rejoins the surviving path at once.
+
+**Update.** Take a block with first symbol f, last symbol t and traceback start e as in
+Traceback, with surviving states d_i and labels l_i. Every bit of every symbol i with
+f ≤ i ≤ t starts at R_i[b] = 31. For every step j with f ≤ j ≤ e and every bit b below
+log2 M, the competitor of bit b of entry (j, d_j) is compared with the surviving path at
+every step i with max(f, j - W + 1) ≤ i ≤ min(j, t). Wherever λ_i and l_i differ in a bit
+b', the update is R_i[b'] = min(R_i[b'], D_b). The data beat of symbol i carries
+LLR_i[b] = R_i[b] when bit b of l_i is 0 and -R_i[b] when it is 1.
+
+The update is a minimum, so the order of competitors does not matter. At step j itself a
+competitor only lowers bits in which its own label differs, so it lowers bit b when the
+key is the label (coded contexts, and parallel bits of uncoded ones) and nothing when b
+is a digit bit of an uncoded context. Once a competitor path meets the surviving path
+(c_i = d_i) it has the same labels and lowers nothing more.
+
+**Special cases.**
+
+- W = 1 takes only the competitors of the symbol's own step. In an uncoded context the
+  digit bits then keep R = 31, because their competitors differ only at earlier steps, so
+  W must exceed n/k for those bits to be soft.
+- W = 64 follows each competitor over 64 steps, counting its start step.
+- Competitors start only at steps up to e, so the last W - 1 symbols before e see fewer
+  competitors than the window allows, and the last block of a burst (e = N - 1) takes
+  competitors from its TAIL steps.
+- No path is followed below the block's first symbol f, which is at least pre_len. At
+  the start of a burst and in a burst shorter than the window the window is simply cut
+  there, and TRAIN steps never take part.
+- A difference of 4095 gives D_b = 31 for every ``llr_shift``, so a saturated difference
+  never lowers a reliability.
+- A reliability of 0 gives LLR 0 whatever the decided bit.
+
+**Example.** Uncoded QPSK with negligible ISI: n = 2, k = 2, Z = 2, L = 0, fixed taps with
+f_0 = 1.0, θ = 0 with both loop gains 0, bm_shift = 4, llr_shift = 3 and W = 8. Data symbol j - 1 receives
+0.10+0.15j in units of the QPSK point component 17, that is the sample (2, 3), and every
+other symbol is noiseless. The branch metrics of symbol j - 1 are 421, 557, 761 and 625 for
+labels 0 to 3, so label 0 is decided. At step j the predecessor digit y is the label of
+symbol j - 1, and the differences of the four candidates of the surviving state are 0, 136,
+340 and 204. Bit 0 takes label 1 (D_0 = 17) and bit 1 takes label 3, the best label that
+differs in bit 1 (D_1 = 25). Both competitor paths rejoin at step j - 2, and every
+competitor of a noiseless step has D = 31. The data beat of symbol j - 1 therefore has
+label 0 and LLRs +17 and +25. A rule that kept only the runner-up (label 1) would leave
+bit 1 at 31.
 
 Status beats
 ~~~~~~~~~~~~
@@ -588,7 +671,7 @@ effect.
    * - 0x028
      - OUTPUT
      - pending
-     - 11:0 lock_thr
+     - 11:0 lock_thr, 18:16 llr_shift
    * - 0x02C
      - POOL
      - pending
@@ -782,11 +865,7 @@ them already.
 - Front filter: while the filter adapts, f_0 is held at 1.0 and excluded from the LMS and
   RLS updates, and every channel tap adapts only when the filter is bypassed or fixed.
   The filter gradient uses the derotated winner error ε = e·e^(jθ).
-- SOVA: every label bit of every symbol on the path keeps the smallest metric
-  difference of a competitor that differs in that bit. For each label bit, the decision
-  ring stores the best losing candidate that differs in that bit with its metric
-  difference, and a competitor starts from each. Bits resolved inside a subset take the
-  parallel metric difference of the best parallel symbol that differs in that bit. The
-  LLR is min(31, reliability >> llr_shift) with the sign of the decided bit.
+- SOVA: the rule of Soft output. This release refuses ``sova_win`` above 0 with reason
+  15 and sends hard LLRs.
 - RLS: per-survivor P matrix with forgetting factor w, gain computed with a table seed
   and Newton steps.
