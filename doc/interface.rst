@@ -433,8 +433,9 @@ Traceback
 
 The decided symbols come from block traceback. The DATA symbols of a burst are split into
 blocks of 32 (the last one may be shorter). Symbols are counted from 0 at the first TRAIN
-step. The traceback of a block starts at step e = min(j_last + tb_depth, N - 1), where
-j_last is the block's last symbol, from the best state after step e. At every step j on
+step. The traceback of a block starts at step e = min(j_last + d, N - 1), where j_last is
+the block's last symbol and d = max(tb_depth, sova_win - 1), from the best state after
+step e. At every step j on
 the way back, the path's state d_j gives the stored winner of that step: the symbol
 label of the winning candidate is the decided symbol of step j, and d_(j-1) is the
 winning predecessor p_y. Blocks of a context leave in order, and each block is sent in
@@ -498,9 +499,10 @@ is a digit bit of an uncoded context. Once a competitor path meets the surviving
   digit bits then keep R = 31, because their competitors differ only at earlier steps, so
   W must exceed n/k for those bits to be soft.
 - W = 64 follows each competitor over 64 steps, counting its start step.
-- Competitors start only at steps up to e, so the last W - 1 symbols before e see fewer
-  competitors than the window allows, and the last block of a burst (e = N - 1) takes
-  competitors from its TAIL steps.
+- Competitors start only at steps up to e. Every block but the last has e ≥ t + W - 1
+  (see Traceback), so its windows are whole. In the last block of a burst (e = N - 1)
+  the windows of the last W - 1 steps are cut at N - 1, and competitors from the TAIL
+  steps take part.
 - No path is followed below the block's first symbol f, which is at least pre_len. At
   the start of a burst and in a burst shorter than the window the window is simply cut
   there, and TRAIN steps never take part.
