@@ -227,7 +227,8 @@ Ring entry
 
 An entry holds only what cannot be rebuilt from the state and the job. In this release
 the outputs are hard, so the entry is the winning predecessor digit y and the winner's
-label. SOVA adds a competitor digit and a scaled difference for every label bit.
+label. SOVA adds the final reliabilities of the symbol that leaves the window (see Soft
+output below), one 5-bit value per label bit.
 
 .. list-table:: Decision ring entry (bits)
    :header-rows: 1
@@ -244,14 +245,10 @@ label. SOVA adds a competitor digit and a scaled difference for every label bit.
      - 4
      - 3
      - symbol label of the winner
-   * - competitor digit, per label bit (with SOVA)
-     - 4 × 4
-     - 3 × 3
-     - predecessor digit y_b of the competitor of that bit
-   * - scaled difference, per label bit (with SOVA)
+   * - reliabilities (with SOVA)
      - 4 × 5
      - 3 × 5
-     - D_b = min(31, Δ >> llr_shift)
+     - R of each label bit of the symbol W - 1 steps back on this survivor's path
 
 .. list-table:: Ring size
    :header-rows: 1
@@ -262,42 +259,76 @@ label. SOVA adds a competitor digit and a scaled difference for every label bit.
    * - this release, 8 and 6 bits
      - 4,194,304 bits
      - 98,304 bits
-   * - with SOVA, 44 and 30 bits
-     - 23,068,672 bits
-     - 491,520 bits
+   * - with SOVA, 28 and 21 bits
+     - 14,680,064 bits
+     - 344,064 bits
    * - former entry, 40 bits
      - 20,971,520 bits
      - 655,360 bits
 
 The former entry held the runner-up digit and parallel index and two 12-bit differences
-next to y and the label. Nothing read them, and one runner-up per state cannot give
-every label bit its own competitor, so they are gone. With SOVA each difference is
-stored already scaled and clamped to the five bits that an LLR magnitude can use. A
+next to y and the label. Nothing read them, and one runner-up per state cannot give every
+label bit its own competitor, so they are gone. With SOVA every difference is scaled and
+clamped to the five bits that an LLR magnitude can use before it is stored anywhere. A
 clamp and a floor shift keep order, so the minimum of stored values equals the stored
 value of the minimum and nothing is lost.
 
 The label is kept although it could be rebuilt. In an uncoded context it is the state's
 low digit and the parallel index, but in a coded context it needs the code table, and
-every walker and competitor pointer would need its own table lookup per step. The
-competitor's own parallel index and label are not stored, because at its start step a
-competitor lowers only its own bit or nothing (see the interface specification), and
-from the step before on its labels are the stored winner labels.
+every walker would need its own table lookup per step.
 
 Soft output
 ~~~~~~~~~~~
 
-SOVA is specified in the interface specification and is not built in this release,
-which refuses ``sova_win`` above 0. Each label bit's competitor has to come from the ACS,
-which must find, per destination and bit, the best candidate whose key differs in that
-bit. For the bits inside a subset this needs the branch lanes to send, for each
-parallel-index bit, the smallest metric of the parallel symbols with the other value of
-that bit, besides bm and bm2. Neither unit does this yet. The select bus will then carry
-y_b and D_b per label bit in place of y_ru, p_ru, delta and delta_p.
+SOVA is specified in the interface specification and is not built in this release, which
+refuses ``sova_win`` above 0. This section is the plan for it.
 
-The SOVA walker follows the competitor paths along with the surviving path. Competitors
-that reach the same state at the same step share their path from there on, which bounds
-the work per step by the number of states. Its structure and its throughput with a
-window of 32 are not settled yet.
+Following the competitors back from the traceback does not keep up. A competitor path
+needs one ring read per step, and the merged competitors of a 64-state context need every
+state of every step of the window, which is 8 rows of 8 columns per step. A walker that
+reads whole steps from both banks spends about 12 cycles per symbol against the 8.9 that
+36 Msym/s allows, before any window bookkeeping.
+
+The reliabilities are therefore kept by register exchange, as one more per-survivor state
+with copy-on-select. ``fm_sova`` holds, for every survivor, the labels and the 5-bit
+reliabilities of the last W symbols on its path (up to 64 × 24 bits in the large build).
+At the select stage, destination d takes its winner's window, shifts in the new symbol
+with R = D_b for the bits whose key is the label and 31 otherwise, and then, for each
+label bit b, compares its window with the window of the competitor's source p_(y_b) and
+lowers every differing bit by D_b. The symbol that leaves the window has its final
+reliabilities, which go into the ring entry with y and the label.
+
+This computes exactly the rule of the specification. The window of the state on the
+surviving path at step i + W - 1 holds every competitor of symbol i that started at
+steps i .. i + W - 1, and the traceback start of the specification (e ≥ t + W - 1 for
+every block but the last) makes sure the walk passes that step. The walkers read the
+label of step j and the reliabilities of symbol j - W + 1 from the same entry and write
+them at their own places in the block buffer. For the last block of a burst the symbols
+after N - W are taken from the window of the terminal state, which the FINAL step reads.
+
+.. list-table:: Per-survivor window memory with SOVA
+   :header-rows: 1
+
+   * - build
+     - bits per survivor (64 symbols)
+     - total, 2 banks
+   * - large
+     - 64 × (4 + 20) = 1,536
+     - 12,582,912
+   * - small
+     - 64 × (3 + 15) = 1,152
+     - 294,912
+
+Three units must change for this, besides the new ``fm_sova``:
+
+- ``fm_acs`` finds, per destination and label bit, the first candidate in the order
+  (Δ, y, p) whose key differs in that bit, and puts y_b and D_b on the select bus in
+  place of y_ru, p_ru, delta and delta_p.
+- ``fm_branch`` sends, for each parallel-index bit, the smallest metric of the parallel
+  symbols with the other value of that bit, besides bm and bm2, because a competitor of a
+  parallel bit need not be the subset's second best.
+- ``fm_survivor_buf`` returns the competitor sources' states of each destination as well
+  as the winner's, up to one per label bit.
 
 Memories
 --------
@@ -325,7 +356,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
      - ``fm_smu``
-     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 8 bits
+     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 8 bits (28 with SOVA)
    * - sample-pair queues
      - ``fm_ingress``
      - 64 contexts × 32 pairs

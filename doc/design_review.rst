@@ -92,10 +92,12 @@ First review
      - A one-step-per-cycle ring read caps traceback below the ingress rate for one-cycle
        steps.
      - medium
-     - Planned: ring banked by step parity for two steps per cycle. This release walks
-       one step per cycle, so contexts with one-cycle steps are limited by traceback.
-     - throughput case with 4-state TCM (planned)
-     - open
+     - The ring is banked by step parity, and four traceback walkers in two pairs read
+       two ring steps per cycle, at most 1.54 cycles per symbol for every legal
+       configuration. The ring's ports are registered per group of tiles.
+     - ``fm_smu_tb`` and ``fm_smu_small_tb`` (walker rate at the largest depth),
+       ``top_throughput_large_tcm4``
+     - passes
    * - R10
      - The code table could not hold every legal C·U.
      - medium
@@ -108,8 +110,10 @@ First review
      - SOVA could not follow the competitor for U > 2, and the parallel metric difference
        was never stored.
      - medium
-     - The ACS outputs y_ru and p_ru, the branch lanes output bm2, and the ring stores
-       both with the metric differences. SOVA itself is not in this release.
+     - The specification's Soft output rule gives each label bit its own competitor, the
+       best candidate whose key differs in that bit, which covers the runner-up and the
+       parallel symbols. The ACS and the branch lanes must supply these per bit. SOVA
+       itself is not in this release.
      - planned with SOVA
      - not built
 

@@ -146,7 +146,9 @@ cycles from the first accepted sample to the last output beat, both included, an
 ``THROUGHPUT <case> <value> Msym/s target <target>``
 
 where the value is the number of data beats (O lines with tuser 0) times 320 MHz over that
-cycle count. The test fails below the target.
+cycle count. The test fails below the target. The requirements set the first three targets. The TCM
+case has none there, and its 107 Msym/s is the ceiling of a traceback that reads one ring
+step per cycle (review R9), so the case fails whenever traceback limits it that way.
 
 .. list-table::
    :header-rows: 1
@@ -163,6 +165,9 @@ cycle count. The test fails below the target.
    * - ``throughput_small_16state``
      - small build, 16 states, M = 4
      - 18
+   * - ``throughput_large_tcm4``
+     - large build, 16 contexts, 4-state TCM 8-PSK, one-cycle steps, tb_depth 64
+     - 107
 
 Running a case
 --------------
@@ -310,6 +315,9 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_throughput_small_16state``
      - small
      - 18 Msym/s target
+   * - ``top_throughput_large_tcm4``
+     - large
+     - 107 Msym/s target, traceback at full input rate
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
@@ -336,7 +344,7 @@ Review findings
    * - R7 butterflies over several issue cycles
      - ``top_qam16_256state`` and every small-build test
    * - R9 traceback rate for one-cycle steps
-     - no top-level test yet
+     - ``top_throughput_large_tcm4``
    * - R10 code table size
      - ``top_config_refused_small``
    * - S1 coded tail termination

@@ -85,6 +85,8 @@ package fm_pkg;
   localparam int unsigned TableAll = 32;  // code table entries carried per step
   localparam int unsigned TailW = 28;  // seven labels, newest in the low nibble
   localparam int unsigned RingRowW = 7;
+  localparam int unsigned RingBanks = 2;  // decision ring banks, by step parity
+  localparam int unsigned RingGroupDepth = 2048;  // ring entries behind one address register
   localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
 
   localparam logic [BmW-1:0] BmMax = '1;

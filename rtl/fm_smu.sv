@@ -1,8 +1,9 @@
 // Survivor memory: register-exchange tails, decision ring and block traceback.
 // Every survivor slot holds its last labels as a tail, read at issue for the branch lanes and
 // rebuilt at select from the winner's tail and the winning label. Each select lane of a TRAIN,
-// DATA or TAIL step also stores its decision in the ring memory of its column, where the
-// traceback engine follows the path back from a start state and hands the block to egress.
+// DATA or TAIL step also stores its decision in the ring of its column, which is banked by step
+// parity and split into groups that each have their own registered ports, and the traceback
+// walkers follow the path back from a start state and hand the block to egress.
 module fm_smu
   import fm_pkg::*;
 #(
@@ -29,23 +30,27 @@ module fm_smu
   localparam int unsigned TailBits = (int'(CFG.taps) - 1) * LabelW;
   localparam int unsigned TailDepth = 2 * RowsPerBank;
   localparam int unsigned TailAddrW = RowBits + 1;
-  localparam int unsigned RingRows = int'(CFG.ring_rows);
-  localparam int unsigned RingDepth = RowsPerBank * RingRows;
   localparam int unsigned RingAddrW = RowBits + RingRowW;
+  localparam int unsigned BankAddrW = RingAddrW - 1;
+  localparam int unsigned BankDepth = 1 << BankAddrW;
+  localparam int unsigned GroupDepth = (BankDepth < RingGroupDepth) ? BankDepth : RingGroupDepth;
+  localparam int unsigned GroupAddrW = $clog2(GroupDepth);
+  localparam int unsigned Groups = BankDepth / GroupDepth;
+  localparam int unsigned GroupSelW = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned DigitW = $clog2(int'(CFG.m_max));
   localparam int unsigned TailStage = 2;
 
   typedef logic [TailBits-1:0] tail_t;
   typedef logic [TailAddrW-1:0] tail_addr_t;
   typedef logic [RingAddrW-1:0] ring_addr_t;
+  typedef logic [BankAddrW-1:0] bank_addr_t;
+  typedef logic [GroupAddrW-1:0] group_addr_t;
+  typedef logic [GroupSelW-1:0] group_sel_t;
 
-  // One decision of the ring
+  // One decision of the ring, sized to the build's largest label
   typedef struct packed {
-    logic [LabelW-1:0] y;
-    logic [LabelW-1:0] label;
-    logic [LabelW-1:0] y_ru;
-    logic [LabelW-1:0] p_ru;
-    logic [DeltaW-1:0] delta;
-    logic [DeltaW-1:0] delta_p;
+    logic [DigitW-1:0] y;
+    logic [DigitW-1:0] label;
   } ring_entry_t;
 
   // Source tails
@@ -138,16 +143,12 @@ module fm_smu
   always_ff @(posedge clk) begin
     ring_row_s15 <= sel.ring_row;
     for (int c = 0; c < Cols; c++) begin
-      lane_s15[c].init     <= sel.step == StepInit;
-      lane_s15[c].bank     <= sel.bank;
-      lane_s15[c].row      <= sel.lane[c].row[RowBits-1:0];
-      lane_s15[c].label    <= sel.lane[c].label;
-      entry_s15[c].y       <= sel.lane[c].y;
-      entry_s15[c].label   <= sel.lane[c].label;
-      entry_s15[c].y_ru    <= sel.lane[c].y_ru;
-      entry_s15[c].p_ru    <= sel.lane[c].p_ru;
-      entry_s15[c].delta   <= sel.lane[c].delta;
-      entry_s15[c].delta_p <= sel.lane[c].delta_p;
+      lane_s15[c].init   <= sel.step == StepInit;
+      lane_s15[c].bank   <= sel.bank;
+      lane_s15[c].row    <= sel.lane[c].row[RowBits-1:0];
+      lane_s15[c].label  <= sel.lane[c].label;
+      entry_s15[c].y     <= DigitW'(sel.lane[c].y);
+      entry_s15[c].label <= DigitW'(sel.lane[c].label);
     end
   end
 
@@ -175,7 +176,7 @@ module fm_smu
     end
   end
 
-  // Decision ring write port
+  // Decision ring, logical write address per column
   logic       [Cols-1:0] ring_wr_en;
   ring_addr_t [Cols-1:0] ring_wr_addr;
 
@@ -186,17 +187,69 @@ module fm_smu
     end
   end
 
-  // Traceback read port
-  logic        [Cols-1:0]             ring_rd_en;
-  ring_addr_t                         ring_rd_addr;
-  ring_entry_t [Cols-1:0]             ring_rd_data;
-  logic        [Cols-1:0][LabelW-1:0] ring_y;
-  logic        [Cols-1:0][LabelW-1:0] ring_label;
+  // Traceback reads, one per bank
+  logic        [RingBanks-1:0]                            trace_rd_valid;
+  logic        [RingBanks-1:0][     ColW-1:0]             trace_rd_col;
+  logic        [RingBanks-1:0][BankAddrW-1:0]             trace_rd_addr;
+  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_y;
+  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_label;
 
+  // Every group has its own registered copy of both ports, so that no address, data or enable
+  // net drives more than one group's tiles. Writes land one cycle after the logical address.
+  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_rd_en_q;
+  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_rd_addr_q;
+  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_wr_en_q;
+  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_wr_addr_q;
+  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_wr_data_q;
+  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_rd_data;
+  group_sel_t  [RingBanks-1:0]                            read_group_q;
+  group_sel_t  [RingBanks-1:0]                            data_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_rd_en_q <= '0;
+      group_wr_en_q <= '0;
+    end else begin
+      for (int b = 0; b < RingBanks; b++) begin
+        for (int c = 0; c < Cols; c++) begin
+          for (int g = 0; g < Groups; g++) begin
+            group_rd_en_q[b][c][g] <= trace_rd_valid[b] && trace_rd_col[b] == ColW'(c) &&
+                (Groups == 1 || GroupSelW'(trace_rd_addr[b] >> GroupAddrW) == GroupSelW'(g));
+            group_wr_en_q[b][c][g] <= ring_wr_en[c] && ring_row_s15[0] == 1'(b) &&
+                (Groups == 1 || GroupSelW'(ring_wr_addr[c] >> (GroupAddrW + 1)) == GroupSelW'(g));
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < RingBanks; b++) begin
+      read_group_q[b] <= GroupSelW'(trace_rd_addr[b] >> GroupAddrW);
+      data_group_q[b] <= read_group_q[b];
+      for (int c = 0; c < Cols; c++) begin
+        for (int g = 0; g < Groups; g++) begin
+          group_rd_addr_q[b][c][g] <= GroupAddrW'(trace_rd_addr[b]);
+          group_wr_addr_q[b][c][g] <= GroupAddrW'(ring_wr_addr[c] >> 1);
+          group_wr_data_q[b][c][g] <= entry_s15[c];
+        end
+      end
+    end
+  end
+
+  // Read data of the group read in each bank
   always_comb begin
-    for (int c = 0; c < Cols; c++) begin
-      ring_y[c]     = ring_rd_data[c].y;
-      ring_label[c] = ring_rd_data[c].label;
+    ring_y     = '0;
+    ring_label = '0;
+    for (int b = 0; b < RingBanks; b++) begin
+      for (int c = 0; c < Cols; c++) begin
+        for (int g = 0; g < Groups; g++) begin
+          if (Groups == 1 || data_group_q[b] == GroupSelW'(g)) begin
+            ring_y[b][c]     = LabelW'(group_rd_data[b][c][g].y);
+            ring_label[b][c] = LabelW'(group_rd_data[b][c][g].label);
+          end
+        end
+      end
     end
   end
 
@@ -215,18 +268,22 @@ module fm_smu
         .wr_data(tail_wr_data[c])
     );
 
-    fm_ram_1r1w #(
-        .Depth (RingDepth),
-        .data_t(ring_entry_t)
-    ) u_ring (
-        .clk    (clk),
-        .rd_en  (ring_rd_en[c]),
-        .rd_addr(ring_rd_addr),
-        .rd_data(ring_rd_data[c]),
-        .wr_en  (ring_wr_en[c]),
-        .wr_addr(ring_wr_addr[c]),
-        .wr_data(entry_s15[c])
-    );
+    for (genvar b = 0; b < RingBanks; b++) begin : g_bank
+      for (genvar g = 0; g < Groups; g++) begin : g_group
+        fm_ram_1r1w #(
+            .Depth (GroupDepth),
+            .data_t(ring_entry_t)
+        ) u_ring (
+            .clk    (clk),
+            .rd_en  (group_rd_en_q[b][c][g]),
+            .rd_addr(group_rd_addr_q[b][c][g]),
+            .rd_data(group_rd_data[b][c][g]),
+            .wr_en  (group_wr_en_q[b][c][g]),
+            .wr_addr(group_wr_addr_q[b][c][g]),
+            .wr_data(group_wr_data_q[b][c][g])
+        );
+      end
+    end
   end
 
   // Traceback
@@ -238,8 +295,9 @@ module fm_smu
       .tb_valid     (tb_valid),
       .tb_ready     (tb_ready),
       .tb_req       (tb_req),
-      .ring_rd_en   (ring_rd_en),
-      .ring_rd_addr (ring_rd_addr),
+      .rd_valid     (trace_rd_valid),
+      .rd_col       (trace_rd_col),
+      .rd_addr      (trace_rd_addr),
       .ring_y       (ring_y),
       .ring_label   (ring_label),
       .tb_done_valid(tb_done_valid),
@@ -284,8 +342,17 @@ module fm_smu
     end
   end
 
-  a_one_ring_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ring_rd_en));
+  for (genvar b = 0; b < RingBanks; b++) begin : g_sva_bank
+    a_one_group_read :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(group_rd_en_q[b]));
+  end
+
+  for (genvar c = 0; c < Cols; c++) begin : g_sva_ring
+    a_ring_entry_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel_decide && sel.lane[c].valid |->
+        32'(sel.lane[c].y) < (1 << DigitW) && 32'(sel.lane[c].label) < (1 << DigitW));
+  end
 `endif
 
 endmodule

@@ -1,31 +1,33 @@
-// Block traceback over the decision ring.
-// Jobs wait in a short queue. The walker reads one ring entry per cycle, and the entry's
-// predecessor digit gives the next state, whose ring address goes out in the same cycle.
-// Decided labels after the skipped steps land newest first in one half of a block buffer,
-// and the output side reads the other half oldest first towards egress, so the next walk
-// overlaps the previous block's output.
+// Block traceback over the decision ring with four walkers.
+// A walk reads one ring entry per step, and the entry's predecessor digit gives the next state,
+// whose address is registered in front of the ring, so a walker takes one step every other
+// cycle. Two pairs of walkers take turns on the ring, and the walkers of a pair always read
+// opposite step-parity banks, which gives two steps per cycle. Jobs go to the walkers round
+// robin, each walker fills its own two-block buffer newest first, and the output side reads
+// the blocks oldest first in the same order, so blocks leave in job order.
 module fm_smu_trace
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned Cols = int'(CFG.g_max),
     localparam int unsigned RowBits = $clog2(int'(CFG.slots) / Cols),
-    localparam int unsigned RingAddrW = RowBits + RingRowW
+    localparam int unsigned BankAddrW = RowBits + RingRowW - 1
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   tb_valid,
-    output logic                                   tb_ready,
-    input  fm_tb_req_t                             tb_req,
-    output logic       [     Cols-1:0]             ring_rd_en,
-    output logic       [RingAddrW-1:0]             ring_rd_addr,
-    input  logic       [     Cols-1:0][LabelW-1:0] ring_y,
-    input  logic       [     Cols-1:0][LabelW-1:0] ring_label,
-    output logic                                   tb_done_valid,
-    output logic       [     CtxW-1:0]             tb_done_ctx,
-    output logic                                   sym_valid,
-    input  logic                                   sym_ready,
-    output fm_sym_t                                sym
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
+    input  logic                                                  tb_valid,
+    output logic                                                  tb_ready,
+    input  fm_tb_req_t                                            tb_req,
+    output logic       [RingBanks-1:0]                            rd_valid,
+    output logic       [RingBanks-1:0][     ColW-1:0]             rd_col,
+    output logic       [RingBanks-1:0][BankAddrW-1:0]             rd_addr,
+    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_y,
+    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_label,
+    output logic                                                  tb_done_valid,
+    output logic       [     CtxW-1:0]                            tb_done_ctx,
+    output logic                                                  sym_valid,
+    input  logic                                                  sym_ready,
+    output fm_sym_t                                               sym
 );
 
   localparam int unsigned JobDepth = 4;
@@ -33,6 +35,9 @@ module fm_smu_trace
   localparam int unsigned IndexW = $clog2(BlockLen);
   localparam int unsigned CountW = IndexW + 1;
   localparam int unsigned StepW = 8;
+  localparam int unsigned Walkers = 4;
+  localparam int unsigned WalkerW = $clog2(Walkers);
+  localparam int unsigned Slots = 2;  // walkers per pair
   localparam int unsigned Halves = 2;
   localparam int unsigned BlockAddrW = IndexW + 1;
   localparam logic signed [LlrW-1:0] LlrZero = LlrW'(31);
@@ -94,187 +99,236 @@ module fm_smu_trace
       .wr_data(tb_req)
   );
 
-  // Walker
+  // Walkers
 
   typedef struct packed {
-    logic [3:0]       n;
-    logic [2:0]       k;
-    logic [2:0]       g_log;
-    logic [RowW-1:0]  slot_base;
-    logic [StepW-1:0] skip;
-  } walk_job_t;
+    logic [3:0]          n;
+    logic [2:0]          k;
+    logic [2:0]          g_log;
+    logic [RowW-1:0]     slot_base;
+    logic [StepW-1:0]    skip;
+    logic [StepW-1:0]    total;
+    logic [StepW-1:0]    step;
+    logic [StateW-1:0]   state;
+    logic [RingRowW-1:0] ring;
+    logic [ColW-1:0]     col;
+  } walk_t;
 
-  walk_job_t                job_q;
-  logic                     walk_busy_q;
-  logic      [  StateW-1:0] state_q;
-  logic      [RingRowW-1:0] ring_q;
-  logic      [   StepW-1:0] step_q;
-  logic      [   StepW-1:0] total_q;
-  logic      [    ColW-1:0] col_q;
-  logic                     walk_half_q;
-  logic                     fill_half_q;
+  walk_t walk_q[Walkers];
+  logic [Walkers-1:0] busy_q;
+  logic [Walkers-1:0] fill_half_q;
+  logic [Walkers-1:0] walk_half_q;
+  logic turn_q;  // pair whose read data is back this cycle
+  logic [WalkerW-1:0] next_walker_q;
 
-  // Blocks waiting for output, one per half
-  logic      [  Halves-1:0] half_full_q;
-  logic      [  CountW-1:0] half_count_q[Halves];
-  logic      [  Halves-1:0] half_last_q;
-  logic      [    CtxW-1:0] half_ctx_q  [Halves];
-  logic      [         2:0] half_m_log_q[Halves];
+  // Blocks per walker and half
+  logic [Walkers-1:0][Halves-1:0] half_full_q;
+  logic [CountW-1:0] half_count_q[Walkers][Halves];
+  logic [Walkers-1:0][Halves-1:0] half_last_q;
+  logic [CtxW-1:0] half_ctx_q[Walkers][Halves];
+  logic [2:0] half_m_log_q[Walkers][Halves];
 
-  logic      [  LabelW-1:0] entry_y;
-  logic      [  LabelW-1:0] entry_label;
-  logic                     walk_last;
-  logic                     walk_emit;
-  logic                     walk_next;
-  logic      [  StateW-1:0] pred_state;
-  logic      [   StepW-1:0] start_total;
-  logic                     start_read;
-  logic      [  IndexW-1:0] emit_index;
+  // The two walkers of the pair in turn, as slots
+  walk_t slot_walk[Slots];
+  logic [Slots-1:0] slot_busy;
+  logic [Slots-1:0] slot_last;
+  logic [Slots-1:0] slot_emit;
+  logic [Slots-1:0] slot_next;
+  logic [Slots-1:0] slot_issue;
+  logic [LabelW-1:0] slot_y[Slots];
+  logic [LabelW-1:0] slot_label[Slots];
+  logic [IndexW-1:0] slot_index[Slots];
 
-  // Read address
-  logic      [  StateW-1:0] addr_state;
-  logic      [RingRowW-1:0] addr_ring;
-  logic      [         3:0] addr_n;
-  logic      [         2:0] addr_k;
-  logic      [         2:0] addr_g_log;
-  logic      [    RowW-1:0] addr_base;
-  logic      [    ColW-1:0] addr_col;
-  logic      [ RowBits-1:0] addr_row;
+  logic [Slots-1:0] start_slot;
+  logic start_read;
+  logic [StepW-1:0] start_total;
+  logic start_free;
+  logic start_clash;
+  logic [WalkerW-1:0] partner;
+
+  // Next read address per slot
+  logic [StateW-1:0] addr_state[Slots];
+  logic [RingRowW-1:0] addr_ring[Slots];
+  logic [ColW-1:0] addr_col[Slots];
+  logic [RowBits-1:0] addr_row[Slots];
 
   always_comb begin
-    entry_y     = '0;
-    entry_label = '0;
-    for (int c = 0; c < Cols; c++) begin
-      if (col_q == ColW'(c)) begin
-        entry_y     = ring_y[c];
-        entry_label = ring_label[c];
+    for (int s = 0; s < Slots; s++) begin
+      slot_walk[s]  = walk_q[{turn_q, 1'(s)}];
+      slot_busy[s]  = busy_q[{turn_q, 1'(s)}];
+      slot_y[s]     = '0;
+      slot_label[s] = '0;
+      for (int c = 0; c < Cols; c++) begin
+        if (slot_walk[s].col == ColW'(c)) begin
+          slot_y[s]     = ring_y[slot_walk[s].ring[0]][c];
+          slot_label[s] = ring_label[slot_walk[s].ring[0]][c];
+        end
+      end
+      slot_last[s]  = slot_busy[s] && slot_walk[s].step == slot_walk[s].total - StepW'(1);
+      slot_emit[s]  = slot_busy[s] && slot_walk[s].step >= slot_walk[s].skip;
+      slot_next[s]  = slot_busy[s] && !slot_last[s];
+      slot_index[s] = IndexW'(slot_walk[s].total - StepW'(1) - slot_walk[s].step);
+    end
+  end
+
+  // Start of a job on the next walker in turn. A walker that would read the bank of its
+  // partner's next read waits for the pair's next turn, after which the parities differ.
+  assign start_total = StepW'(head.skip) + StepW'(head.count);
+  assign partner = next_walker_q ^ WalkerW'(1);
+  assign start_free = head_valid_q && next_walker_q[1] == turn_q && !busy_q[next_walker_q] &&
+      !half_full_q[next_walker_q][fill_half_q[next_walker_q]];
+  assign start_clash = busy_q[partner] && walk_q[partner].step != walk_q[partner].total - StepW'(1)
+      && walk_q[partner].ring[0] == !head.start_row[0];
+  assign start = start_free && !(start_clash && start_total != '0);
+  assign start_read = start && start_total != '0;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      start_slot[s] = start && next_walker_q[0] == 1'(s);
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      slot_issue[s] = slot_next[s] || (start_slot[s] && start_read);
+      if (slot_next[s]) begin
+        addr_state[s] = fm_pred(slot_walk[s].state, slot_walk[s].n, slot_walk[s].k, slot_y[s]);
+        addr_ring[s] = slot_walk[s].ring - RingRowW'(1);
+        addr_col[s] = fm_column(addr_state[s], slot_walk[s].n, slot_walk[s].k, slot_walk[s].g_log);
+        addr_row[s] = RowBits'(fm_row(addr_state[s], slot_walk[s].slot_base, slot_walk[s].g_log));
+      end else begin
+        addr_state[s] = head.start_state;
+        addr_ring[s]  = head.start_row;
+        addr_col[s]   = fm_column(head.start_state, head.n, head.k, head.g_log);
+        addr_row[s]   = RowBits'(fm_row(head.start_state, head.slot_base, head.g_log));
       end
     end
   end
 
-  assign walk_last = walk_busy_q && step_q == total_q - StepW'(1);
-  assign walk_emit = walk_busy_q && step_q >= job_q.skip;
-  assign walk_next = walk_busy_q && !walk_last;
-  assign pred_state = fm_pred(state_q, job_q.n, job_q.k, entry_y);
-  assign emit_index = IndexW'(total_q - StepW'(1) - step_q);
-
-  assign start_total = StepW'(head.skip) + StepW'(head.count);
-  assign start = head_valid_q && (!walk_busy_q || walk_last) && !half_full_q[fill_half_q];
-  assign start_read = start && start_total != '0;
-
+  // Ring reads, one walker per bank
   always_comb begin
-    if (walk_next) begin
-      addr_state = pred_state;
-      addr_ring  = ring_q - RingRowW'(1);
-      addr_n     = job_q.n;
-      addr_k     = job_q.k;
-      addr_g_log = job_q.g_log;
-      addr_base  = job_q.slot_base;
-    end else begin
-      addr_state = head.start_state;
-      addr_ring  = head.start_row;
-      addr_n     = head.n;
-      addr_k     = head.k;
-      addr_g_log = head.g_log;
-      addr_base  = head.slot_base;
-    end
-    addr_col = fm_column(addr_state, addr_n, addr_k, addr_g_log);
-    addr_row = RowBits'(fm_row(addr_state, addr_base, addr_g_log));
-  end
-
-  always_comb begin
-    for (int c = 0; c < Cols; c++) begin
-      ring_rd_en[c] = (walk_next || start_read) && addr_col == ColW'(c);
+    rd_valid = '0;
+    rd_col   = '0;
+    rd_addr  = '0;
+    for (int s = 0; s < Slots; s++) begin
+      for (int b = 0; b < RingBanks; b++) begin
+        if (slot_issue[s] && addr_ring[s][0] == 1'(b)) begin
+          rd_valid[b] = 1'b1;
+          rd_col[b]   = addr_col[s];
+          rd_addr[b]  = {addr_row[s], addr_ring[s][RingRowW-1:1]};
+        end
+      end
     end
   end
-
-  assign ring_rd_addr = {addr_row, addr_ring};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_busy_q <= 1'b0;
-      fill_half_q <= 1'b0;
-      walk_half_q <= 1'b0;
+      busy_q        <= '0;
+      fill_half_q   <= '0;
+      walk_half_q   <= '0;
+      turn_q        <= 1'b0;
+      next_walker_q <= '0;
     end else begin
+      turn_q <= !turn_q;
+      for (int s = 0; s < Slots; s++) begin
+        if (start_slot[s]) begin
+          busy_q[{turn_q, 1'(s)}]      <= start_read;
+          walk_half_q[{turn_q, 1'(s)}] <= fill_half_q[{turn_q, 1'(s)}];
+          fill_half_q[{turn_q, 1'(s)}] <= !fill_half_q[{turn_q, 1'(s)}];
+        end else if (slot_last[s]) begin
+          busy_q[{turn_q, 1'(s)}] <= 1'b0;
+        end
+      end
       if (start) begin
-        walk_busy_q <= start_read;
-        walk_half_q <= fill_half_q;
-        fill_half_q <= !fill_half_q;
-      end else if (walk_last) begin
-        walk_busy_q <= 1'b0;
+        next_walker_q <= next_walker_q + WalkerW'(1);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
-      job_q.n         <= head.n;
-      job_q.k         <= head.k;
-      job_q.g_log     <= head.g_log;
-      job_q.slot_base <= head.slot_base;
-      job_q.skip      <= StepW'(head.skip);
-      total_q         <= start_total;
-      step_q          <= '0;
-    end else if (walk_next) begin
-      step_q <= step_q + StepW'(1);
-    end
-    if (walk_next || start_read) begin
-      state_q <= addr_state;
-      ring_q  <= addr_ring;
-      col_q   <= addr_col;
+    for (int s = 0; s < Slots; s++) begin
+      if (start_slot[s]) begin
+        walk_q[{turn_q, 1'(s)}].n         <= head.n;
+        walk_q[{turn_q, 1'(s)}].k         <= head.k;
+        walk_q[{turn_q, 1'(s)}].g_log     <= head.g_log;
+        walk_q[{turn_q, 1'(s)}].slot_base <= head.slot_base;
+        walk_q[{turn_q, 1'(s)}].skip      <= StepW'(head.skip);
+        walk_q[{turn_q, 1'(s)}].total     <= start_total;
+        walk_q[{turn_q, 1'(s)}].step      <= '0;
+      end else if (slot_next[s]) begin
+        walk_q[{turn_q, 1'(s)}].step <= slot_walk[s].step + StepW'(1);
+      end
+      if (slot_issue[s]) begin
+        walk_q[{turn_q, 1'(s)}].state <= addr_state[s];
+        walk_q[{turn_q, 1'(s)}].ring  <= addr_ring[s];
+        walk_q[{turn_q, 1'(s)}].col   <= addr_col[s];
+      end
     end
   end
 
-  // Block buffer, written newest first at the mirrored index
-  logic                     buf_wr_en;
-  block_addr_t              buf_wr_addr;
-  logic                     buf_rd_en;
-  block_addr_t              buf_rd_addr;
-  logic        [LabelW-1:0] buf_rd_data;
+  // Block buffers, written newest first at the mirrored index
 
-  assign buf_wr_en   = walk_emit;
-  assign buf_wr_addr = {walk_half_q, emit_index};
+  logic        [Walkers-1:0]             buf_wr_en;
+  block_addr_t                           buf_wr_addr [Walkers];
+  logic        [ LabelW-1:0]             buf_wr_data [Walkers];
+  logic        [Walkers-1:0]             buf_rd_en;
+  block_addr_t                           buf_rd_addr;
+  logic        [Walkers-1:0][LabelW-1:0] buf_rd_data;
 
-  fm_ram_1r1w #(
-      .Depth (Halves * BlockLen),
-      .data_t(logic [LabelW-1:0])
-  ) u_block (
-      .clk    (clk),
-      .rd_en  (buf_rd_en),
-      .rd_addr(buf_rd_addr),
-      .rd_data(buf_rd_data),
-      .wr_en  (buf_wr_en),
-      .wr_addr(buf_wr_addr),
-      .wr_data(entry_label)
-  );
+  always_comb begin
+    for (int w = 0; w < Walkers; w++) begin
+      buf_wr_en[w]   = turn_q == 1'(w >> 1) && slot_emit[w%Slots];
+      buf_wr_addr[w] = {walk_half_q[w], slot_index[w%Slots]};
+      buf_wr_data[w] = slot_label[w%Slots];
+    end
+  end
 
-  // Output side
+  for (genvar w = 0; w < Walkers; w++) begin : g_block
+    fm_ram_1r1w #(
+        .Depth (Halves * BlockLen),
+        .data_t(logic [LabelW-1:0])
+    ) u_block (
+        .clk    (clk),
+        .rd_en  (buf_rd_en[w]),
+        .rd_addr(buf_rd_addr),
+        .rd_data(buf_rd_data[w]),
+        .wr_en  (buf_wr_en[w]),
+        .wr_addr(buf_wr_addr[w]),
+        .wr_data(buf_wr_data[w])
+    );
+  end
 
-  logic              rd_half_q;
-  logic [CountW-1:0] out_index_q;
-  logic              out_valid_q;
-  logic              out_marker_q;
-  logic              out_final_q;
-  logic [  CtxW-1:0] out_ctx_q;
-  logic [       2:0] out_m_log_q;
+  // Output side, walkers in job order
 
-  logic              out_free;
-  logic              out_accept;
-  logic              half_ready;
-  logic [CountW-1:0] half_count;
-  logic              half_last;
-  logic              more_symbols;
-  logic              last_symbol;
-  logic              load_symbol;
-  logic              load_marker;
-  logic              retire_empty;
-  logic              release_half;
+  logic [WalkerW-1:0] out_walker_q;
+  logic [Walkers-1:0] rd_half_q;
+  logic [ CountW-1:0] out_index_q;
+  logic               out_valid_q;
+  logic               out_marker_q;
+  logic               out_final_q;
+  logic [   CtxW-1:0] out_ctx_q;
+  logic [        2:0] out_m_log_q;
+  logic [WalkerW-1:0] out_buf_q;
+
+  logic               out_free;
+  logic               out_accept;
+  logic               rd_half;
+  logic               half_ready;
+  logic [ CountW-1:0] half_count;
+  logic               half_last;
+  logic               more_symbols;
+  logic               last_symbol;
+  logic               load_symbol;
+  logic               load_marker;
+  logic               retire_empty;
+  logic               release_half;
 
   assign out_accept   = out_valid_q && sym_ready;
   assign out_free     = !out_valid_q || sym_ready;
-  assign half_ready   = half_full_q[rd_half_q];
-  assign half_count   = half_count_q[rd_half_q];
-  assign half_last    = half_last_q[rd_half_q];
+  assign rd_half      = rd_half_q[out_walker_q];
+  assign half_ready   = half_full_q[out_walker_q][rd_half];
+  assign half_count   = half_count_q[out_walker_q][rd_half];
+  assign half_last    = half_last_q[out_walker_q][rd_half];
   assign more_symbols = out_index_q != half_count;
   assign last_symbol  = out_index_q == half_count - CountW'(1);
   assign load_symbol  = half_ready && out_free && more_symbols;
@@ -285,28 +339,38 @@ module fm_smu_trace
   assign retire_empty = half_ready && !out_valid_q && !more_symbols && !half_last;
   assign release_half = (load_symbol && last_symbol && !half_last) || load_marker || retire_empty;
 
-  assign buf_rd_en    = load_symbol;
-  assign buf_rd_addr  = {rd_half_q, out_index_q[IndexW-1:0]};
+  always_comb begin
+    for (int w = 0; w < Walkers; w++) begin
+      buf_rd_en[w] = load_symbol && out_walker_q == WalkerW'(w);
+    end
+  end
+
+  assign buf_rd_addr = {rd_half, out_index_q[IndexW-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_full_q <= '0;
-      rd_half_q   <= 1'b0;
-      out_index_q <= '0;
-      out_valid_q <= 1'b0;
+      half_full_q  <= '0;
+      out_walker_q <= '0;
+      rd_half_q    <= '0;
+      out_index_q  <= '0;
+      out_valid_q  <= 1'b0;
     end else begin
-      for (int h = 0; h < Halves; h++) begin
-        if (start && start_total == '0 && fill_half_q == 1'(h)) begin
-          half_full_q[h] <= 1'b1;
-        end else if (walk_last && walk_half_q == 1'(h)) begin
-          half_full_q[h] <= 1'b1;
-        end else if (release_half && rd_half_q == 1'(h)) begin
-          half_full_q[h] <= 1'b0;
+      for (int w = 0; w < Walkers; w++) begin
+        for (int h = 0; h < Halves; h++) begin
+          if (start_slot[w%Slots] && turn_q == 1'(w >> 1) && !start_read &&
+              fill_half_q[w] == 1'(h)) begin
+            half_full_q[w][h] <= 1'b1;
+          end else if (slot_last[w%Slots] && turn_q == 1'(w >> 1) && walk_half_q[w] == 1'(h)) begin
+            half_full_q[w][h] <= 1'b1;
+          end else if (release_half && out_walker_q == WalkerW'(w) && rd_half_q[w] == 1'(h)) begin
+            half_full_q[w][h] <= 1'b0;
+          end
         end
       end
       if (release_half) begin
-        rd_half_q   <= !rd_half_q;
-        out_index_q <= '0;
+        rd_half_q[out_walker_q] <= !rd_half;
+        out_walker_q            <= out_walker_q + WalkerW'(1);
+        out_index_q             <= '0;
       end else if (load_symbol) begin
         out_index_q <= out_index_q + CountW'(1);
       end
@@ -318,16 +382,17 @@ module fm_smu_trace
 
   always_ff @(posedge clk) begin
     if (start) begin
-      half_count_q[fill_half_q] <= CountW'(head.count);
-      half_last_q[fill_half_q]  <= head.last;
-      half_ctx_q[fill_half_q]   <= head.ctx;
-      half_m_log_q[fill_half_q] <= head.m_log;
+      half_count_q[next_walker_q][fill_half_q[next_walker_q]] <= CountW'(head.count);
+      half_last_q[next_walker_q][fill_half_q[next_walker_q]]  <= head.last;
+      half_ctx_q[next_walker_q][fill_half_q[next_walker_q]]   <= head.ctx;
+      half_m_log_q[next_walker_q][fill_half_q[next_walker_q]] <= head.m_log;
     end
     if (load_symbol || load_marker) begin
       out_marker_q <= load_marker;
       out_final_q  <= load_marker || (last_symbol && !half_last);
-      out_ctx_q    <= half_ctx_q[rd_half_q];
-      out_m_log_q  <= half_m_log_q[rd_half_q];
+      out_ctx_q    <= half_ctx_q[out_walker_q][rd_half];
+      out_m_log_q  <= half_m_log_q[out_walker_q][rd_half];
+      out_buf_q    <= out_walker_q;
     end
   end
 
@@ -339,8 +404,8 @@ module fm_smu_trace
     if (!out_marker_q) begin
       for (int b = 0; b < LabelW; b++) begin
         if (b < int'(out_m_log_q)) begin
-          sym.label[b] = buf_rd_data[b];
-          sym.llr[b]   = buf_rd_data[b] ? LlrOne : LlrZero;
+          sym.label[b] = buf_rd_data[out_buf_q][b];
+          sym.llr[b]   = buf_rd_data[out_buf_q][b] ? LlrOne : LlrZero;
         end
       end
     end
@@ -358,7 +423,7 @@ module fm_smu_trace
   end
 
   always_ff @(posedge clk) begin
-    tb_done_ctx <= retire_empty ? half_ctx_q[rd_half_q] : out_ctx_q;
+    tb_done_ctx <= retire_empty ? half_ctx_q[out_walker_q][rd_half] : out_ctx_q;
   end
 
   // Assertions
@@ -388,19 +453,24 @@ module fm_smu_trace
       Cols
   ));
 
-  a_one_ring_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ring_rd_en));
-
-  a_walk_column_range :
+  a_pair_banks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (walk_next || start_read) |-> 32'(addr_col) < Cols);
+      &slot_issue |-> addr_ring[0][0] != addr_ring[1][0]);
 
-  a_buffer_halves_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      buf_wr_en && buf_rd_en |-> buf_wr_addr[IndexW] != buf_rd_addr[IndexW]);
+  for (genvar s = 0; s < Slots; s++) begin : g_sva_slot
+    a_walk_column_range :
+    assert property (@(posedge clk) disable iff (!rst_n) slot_issue[s] |-> 32'(addr_col[s]) < Cols);
+  end
 
-  a_walk_half_free :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_busy_q |-> !half_full_q[walk_half_q]);
+  for (genvar w = 0; w < Walkers; w++) begin : g_sva_walker
+    a_walk_half_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        busy_q[w] |-> !half_full_q[w][walk_half_q[w]]);
+
+    a_buffer_halves_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_wr_en[w] && buf_rd_en[w] |-> buf_wr_addr[w][IndexW] != buf_rd_addr[IndexW]);
+  end
 
   a_done_pulse_source :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -484,6 +484,23 @@ def case_tcm8psk_phase() -> Case:
     return case
 
 
+def case_throughput_large_tcm4() -> Case:
+    case = Case("throughput_large_tcm4", "large",
+                "throughput workload with one-cycle steps, 16 contexts of 4-state TCM 8-PSK at "
+                "the full input rate, 300 symbols each, hard output")
+    rng = np.random.default_rng(ch.SEED_CASES + 30)
+    configs = {ctx: tcm4_cfg(slot_base=ctx, tb_depth=64) for ctx in range(16)}
+    sent = {ctx: make_labels(cfg, 300, rng)[1] for ctx, cfg in configs.items()}
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        labels = sent[ctx]
+        case.send(ctx, channel_words(3, labels, [1.0], 16, rng,
+                                     phase=ch.wiener_phase(300, rng, start=0.1)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
 def case_small_tcm8psk_k0() -> Case:
     case = Case("small_tcm8psk_k0", "small",
                 "K=0 corner on the small build: 4-state TCM 8-PSK with only the code trellis, "
@@ -1018,6 +1035,7 @@ CASES = {
     "throughput_large_8ctx": lambda: case_throughput_large(8),
     "throughput_large_1ctx": lambda: case_throughput_large(1),
     "throughput_small_16state": case_throughput_small,
+    "throughput_large_tcm4": case_throughput_large_tcm4,
     "tcm8psk_phase": case_tcm8psk_phase,
     "small_tcm8psk_k0": case_small_tcm8psk_k0,
     "dfse_k_equals_l": case_dfse_k_equals_l,

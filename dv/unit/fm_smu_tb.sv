@@ -23,6 +23,13 @@ module fm_smu_tb;
   localparam int unsigned StepsPerBurst = 150;
   localparam int unsigned MaxSkip = 64;
   localparam int unsigned MaxBack = 20;
+  localparam int unsigned RateJobs = 16;
+  localparam int unsigned RateSkip = 64;
+  localparam int unsigned Walkers = 4;
+  // Four walkers at two cycles per step plus start and parity wait per job. The walkers finish
+  // their last jobs together, so the output of their last blocks drains after them.
+  localparam int unsigned RateBound =
+      RateJobs * (2 * (RateSkip + BlockLen) + 5) / Walkers + Walkers * BlockLen + 40;
 
   logic clk;
   logic rst_n;
@@ -434,6 +441,30 @@ module fm_smu_tb;
     contexts.push_back(cx);
   endfunction
 
+  // Full blocks at the largest depth, back to back, from the newest row of a context
+  function automatic void make_rate_jobs(context_t cx);
+    for (int i = 0; i < RateJobs; i++) begin
+      job_t job;
+      job.req = random_req();
+      job.req.ctx = CtxW'(cx.ctx);
+      job.req.n = 4'(cx.n);
+      job.req.k = 3'(cx.k);
+      job.req.g_log = cx.geom.g_log;
+      job.req.m_log = cx.cfg.m_log;
+      job.req.slot_base = cx.cfg.slot_base;
+      job.req.start_row = RingRowW'((cx.decisions - 1) % RingRows);
+      job.req.start_state = StateW'($urandom_range(cx.states - 1));
+      job.req.skip = 7'(RateSkip);
+      job.req.count = 6'(BlockLen);
+      job.req.last = 1'b0;
+      job.not_before = 0;
+      job.lowest_step = cx.decisions - RateSkip - BlockLen;
+      job.id = job_ids++;
+      expect_job(cx, job);
+      jobs_waiting.push_back(job);
+    end
+  endfunction
+
   // A step may not overwrite a ring row that a waiting or open job still reads.
   function automatic bit ring_row_free(context_t cx);
     foreach (jobs_waiting[i]) begin
@@ -456,6 +487,10 @@ module fm_smu_tb;
   int issue_free;
   int turn;
   int ready_percent;
+  bit rate_phase;
+  int rate_first;
+  int rate_last;
+  int rate_done_pulses;
   bit all_issued;
   bit all_done;
   bit stall_seen_q;
@@ -499,6 +534,10 @@ module fm_smu_tb;
     turn = 0;
     all_done = 0;
     ready_percent = 100;
+    rate_phase = 0;
+    rate_first = -1;
+    rate_last = -1;
+    rate_done_pulses = 0;
     stall_seen_q = 0;
     while (!all_done && cycle < Watchdog) begin
       // Next step, round robin over ready contexts
@@ -549,9 +588,10 @@ module fm_smu_tb;
 
       // Traceback jobs, held until taken
       if (!tb_valid) begin
-        if (jobs_waiting.size() != 0 && jobs_waiting[0].not_before <= cycle && $urandom_range(
+        if (jobs_waiting.size() != 0 && jobs_waiting[0].not_before <= cycle &&
+            (rate_phase || $urandom_range(
                 2
-            ) != 0) begin
+            ) != 0)) begin
           tb_valid = 1'b1;
           tb_req   = jobs_waiting[0].req;
         end else begin
@@ -559,6 +599,7 @@ module fm_smu_tb;
         end
       end
       handed = tb_valid && tb_ready;
+      if (handed && rate_phase && rate_first < 0) rate_first = cycle;
       if (handed) begin
         jobs_open.push_back(jobs_waiting.pop_front());
       end
@@ -575,7 +616,7 @@ module fm_smu_tb;
           default: ready_percent = 0;
         endcase
       end
-      sym_ready = $urandom_range(99) < ready_percent;
+      sym_ready = rate_phase || $urandom_range(99) < ready_percent;
 
       // Beats and their stability under backpressure
       if (stall_seen_q) begin
@@ -637,6 +678,7 @@ module fm_smu_tb;
         end else begin
           job_t job;
           job = jobs_open.pop_front();
+          if (rate_phase && ++rate_done_pulses == RateJobs) rate_last = cycle;
           if (tb_done_ctx !== job.req.ctx) begin
             fail($sformatf(
                  "cycle %0d: done for context %0d, expected job %0d of context %0d",
@@ -683,6 +725,13 @@ module fm_smu_tb;
           tail_at.size() == 0 && jobs_waiting.size() == 0 && jobs_open.size() == 0 &&
           beats_expected.size() == 0;
 
+      // Then the walker rate, with the ring left alone and no backpressure
+      if (all_done && !rate_phase) begin
+        rate_phase = 1;
+        all_done   = 0;
+        make_rate_jobs(contexts[0]);
+      end
+
       @(negedge clk);
       if (handed) tb_valid = 1'b0;
       cycle++;
@@ -710,6 +759,11 @@ module fm_smu_tb;
              BuildName, checks, job_ids, jobs_empty, jobs_marker_only, jobs_full_block,
              jobs_no_skip);
     $display("%s: %0d markers, %0d stalled cycles", BuildName, markers_seen, stalls_seen);
+    $display("%s: %0d full blocks at depth %0d in %0d cycles, bound %0d", BuildName, RateJobs,
+             RateSkip, rate_last - rate_first + 1, RateBound);
+    checks++;
+    if (rate_first < 0 || rate_last < 0 || rate_last - rate_first + 1 > int'(RateBound))
+      fail("traceback slower than two ring steps per cycle");
     if (jobs_empty == 0 || jobs_marker_only == 0 || jobs_full_block == 0 || jobs_no_skip == 0)
       fail("coverage: a job shape was never drawn");
     if (markers_seen == 0 || stalls_seen == 0) fail("coverage: no marker or no stall");
