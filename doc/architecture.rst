@@ -37,6 +37,9 @@ Units
      - survivor tails, decision ring, block traceback
    * - ``fm_survivor_buf``
      - source delay line and butterfly buffer used by every copy-on-select unit
+   * - ``fm_sova_select``, ``fm_sova_update``
+     - per-bit SOVA competitors and the register-exchange window update, not yet
+       connected
    * - ``fm_egress``
      - output FIFO, data and status beats
    * - ``fm_mlse``
@@ -319,14 +322,27 @@ after N - W are taken from the window of the terminal state, which the FINAL ste
      - 64 × (3 + 15) = 1,152
      - 294,912
 
-Three units must change for this, besides the new ``fm_sova``:
+Two parts of ``fm_sova`` exist and pass their unit tests (``fm_sova_tb``,
+``fm_sova_small_tb``), but nothing instantiates them yet:
 
-- ``fm_acs`` finds, per destination and label bit, the first candidate in the order
-  (Δ, y, p) whose key differs in that bit, and puts y_b and D_b on the select bus in
-  place of y_ru, p_ru, delta and delta_p.
-- ``fm_branch`` sends, for each parallel-index bit, the smallest metric of the parallel
-  symbols with the other value of that bit, besides bm and bm2, because a competitor of a
-  parallel bit need not be the subset's second best.
+- ``fm_sova_select`` finds the competitor of every label bit of one destination. Bits
+  below Z are settled by the predecessor, so only a subset minimum can be that
+  competitor. For a parallel-index bit a predecessor offers its subset minimum when the
+  bit already differs from the winner's, and otherwise its best parallel symbol with the
+  bit flipped. The testbench checks this against a search over every candidate in the
+  specification's order, ties included.
+- ``fm_sova_update`` is the window update above. It sorts the competitors by difference
+  once, so each bit of each symbol takes its first differing competitor instead of a
+  minimum over all of them.
+
+Both take two pipeline stages. Three units must change before they can be connected:
+
+- ``fm_acs`` passes, per destination, every predecessor's candidate valid flag, metric,
+  branch metric and subset-minimum label to ``fm_sova_select``, and puts y_b and D_b on
+  the select bus in place of y_ru, p_ru, delta and delta_p.
+- ``fm_branch`` sends, for each parallel-index bit, the smallest metric of the allowed
+  parallel symbols with the other value of that bit, and whether there is one, besides
+  bm and bm2.
 - ``fm_survivor_buf`` returns the competitor sources' states of each destination as well
   as the winner's, up to one per label bit.
 

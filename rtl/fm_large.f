@@ -14,6 +14,8 @@ rtl/fm_trig_table.sv
 rtl/fm_phase.sv
 rtl/fm_smu_trace.sv
 rtl/fm_smu.sv
+rtl/fm_sova_select.sv
+rtl/fm_sova_update.sv
 rtl/fm_ingress.sv
 rtl/fm_sched.sv
 rtl/fm_burst.sv

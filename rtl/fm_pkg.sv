@@ -87,6 +87,8 @@ package fm_pkg;
   localparam int unsigned RingRowW = 7;
   localparam int unsigned RingBanks = 2;  // decision ring banks, by step parity
   localparam int unsigned RingGroupDepth = 2048;  // ring entries behind one address register
+  localparam int unsigned SovaAges = 64;  // symbols in a SOVA window, the largest sova_win
+  localparam int unsigned RelW = 5;  // bit reliability and scaled metric difference
   localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
 
   localparam logic [BmW-1:0] BmMax = '1;

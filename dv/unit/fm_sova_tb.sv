@@ -1,0 +1,548 @@
+// SOVA units against direct models of the reliability rule: the per-bit competitors of
+// fm_sova_select against a search over every candidate, and the window update of fm_sova_update
+module fm_sova_tb;
+  import fm_pkg::*;
+
+`ifdef FM_SMALL
+  localparam fm_cfg_t Build = FM_CFG_SMALL;
+  localparam string BuildName = "small";
+`else
+  localparam fm_cfg_t Build = FM_CFG_LARGE;
+  localparam string BuildName = "large";
+`endif
+
+  localparam int unsigned Bits = $clog2(int'(Build.m_max));
+  localparam int unsigned Ages = SovaAges;
+  localparam int unsigned Latency = 2;
+  localparam int unsigned Vectors = 4000;
+  localparam int unsigned ReportLimit = 20;
+  localparam int unsigned RelTop = (1 << RelW) - 1;
+  localparam int unsigned Watchdog = 100000;
+
+  logic clk;
+  logic rst_n;
+  logic in_valid;
+  logic [Ages-1:0][Bits-1:0] win_label;
+  logic [Ages-1:0][Bits-1:0][RelW-1:0] win_rel;
+  logic [Bits-1:0][Ages-1:0][Bits-1:0] comp_label;
+  logic [Bits-1:0][RelW-1:0] comp_d;
+  logic [Bits-1:0] own_bit;
+  logic [Bits-1:0] new_label;
+  logic [6:0] sova_win;
+  logic out_valid;
+  logic [Ages-1:0][Bits-1:0] out_label;
+  logic [Ages-1:0][Bits-1:0][RelW-1:0] out_rel;
+  logic [Bits-1:0][RelW-1:0] out_leave;
+
+  fm_sova_update #(
+      .CFG(Build)
+  ) dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid),
+      .win_label (win_label),
+      .win_rel   (win_rel),
+      .comp_label(comp_label),
+      .comp_d    (comp_d),
+      .own_bit   (own_bit),
+      .new_label (new_label),
+      .sova_win  (sova_win),
+      .out_valid (out_valid),
+      .out_label (out_label),
+      .out_rel   (out_rel),
+      .out_leave (out_leave)
+  );
+
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+  end
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // Expected windows, in input order
+
+  typedef struct {
+    logic [Ages-1:0][Bits-1:0]           label;
+    logic [Ages-1:0][Bits-1:0][RelW-1:0] rel;
+    logic [Bits-1:0][RelW-1:0]           leave;
+  } result_t;
+
+  result_t expected[$];
+  int unsigned checks;
+  int cycle;
+  int unsigned failures;
+  int unsigned lowered_seen;
+  int unsigned ties_seen;
+  int unsigned leave_lowered;
+
+  function automatic void fail(string what);
+    failures++;
+    if (failures <= ReportLimit) $display("FAIL %s", what);
+  endfunction
+
+  // Every competitor lowers each bit it differs in, a plain minimum over all of them
+  function automatic result_t model();
+    result_t r;
+    int bound;
+    r.label[0] = new_label;
+    for (int b = 0; b < Bits; b++) r.rel[0][b] = own_bit[b] ? comp_d[b] : RelW'(RelTop);
+    for (int a = 1; a < Ages; a++) begin
+      r.label[a] = win_label[a-1];
+      for (int x = 0; x < Bits; x++) begin
+        bound = int'(win_rel[a-1][x]);
+        for (int b = 0; b < Bits; b++) begin
+          if (win_label[a-1][x] != comp_label[b][a-1][x] && int'(comp_d[b]) < bound)
+            bound = int'(comp_d[b]);
+        end
+        r.rel[a][x] = RelW'(bound);
+      end
+    end
+    r.leave = r.rel[int'(sova_win)-1];
+    return r;
+  endfunction
+
+  // Competitor windows follow the winner's with a few differences, as merging paths do
+  task automatic draw();
+    int merge;
+    for (int a = 0; a < Ages; a++) begin
+      win_label[a] = Bits'($urandom);
+      for (int x = 0; x < Bits; x++) begin
+        win_rel[a][x] = ($urandom_range(3) == 0) ? RelW'(RelTop) : RelW'($urandom);
+      end
+    end
+    for (int b = 0; b < Bits; b++) begin
+      merge = $urandom_range(Ages);
+      for (int a = 0; a < Ages; a++) begin
+        comp_label[b][a] = (a < merge && $urandom_range(2) == 0) ? Bits'($urandom) : win_label[a];
+      end
+      case ($urandom_range(
+          5
+      ))
+        0: comp_d[b] = RelW'(RelTop);
+        1: comp_d[b] = '0;
+        2: comp_d[b] = (b > 0) ? comp_d[b-1] : RelW'($urandom);
+        default: comp_d[b] = RelW'($urandom);
+      endcase
+    end
+    own_bit   = Bits'($urandom);
+    new_label = Bits'($urandom);
+    case ($urandom_range(
+        3
+    ))
+      0: sova_win = 7'd1;
+      1: sova_win = 7'(Ages);
+      default: sova_win = 7'($urandom_range(Ages, 1));
+    endcase
+  endtask
+
+  task automatic compare(result_t exp, int index);
+    checks++;
+    if (out_label !== exp.label) fail($sformatf("%s vector %0d: labels differ", BuildName, index));
+    for (int a = 0; a < Ages; a++) begin
+      for (int x = 0; x < Bits; x++) begin
+        if (out_rel[a][x] !== exp.rel[a][x]) begin
+          fail($sformatf(
+               "%s vector %0d age %0d bit %0d: reliability %0d, expected %0d",
+               BuildName,
+               index,
+               a,
+               x,
+               out_rel[a][x],
+               exp.rel[a][x]
+               ));
+        end
+      end
+    end
+    if (out_leave !== exp.leave) begin
+      fail($sformatf(
+           "%s vector %0d: leaving %h, expected %h", BuildName, index, out_leave, exp.leave));
+    end
+  endtask
+
+  // Directed: the two competitors of an uncoded QPSK decision, one per label bit
+  task automatic directed_qpsk();
+    result_t exp;
+    for (int a = 0; a < Ages; a++) begin
+      win_label[a] = '0;
+      for (int x = 0; x < Bits; x++) win_rel[a][x] = RelW'(RelTop);
+    end
+    comp_label = '0;
+    comp_label[0][0] = Bits'(1);
+    comp_label[1][0] = Bits'(3);
+    comp_d = '1;
+    comp_d[0] = RelW'(17);
+    comp_d[1] = RelW'(25);
+    own_bit = '0;
+    new_label = '0;
+    sova_win = 7'd2;
+    exp.label = '0;
+    exp.rel = '1;
+    exp.rel[1][0] = RelW'(17);
+    exp.rel[1][1] = RelW'(25);
+    exp.leave = exp.rel[1];
+    expected.push_back(exp);
+  endtask
+
+  // Per-bit competitors
+
+  localparam int unsigned Preds = 1 << Bits;
+  localparam int unsigned ParBits = Bits - 1;
+  localparam int unsigned MaxPar = 1 << ParBits;
+  localparam int unsigned SelectVectors = 6000;
+  localparam longint MetMod = 64'd1 << MetW;
+
+  logic sel_in_valid;
+  logic [2:0] sel_m_log;
+  logic [2:0] sel_k;
+  logic [2:0] sel_z;
+  logic sel_coded;
+  logic [2:0] sel_llr_shift;
+  logic [Bits-1:0] sel_y_win;
+  logic [Preds-1:0] cand_valid;
+  logic [Preds-1:0][MetW-1:0] cand_metric;
+  logic [Preds-1:0][BmW-1:0] cand_bm;
+  logic [Preds-1:0][Bits-1:0] cand_label;
+  logic [Preds-1:0][ParBits-1:0] flip_valid;
+  logic [Preds-1:0][ParBits-1:0][BmW-1:0] flip_bm;
+  logic sel_out_valid;
+  logic [Bits-1:0][Bits-1:0] comp_y;
+  logic [Bits-1:0][RelW-1:0] comp_d_out;
+
+  fm_sova_select #(
+      .CFG(Build)
+  ) dut_select (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (sel_in_valid),
+      .m_log      (sel_m_log),
+      .k          (sel_k),
+      .z          (sel_z),
+      .coded      (sel_coded),
+      .llr_shift  (sel_llr_shift),
+      .y_win      (sel_y_win),
+      .cand_valid (cand_valid),
+      .cand_metric(cand_metric),
+      .cand_bm    (cand_bm),
+      .cand_label (cand_label),
+      .flip_valid (flip_valid),
+      .flip_bm    (flip_bm),
+      .out_valid  (sel_out_valid),
+      .comp_y     (comp_y),
+      .comp_d     (comp_d_out)
+  );
+
+  typedef struct {
+    int m_log;
+    bit [Bits-1:0] found;
+    int y[Bits];
+    int d[Bits];
+  } competitors_t;
+
+  competitors_t select_expected [$];
+  int unsigned  parallel_picked;
+  int unsigned  flip_picked;
+  int unsigned  select_ties;
+  int unsigned  select_none;
+
+  // Every candidate of a destination, drawn, then summarised as the ACS and branch lanes would
+  task automatic draw_select(output competitors_t exp);
+    int m_log;
+    int z;
+    int k;
+    int u;
+    int par;
+    bit coded;
+    int shift;
+    int x;
+    int subset[Preds];
+    bit src_valid[Preds];
+    longint base;
+    longint metric[Preds];
+    bit allowed[Preds][MaxPar];
+    int bm[Preds][MaxPar];
+    int p_min[Preds];
+    longint c_min[Preds];
+    bit any_valid;
+    int y_w;
+    int p_w;
+    int key_w;
+    m_log = $urandom_range(Bits, 1);
+    z = $urandom_range(m_log, 1);
+    coded = 1'($urandom_range(1));
+    k = coded ? $urandom_range(z, 1) : z;
+    u = 1 << k;
+    par = 1 << (m_log - z);
+    shift = $urandom_range(7);
+    x = $urandom_range(u - 1);
+    base = longint'($urandom) % MetMod;
+    any_valid = 0;
+    for (int y = 0; y < Preds; y++) begin
+      subset[y] = coded ? $urandom_range((1 << z) - 1) : x;
+      src_valid[y] = y < u && $urandom_range(7) != 0;
+      metric[y] = base + longint'($urandom_range(2 * 4095));
+      for (int p = 0; p < MaxPar; p++) begin
+        allowed[y][p] = p < par && $urandom_range(9) != 0;
+        // Small metrics from a few values, so that ties are common
+        bm[y][p] = ($urandom_range(2) == 0) ? $urandom_range(4) * 40 : $urandom_range(4095);
+      end
+    end
+
+    // Subset minimum, flipped-bit minima and the branch summary
+    cand_valid = '0;
+    cand_metric = '0;
+    cand_bm = '0;
+    cand_label = '0;
+    flip_valid = '0;
+    flip_bm = '0;
+    for (int y = 0; y < Preds; y++) begin
+      p_min[y] = -1;
+      for (int p = 0; p < par; p++) begin
+        if (allowed[y][p] && (p_min[y] < 0 || bm[y][p] < bm[y][p_min[y]])) p_min[y] = p;
+      end
+      if (p_min[y] < 0) continue;
+      c_min[y] = metric[y] + longint'(bm[y][p_min[y]]);
+      cand_valid[y] = src_valid[y];
+      cand_metric[y] = MetW'(c_min[y] % MetMod);
+      cand_bm[y] = BmW'(bm[y][p_min[y]]);
+      cand_label[y] = Bits'(subset[y] | (p_min[y] << z));
+      for (int t = 0; t < m_log - z; t++) begin
+        int best;
+        best = -1;
+        for (int p = 0; p < par; p++) begin
+          if (allowed[y][p] && ((p >> t) & 1) != ((p_min[y] >> t) & 1) &&
+              (best < 0 || bm[y][p] < best))
+            best = bm[y][p];
+        end
+        flip_valid[y][t] = best >= 0;
+        flip_bm[y][t] = (best >= 0) ? BmW'(best) : BmW'($urandom);
+      end
+      if (cand_valid[y]) any_valid = 1;
+    end
+    if (!any_valid) begin
+      src_valid[0] = 1;
+      if (p_min[0] < 0) begin
+        allowed[0][0] = 1;
+        p_min[0] = 0;
+        for (int p = 1; p < par; p++) if (allowed[0][p] && bm[0][p] < bm[0][0]) p_min[0] = p;
+        c_min[0] = metric[0] + longint'(bm[0][p_min[0]]);
+        cand_metric[0] = MetW'(c_min[0] % MetMod);
+        cand_bm[0] = BmW'(bm[0][p_min[0]]);
+        cand_label[0] = Bits'(subset[0] | (p_min[0] << z));
+        for (int t = 0; t < m_log - z; t++) begin
+          int best;
+          best = -1;
+          for (int p = 0; p < par; p++) begin
+            if (allowed[0][p] && ((p >> t) & 1) != ((p_min[0] >> t) & 1) &&
+                (best < 0 || bm[0][p] < best))
+              best = bm[0][p];
+          end
+          flip_valid[0][t] = best >= 0;
+          flip_bm[0][t] = (best >= 0) ? BmW'(best) : BmW'(0);
+        end
+      end
+      cand_valid[0] = 1'b1;
+    end
+
+    // Winner as the ACS picks it: lowest metric, then lower digit
+    y_w = -1;
+    for (int y = 0; y < u; y++) begin
+      if (cand_valid[y] && (y_w < 0 || c_min[y] < c_min[y_w])) y_w = y;
+    end
+    p_w = p_min[y_w];
+    key_w = coded ? (subset[y_w] | (p_w << z)) : (y_w | (p_w << k));
+
+    // Search over every candidate in the order (difference, digit, parallel index)
+    exp.m_log = m_log;
+    exp.found = '0;
+    for (int b = 0; b < Bits; b++) begin
+      longint best_delta;
+      int best_y;
+      best_delta = -1;
+      best_y = 0;
+      if (b < m_log) begin
+        for (int y = 0; y < u; y++) begin
+          if (!src_valid[y]) continue;
+          for (int p = 0; p < par; p++) begin
+            int key;
+            longint delta;
+            if (!allowed[y][p] || (y == y_w && p == p_w)) continue;
+            key = coded ? (subset[y] | (p << z)) : (y | (p << k));
+            if (((key ^ key_w) >> b & 1) == 0) continue;
+            delta = metric[y] + longint'(bm[y][p]) - c_min[y_w];
+            if (delta > 4095) delta = 4095;
+            if (best_delta >= 0 && delta == best_delta && y != best_y) select_ties++;
+            if (best_delta < 0 || delta < best_delta) begin
+              best_delta = delta;
+              best_y = y;
+            end
+          end
+        end
+      end
+      exp.found[b] = best_delta >= 0;
+      exp.y[b] = best_y;
+      exp.d[b] = (best_delta < 0 || (best_delta >> shift) > 31) ? 31 : int'(best_delta >> shift);
+      if (b < m_log && best_delta < 0) select_none++;
+      if (b >= z && b < m_log && best_delta >= 0) begin
+        if (best_y == y_w) parallel_picked++;
+        else if (((p_min[best_y] >> (b - z)) & 1) == ((p_w >> (b - z)) & 1)) flip_picked++;
+      end
+    end
+
+    sel_m_log = 3'(m_log);
+    sel_k = 3'(k);
+    sel_z = 3'(z);
+    sel_coded = coded;
+    sel_llr_shift = 3'(shift);
+    sel_y_win = Bits'(y_w);
+  endtask
+
+  task automatic compare_select(competitors_t exp, int index);
+    checks++;
+    for (int b = 0; b < Bits; b++) begin
+      if (int'(comp_d_out[b]) != exp.d[b] || (exp.found[b] && int'(comp_y[b]) != exp.y[b])) begin
+        fail($sformatf(
+             "%s select vector %0d bit %0d: y %0d d %0d, expected y %0d d %0d%s",
+             BuildName,
+             index,
+             b,
+             comp_y[b],
+             comp_d_out[b],
+             exp.y[b],
+             exp.d[b],
+             exp.found[b] ? "" : " (none)"
+             ));
+      end
+    end
+  endtask
+
+  task automatic run_select();
+    int sel_sent;
+    int sel_seen;
+    sel_sent = 0;
+    sel_seen = 0;
+    while (sel_seen < int'(SelectVectors)) begin
+      @(negedge clk);
+      if (++cycle > Watchdog) begin
+        fail("watchdog: select outputs stopped");
+        break;
+      end
+      if (sel_out_valid) begin
+        if (select_expected.size() == 0) fail("select output with nothing expected");
+        else compare_select(select_expected.pop_front(), sel_seen);
+        sel_seen++;
+      end
+      if (sel_sent < int'(SelectVectors) && $urandom_range(3) != 0) begin
+        competitors_t exp;
+        draw_select(exp);
+        select_expected.push_back(exp);
+        sel_in_valid = 1'b1;
+        sel_sent++;
+      end else begin
+        sel_in_valid = 1'b0;
+        cand_metric  = 'x;
+      end
+    end
+    @(negedge clk);
+    sel_in_valid = 1'b0;
+    repeat (Latency + 2) begin
+      @(negedge clk);
+      checks++;
+      if (sel_out_valid) fail("select output after the last vector");
+    end
+    $display(
+        "%s: competitors from the parallel symbols %0d, by a flipped bit %0d, tied %0d, none %0d",
+        BuildName, parallel_picked, flip_picked, select_ties, select_none);
+    if (parallel_picked == 0 || flip_picked == 0 || select_ties == 0 || select_none == 0)
+      fail("coverage: a kind of competitor was never picked");
+  endtask
+
+  int sent;
+  int seen;
+
+  initial begin
+    checks = 0;
+    failures = 0;
+    lowered_seen = 0;
+    ties_seen = 0;
+    leave_lowered = 0;
+    in_valid = 1'b0;
+    sel_in_valid = 1'b0;
+    parallel_picked = 0;
+    flip_picked = 0;
+    select_ties = 0;
+    select_none = 0;
+    sent = 0;
+    seen = 0;
+    cycle = 0;
+    @(negedge clk);
+    checks++;
+    if (out_valid !== 1'b0 || sel_out_valid !== 1'b0) fail("output valid in reset");
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (seen < int'(Vectors) + 1) begin
+      @(negedge clk);
+      if (++cycle > Watchdog) begin
+        fail("watchdog: window outputs stopped");
+        break;
+      end
+      if (out_valid) begin
+        if (expected.size() == 0) begin
+          fail("output with nothing expected");
+        end else begin
+          compare(expected.pop_front(), seen);
+        end
+        seen++;
+      end
+      if (sent == 0) begin
+        directed_qpsk();
+        in_valid = 1'b1;
+        sent++;
+      end else if (sent < int'(Vectors) + 1 && $urandom_range(3) != 0) begin
+        result_t exp;
+        draw();
+        exp = model();
+        for (int b = 0; b < Bits; b++) begin
+          for (int o = 0; o < b; o++) if (comp_d[o] == comp_d[b] && comp_d[b] != '1) ties_seen++;
+          if (exp.leave[b] != RelW'(RelTop)) leave_lowered++;
+        end
+        for (int a = 1; a < Ages; a++) begin
+          for (int x = 0; x < Bits; x++) if (exp.rel[a][x] < win_rel[a-1][x]) lowered_seen++;
+        end
+        expected.push_back(exp);
+        in_valid = 1'b1;
+        sent++;
+      end else begin
+        in_valid = 1'b0;
+        win_label = 'x;
+        comp_d = 'x;
+      end
+    end
+
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (Latency + 2) begin
+      @(negedge clk);
+      checks++;
+      if (out_valid) fail("output after the last vector");
+    end
+
+    run_select();
+
+    $display("%s: %0d checks, %0d bits lowered, %0d tied differences, %0d leaving bits lowered",
+             BuildName, checks, lowered_seen, ties_seen, leave_lowered);
+    if (lowered_seen == 0 || ties_seen == 0 || leave_lowered == 0)
+      fail("coverage: no lowered bit, no tie or no lowered leaving bit");
+    if (failures == 0 && checks > 0 && expected.size() == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("FAIL: %0d failures in %0d checks", failures, checks);
+    end
+    $finish;
+  end
+
+endmodule
