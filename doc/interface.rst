@@ -464,9 +464,15 @@ lower y, then lower p). Its scaled difference is
 - D_b = min(31, Δ >> llr_shift)
 
 and D_b = 31 when no candidate qualifies, in which case bit b has no competitor path.
-``llr_shift`` is a field of the OUTPUT
-register (0 .. 7). Because a floor shift and a clamp keep order, scaling before the
-minimum below gives the same result as scaling after it.
+``llr_shift`` is a field of the OUTPUT register (0 .. 7). Because a floor shift and a
+clamp keep order, scaling before the minimum below gives the same result as scaling
+after it.
+
+The runner-up and the differences of Add, compare, select are special cases of this
+rule. With U = 2 and P = 1 the runner-up is the only other candidate, so every bit in
+which its key differs has it as competitor with D_b = min(31, delta >> llr_shift). With
+P = 2 the winner's second parallel symbol differs in the parallel bit, so that bit's
+difference is at most delta_p.
 
 In an uncoded context the low k key bits are the digit y, which is the branch label of
 the earlier symbol that the decision settles (step j - n/k when k divides n). The bits
@@ -510,10 +516,10 @@ is a digit bit of an uncoded context. Once a competitor path meets the surviving
   never lowers a reliability.
 - A reliability of 0 gives LLR 0 whatever the decided bit.
 
-**Example.** Uncoded QPSK with negligible ISI: n = 2, k = 2, Z = 2, L = 0, fixed taps with
-f_0 = 1.0, θ = 0 with both loop gains 0, bm_shift = 4, llr_shift = 3 and W = 8. Data symbol j - 1 receives
-0.10+0.15j in units of the QPSK point component 17, that is the sample (2, 3), and every
-other symbol is noiseless. The branch metrics of symbol j - 1 are 421, 557, 761 and 625 for
+**Example.** Uncoded QPSK with negligible ISI: n = 2, k = 2, Z = 2, L = 0, fixed taps
+with f_0 = 1.0, θ = 0 with both loop gains 0, bm_shift = 4, llr_shift = 3 and W = 8. Data
+symbol j - 1 receives 0.10+0.15j in units of the QPSK point component 17, that is the
+sample (2, 3), and every other symbol is noiseless. The branch metrics of symbol j - 1 are 421, 557, 761 and 625 for
 labels 0 to 3, so label 0 is decided. At step j the predecessor digit y is the label of
 symbol j - 1, and the differences of the four candidates of the surviving state are 0, 136,
 340 and 204. Bit 0 takes label 1 (D_0 = 17) and bit 1 takes label 3, the best label that

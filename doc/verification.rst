@@ -357,10 +357,13 @@ Review findings
      - a per-survivor filter context with a carrier offset of 3π/4 and a frequency offset,
        and a one-tap channel at 10 dB over 10,000 symbols whose gain must stay near 1.0
        while the filter adapts
-   * - R11 and S2 SOVA (planned with SOVA)
-     - uncoded QPSK with K = 1 and the received value 0.10+0.15j, where bit 1 must get the
-       reliability of label 11 (0.6 of the metric unit) rather than a saturated LLR, and a
-       4-state TCM 8-PSK case with P above 2 for the parallel bits
+   * - R11 and S2 SOVA
+     - ``fm_sova_tb`` and ``fm_sova_small_tb`` check the per-bit competitors against a
+       search over every candidate and the window update against a direct minimum. Planned
+       at the top level with SOVA: the example of the specification (uncoded QPSK with
+       K = 1 and the received value 0.10+0.15j, where bit 1 must get the reliability of
+       label 11 rather than a saturated LLR), and a 4-state TCM 8-PSK case with P above 2
+       for the parallel bits
 
 Cover points
 ------------
