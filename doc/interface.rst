@@ -471,8 +471,8 @@ after it.
 The runner-up and the differences of Add, compare, select are special cases of this
 rule. With U = 2 and P = 1 the runner-up is the only other candidate, so every bit in
 which its key differs has it as competitor with D_b = min(31, delta >> llr_shift). With
-P = 2 the winner's second parallel symbol differs in the parallel bit, so that bit's
-difference is at most delta_p.
+P = 2 the winner's second parallel symbol differs in the parallel bit, so when that
+symbol is allowed the bit's difference is at most delta_p.
 
 In an uncoded context the low k key bits are the digit y, which is the branch label of
 the earlier symbol that the decision settles (step j - n/k when k divides n). The bits
