@@ -222,8 +222,10 @@ than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-
 8-PSK in the large build) reach that rate when enough of them run together. At 1.54
 cycles per symbol the walkers stay ahead of it for every tb_depth. The output side sends
 one symbol per cycle and adds one cycle per end-of-burst marker, which is below both.
-``fm_smu_tb`` checks the walker rate, and ``top_throughput_large_tcm4`` runs the 4-state
-TCM case at full input rate over 16 contexts.
+``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 913 cycles against a
+bound of 956), and ``top_throughput_large_tcm4`` runs the 4-state TCM case at full input
+rate over 16 contexts, where ``make test`` measured 131.74 Msym/s. Where the rest of the
+gap to 160 Msym/s goes has not been analysed.
 
 Ring entry
 ~~~~~~~~~~
