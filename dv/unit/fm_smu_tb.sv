@@ -144,6 +144,8 @@ module fm_smu_tb;
   int unsigned jobs_no_skip;
   int unsigned markers_seen;
   int unsigned stalls_seen;
+  int unsigned parity_waits;
+  int unsigned walkers_together;
 
   // Schedule by cycle
   typedef struct packed {
@@ -539,6 +541,8 @@ module fm_smu_tb;
     rate_last = -1;
     rate_done_pulses = 0;
     stall_seen_q = 0;
+    parity_waits = 0;
+    walkers_together = 0;
     while (!all_done && cycle < Watchdog) begin
       // Next step, round robin over ready contexts
       if (cycle >= issue_free) begin
@@ -627,6 +631,10 @@ module fm_smu_tb;
       stall_seen_q = sym_valid && !sym_ready;
       stalled_sym  = sym;
       if (stall_seen_q) stalls_seen++;
+
+      // A job held back by its partner's bank, and all four walkers busy at once
+      if (dut.u_trace.start_free && !dut.u_trace.start) parity_waits++;
+      if (&dut.u_trace.busy_q) walkers_together++;
       if (sym_valid && sym_ready) begin
         checks++;
         if (beats_expected.size() == 0) begin
@@ -758,7 +766,10 @@ module fm_smu_tb;
     $display("%s: %0d checks, %0d jobs (%0d empty, %0d marker only, %0d full, %0d unskipped)",
              BuildName, checks, job_ids, jobs_empty, jobs_marker_only, jobs_full_block,
              jobs_no_skip);
-    $display("%s: %0d markers, %0d stalled cycles", BuildName, markers_seen, stalls_seen);
+    $display("%s: %0d markers, %0d stalled cycles, %0d parity waits, %0d cycles with four walks",
+             BuildName, markers_seen, stalls_seen, parity_waits, walkers_together);
+    if (parity_waits == 0 || walkers_together == 0)
+      fail("coverage: no parity wait or never four walks at once");
     $display("%s: %0d full blocks at depth %0d in %0d cycles, bound %0d", BuildName, RateJobs,
              RateSkip, rate_last - rate_first + 1, RateBound);
     checks++;
