@@ -419,6 +419,39 @@ module fm_sova_tb;
     end
   endtask
 
+  // Directed: the example of the specification, step j after the sample (2, 3) of uncoded QPSK
+  task automatic directed_select(output competitors_t exp);
+    localparam int BranchMetrics[4] = '{421, 557, 761, 625};
+    cand_valid = '0;
+    cand_metric = '0;
+    cand_bm = '0;
+    cand_label = '0;
+    flip_valid = '0;
+    flip_bm = '0;
+    for (int y = 0; y < 4; y++) begin
+      cand_valid[y]  = 1'b1;
+      cand_metric[y] = MetW'(1000 + BranchMetrics[y]);
+    end
+    sel_m_log = 3'd2;
+    sel_k = 3'd2;
+    sel_z = 3'd2;
+    sel_coded = 1'b0;
+    sel_llr_shift = 3'd3;
+    sel_y_win = '0;
+    exp.m_log = 2;
+    exp.found = '0;
+    exp.found[0] = 1'b1;
+    exp.found[1] = 1'b1;
+    for (int b = 0; b < Bits; b++) begin
+      exp.y[b] = 0;
+      exp.d[b] = 31;
+    end
+    exp.y[0] = 1;
+    exp.d[0] = 17;
+    exp.y[1] = 3;
+    exp.d[1] = 25;
+  endtask
+
   task automatic run_select();
     int sel_sent;
     int sel_seen;
@@ -435,7 +468,13 @@ module fm_sova_tb;
         else compare_select(select_expected.pop_front(), sel_seen);
         sel_seen++;
       end
-      if (sel_sent < int'(SelectVectors) && $urandom_range(3) != 0) begin
+      if (sel_sent == 0) begin
+        competitors_t exp;
+        directed_select(exp);
+        select_expected.push_back(exp);
+        sel_in_valid = 1'b1;
+        sel_sent++;
+      end else if (sel_sent < int'(SelectVectors) && $urandom_range(3) != 0) begin
         competitors_t exp;
         draw_select(exp);
         select_expected.push_back(exp);
