@@ -11,27 +11,27 @@ module fm_sova_select
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned Bits = $clog2(int'(CFG.m_max)),
     localparam int unsigned Preds = 1 << Bits,
-    localparam int unsigned ParBits = Bits - 1,
-    localparam int unsigned ParIdxW = (ParBits > 1) ? $clog2(ParBits) : 1
+    localparam int unsigned ParallelBits = Bits - 1,
+    localparam int unsigned ParallelIndexW = (ParallelBits > 1) ? $clog2(ParallelBits) : 1
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   in_valid,
-    input  logic [      2:0]                       m_log,
-    input  logic [      2:0]                       k,
-    input  logic [      2:0]                       z,
-    input  logic                                   coded,
-    input  logic [      2:0]                       llr_shift,
-    input  logic [ Bits-1:0]                       y_win,
-    input  logic [Preds-1:0]                       cand_valid,
-    input  logic [Preds-1:0][   MetW-1:0]          cand_metric,
-    input  logic [Preds-1:0][    BmW-1:0]          cand_bm,
-    input  logic [Preds-1:0][   Bits-1:0]          cand_label,
-    input  logic [Preds-1:0][ParBits-1:0]          flip_valid,
-    input  logic [Preds-1:0][ParBits-1:0][BmW-1:0] flip_bm,
-    output logic                                   out_valid,
-    output logic [ Bits-1:0][   Bits-1:0]          comp_y,
-    output logic [ Bits-1:0][   RelW-1:0]          comp_d
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        in_valid,
+    input  logic [      2:0]                            m_log,
+    input  logic [      2:0]                            k,
+    input  logic [      2:0]                            z,
+    input  logic                                        coded,
+    input  logic [      2:0]                            llr_shift,
+    input  logic [ Bits-1:0]                            y_win,
+    input  logic [Preds-1:0]                            candidate_valid,
+    input  logic [Preds-1:0][        MetW-1:0]          candidate_metric,
+    input  logic [Preds-1:0][         BmW-1:0]          candidate_bm,
+    input  logic [Preds-1:0][        Bits-1:0]          candidate_label,
+    input  logic [Preds-1:0][ParallelBits-1:0]          flip_valid,
+    input  logic [Preds-1:0][ParallelBits-1:0][BmW-1:0] flip_bm,
+    output logic                                        out_valid,
+    output logic [ Bits-1:0][        Bits-1:0]          competitor_y,
+    output logic [ Bits-1:0][        RelW-1:0]          competitor_d
 );
 
   localparam logic [DeltaW-1:0] DeltaTop = '1;
@@ -43,7 +43,7 @@ module fm_sova_select
 
   logic [ MetW-1:0]                       metric_win;
   logic [ Bits-1:0]                       label_win;
-  logic [ Bits-1:0]                       par_win;
+  logic [ Bits-1:0]                       parallel_win;
   logic [Preds-1:0][Bits-1:0]             offer;
   logic [Preds-1:0][Bits-1:0][DeltaW-1:0] delta;
 
@@ -61,33 +61,33 @@ module fm_sova_select
     label_win  = '0;
     for (int y = 0; y < Preds; y++) begin
       if (y_win == digit_t'(y)) begin
-        metric_win = cand_metric[y];
-        label_win  = cand_label[y];
+        metric_win = candidate_metric[y];
+        label_win  = candidate_label[y];
       end
     end
-    par_win = label_win >> z;
+    parallel_win = label_win >> z;
 
     for (int y = 0; y < Preds; y++) begin
       logic [MetW-1:0] to_min;
-      logic [Bits-1:0] par;
-      to_min = cand_metric[y] - metric_win;
-      par = cand_label[y] >> z;
+      logic [Bits-1:0] parallel;
+      to_min   = candidate_metric[y] - metric_win;
+      parallel = candidate_label[y] >> z;
       for (int b = 0; b < Bits; b++) begin
-        logic [ParIdxW-1:0] t;
+        logic [ParallelIndexW-1:0] t;
         logic [MetW-1:0] to_flip;
-        t = ParIdxW'(b - int'(z));
-        to_flip = to_min + MetW'(flip_bm[y][t]) - MetW'(cand_bm[y]);
+        t = ParallelIndexW'(b - int'(z));
+        to_flip = to_min + MetW'(flip_bm[y][t]) - MetW'(candidate_bm[y]);
         offer[y][b] = 1'b0;
         delta[y][b] = DeltaTop;
-        if (b >= int'(m_log) || !cand_valid[y]) begin
+        if (b >= int'(m_log) || !candidate_valid[y]) begin
           offer[y][b] = 1'b0;
         end else if (b < int'(z)) begin
           // Settled by the predecessor: its digit, or its subset label when coded
-          if (coded ? cand_label[y][b] != label_win[b] : y[b] != y_win[b]) begin
+          if (coded ? candidate_label[y][b] != label_win[b] : y[b] != y_win[b]) begin
             offer[y][b] = 1'b1;
             delta[y][b] = saturate(to_min);
           end
-        end else if (digit_t'(y) != y_win && par[t] != par_win[t]) begin
+        end else if (digit_t'(y) != y_win && parallel[t] != parallel_win[t]) begin
           offer[y][b] = 1'b1;
           delta[y][b] = saturate(to_min);
         end else if (flip_valid[y][t]) begin
@@ -165,8 +165,8 @@ module fm_sova_select
       for (int b = 0; b < Bits; b++) begin
         logic [DeltaW-1:0] scaled;
         scaled = node_delta[Levels][0][b] >> llr_shift_s1;
-        comp_y[b] <= node_y[Levels][0][b];
-        comp_d[b] <= (!node_found[Levels][0][b] || scaled > DeltaW'(RelMax)) ? RelMax :
+        competitor_y[b] <= node_y[Levels][0][b];
+        competitor_d[b] <= (!node_found[Levels][0][b] || scaled > DeltaW'(RelMax)) ? RelMax :
             RelW'(scaled);
       end
     end
@@ -180,11 +180,11 @@ module fm_sova_select
 
   a_digit_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> (cand_valid >> (1 << k)) == '0 && 32'(y_win) < (1 << k));
+      in_valid |-> (candidate_valid >> (1 << k)) == '0 && 32'(y_win) < (1 << k));
 
   a_winner_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && cand_valid != '0 |-> cand_valid[y_win]);
+      in_valid && candidate_valid != '0 |-> candidate_valid[y_win]);
 `endif
 
 endmodule

@@ -16,8 +16,8 @@ module fm_sova_update
     input  logic                                in_valid,
     input  logic [Ages-1:0][Bits-1:0]           win_label,
     input  logic [Ages-1:0][Bits-1:0][RelW-1:0] win_rel,
-    input  logic [Bits-1:0][Ages-1:0][Bits-1:0] comp_label,
-    input  logic [Bits-1:0][RelW-1:0]           comp_d,
+    input  logic [Bits-1:0][Ages-1:0][Bits-1:0] competitor_label,
+    input  logic [Bits-1:0][RelW-1:0]           competitor_d,
     input  logic [Bits-1:0]                     own_bit,
     input  logic [Bits-1:0]                     new_label,
     input  logic [     6:0]                     sova_win,
@@ -52,7 +52,7 @@ module fm_sova_update
     for (int b = 0; b < Bits; b++) begin
       rank[b] = '0;
       for (int o = 0; o < Bits; o++) begin
-        if (comp_d[o] < comp_d[b] || (comp_d[o] == comp_d[b] && o < b)) begin
+        if (competitor_d[o] < competitor_d[b] || (competitor_d[o] == competitor_d[b] && o < b)) begin
           rank[b] = rank[b] + rank_t'(1);
         end
       end
@@ -81,12 +81,12 @@ module fm_sova_update
       new_label_s1 <= new_label;
       sova_win_s1  <= sova_win;
       for (int r = 0; r < Bits; r++) begin
-        sorted_d_s1[r] <= comp_d[order[r]];
+        sorted_d_s1[r] <= competitor_d[order[r]];
       end
       for (int b = 0; b < Bits; b++) begin
-        new_rel_s1[b] <= own_bit[b] ? comp_d[b] : RelMax;
+        new_rel_s1[b] <= own_bit[b] ? competitor_d[b] : RelMax;
         for (int a = 0; a < Ages; a++) begin
-          diff_s1[b][a] <= win_label[a] ^ comp_label[b][a];
+          diff_s1[b][a] <= win_label[a] ^ competitor_label[b][a];
         end
       end
     end
@@ -140,7 +140,7 @@ module fm_sova_update
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
-      {comp_d, own_bit, new_label, sova_win}
+      {competitor_d, own_bit, new_label, sova_win}
   ));
 `endif
 

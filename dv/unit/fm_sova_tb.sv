@@ -24,8 +24,8 @@ module fm_sova_tb;
   logic in_valid;
   logic [Ages-1:0][Bits-1:0] win_label;
   logic [Ages-1:0][Bits-1:0][RelW-1:0] win_rel;
-  logic [Bits-1:0][Ages-1:0][Bits-1:0] comp_label;
-  logic [Bits-1:0][RelW-1:0] comp_d;
+  logic [Bits-1:0][Ages-1:0][Bits-1:0] competitor_label;
+  logic [Bits-1:0][RelW-1:0] competitor_d;
   logic [Bits-1:0] own_bit;
   logic [Bits-1:0] new_label;
   logic [6:0] sova_win;
@@ -37,20 +37,20 @@ module fm_sova_tb;
   fm_sova_update #(
       .CFG(Build)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (in_valid),
-      .win_label (win_label),
-      .win_rel   (win_rel),
-      .comp_label(comp_label),
-      .comp_d    (comp_d),
-      .own_bit   (own_bit),
-      .new_label (new_label),
-      .sova_win  (sova_win),
-      .out_valid (out_valid),
-      .out_label (out_label),
-      .out_rel   (out_rel),
-      .out_leave (out_leave)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
+      .win_label       (win_label),
+      .win_rel         (win_rel),
+      .competitor_label(competitor_label),
+      .competitor_d    (competitor_d),
+      .own_bit         (own_bit),
+      .new_label       (new_label),
+      .sova_win        (sova_win),
+      .out_valid       (out_valid),
+      .out_label       (out_label),
+      .out_rel         (out_rel),
+      .out_leave       (out_leave)
   );
 
   initial begin
@@ -89,14 +89,14 @@ module fm_sova_tb;
     result_t r;
     int bound;
     r.label[0] = new_label;
-    for (int b = 0; b < Bits; b++) r.rel[0][b] = own_bit[b] ? comp_d[b] : RelW'(RelTop);
+    for (int b = 0; b < Bits; b++) r.rel[0][b] = own_bit[b] ? competitor_d[b] : RelW'(RelTop);
     for (int a = 1; a < Ages; a++) begin
       r.label[a] = win_label[a-1];
       for (int x = 0; x < Bits; x++) begin
         bound = int'(win_rel[a-1][x]);
         for (int b = 0; b < Bits; b++) begin
-          if (win_label[a-1][x] != comp_label[b][a-1][x] && int'(comp_d[b]) < bound)
-            bound = int'(comp_d[b]);
+          if (win_label[a-1][x] != competitor_label[b][a-1][x] && int'(competitor_d[b]) < bound)
+            bound = int'(competitor_d[b]);
         end
         r.rel[a][x] = RelW'(bound);
       end
@@ -117,15 +117,16 @@ module fm_sova_tb;
     for (int b = 0; b < Bits; b++) begin
       merge = $urandom_range(Ages);
       for (int a = 0; a < Ages; a++) begin
-        comp_label[b][a] = (a < merge && $urandom_range(2) == 0) ? Bits'($urandom) : win_label[a];
+        competitor_label[b][a] = (a < merge && $urandom_range(2) == 0) ? Bits'($urandom) :
+            win_label[a];
       end
       case ($urandom_range(
           5
       ))
-        0: comp_d[b] = RelW'(RelTop);
-        1: comp_d[b] = '0;
-        2: comp_d[b] = (b > 0) ? comp_d[b-1] : RelW'($urandom);
-        default: comp_d[b] = RelW'($urandom);
+        0: competitor_d[b] = RelW'(RelTop);
+        1: competitor_d[b] = '0;
+        2: competitor_d[b] = (b > 0) ? competitor_d[b-1] : RelW'($urandom);
+        default: competitor_d[b] = RelW'($urandom);
       endcase
     end
     own_bit   = Bits'($urandom);
@@ -170,12 +171,12 @@ module fm_sova_tb;
       win_label[a] = '0;
       for (int x = 0; x < Bits; x++) win_rel[a][x] = RelW'(RelTop);
     end
-    comp_label = '0;
-    comp_label[0][0] = Bits'(1);
-    comp_label[1][0] = Bits'(3);
-    comp_d = '1;
-    comp_d[0] = RelW'(17);
-    comp_d[1] = RelW'(25);
+    competitor_label = '0;
+    competitor_label[0][0] = Bits'(1);
+    competitor_label[1][0] = Bits'(3);
+    competitor_d = '1;
+    competitor_d[0] = RelW'(17);
+    competitor_d[1] = RelW'(25);
     own_bit = '0;
     new_label = '0;
     sova_win = 7'd2;
@@ -190,8 +191,8 @@ module fm_sova_tb;
   // Per-bit competitors
 
   localparam int unsigned Preds = 1 << Bits;
-  localparam int unsigned ParBits = Bits - 1;
-  localparam int unsigned MaxPar = 1 << ParBits;
+  localparam int unsigned ParallelBits = Bits - 1;
+  localparam int unsigned MaxParallel = 1 << ParallelBits;
   localparam int unsigned SelectVectors = 6000;
   localparam longint MetMod = 64'd1 << MetW;
 
@@ -202,37 +203,37 @@ module fm_sova_tb;
   logic sel_coded;
   logic [2:0] sel_llr_shift;
   logic [Bits-1:0] sel_y_win;
-  logic [Preds-1:0] cand_valid;
-  logic [Preds-1:0][MetW-1:0] cand_metric;
-  logic [Preds-1:0][BmW-1:0] cand_bm;
-  logic [Preds-1:0][Bits-1:0] cand_label;
-  logic [Preds-1:0][ParBits-1:0] flip_valid;
-  logic [Preds-1:0][ParBits-1:0][BmW-1:0] flip_bm;
+  logic [Preds-1:0] candidate_valid;
+  logic [Preds-1:0][MetW-1:0] candidate_metric;
+  logic [Preds-1:0][BmW-1:0] candidate_bm;
+  logic [Preds-1:0][Bits-1:0] candidate_label;
+  logic [Preds-1:0][ParallelBits-1:0] flip_valid;
+  logic [Preds-1:0][ParallelBits-1:0][BmW-1:0] flip_bm;
   logic sel_out_valid;
-  logic [Bits-1:0][Bits-1:0] comp_y;
-  logic [Bits-1:0][RelW-1:0] comp_d_out;
+  logic [Bits-1:0][Bits-1:0] competitor_y;
+  logic [Bits-1:0][RelW-1:0] competitor_d_out;
 
   fm_sova_select #(
       .CFG(Build)
   ) dut_select (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (sel_in_valid),
-      .m_log      (sel_m_log),
-      .k          (sel_k),
-      .z          (sel_z),
-      .coded      (sel_coded),
-      .llr_shift  (sel_llr_shift),
-      .y_win      (sel_y_win),
-      .cand_valid (cand_valid),
-      .cand_metric(cand_metric),
-      .cand_bm    (cand_bm),
-      .cand_label (cand_label),
-      .flip_valid (flip_valid),
-      .flip_bm    (flip_bm),
-      .out_valid  (sel_out_valid),
-      .comp_y     (comp_y),
-      .comp_d     (comp_d_out)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (sel_in_valid),
+      .m_log           (sel_m_log),
+      .k               (sel_k),
+      .z               (sel_z),
+      .coded           (sel_coded),
+      .llr_shift       (sel_llr_shift),
+      .y_win           (sel_y_win),
+      .candidate_valid (candidate_valid),
+      .candidate_metric(candidate_metric),
+      .candidate_bm    (candidate_bm),
+      .candidate_label (candidate_label),
+      .flip_valid      (flip_valid),
+      .flip_bm         (flip_bm),
+      .out_valid       (sel_out_valid),
+      .competitor_y    (competitor_y),
+      .competitor_d    (competitor_d_out)
   );
 
   typedef struct {
@@ -254,7 +255,7 @@ module fm_sova_tb;
     int z;
     int k;
     int u;
-    int par;
+    int parallel_count;
     bit coded;
     int shift;
     int x;
@@ -262,8 +263,8 @@ module fm_sova_tb;
     bit src_valid[Preds];
     longint base;
     longint metric[Preds];
-    bit allowed[Preds][MaxPar];
-    int bm[Preds][MaxPar];
+    bit allowed[Preds][MaxParallel];
+    int bm[Preds][MaxParallel];
     int p_min[Preds];
     longint c_min[Preds];
     bit any_valid;
@@ -275,7 +276,7 @@ module fm_sova_tb;
     coded = 1'($urandom_range(1));
     k = coded ? $urandom_range(z, 1) : z;
     u = 1 << k;
-    par = 1 << (m_log - z);
+    parallel_count = 1 << (m_log - z);
     shift = $urandom_range(7);
     x = $urandom_range(u - 1);
     base = longint'($urandom) % MetMod;
@@ -284,35 +285,35 @@ module fm_sova_tb;
       subset[y] = coded ? $urandom_range((1 << z) - 1) : x;
       src_valid[y] = y < u && $urandom_range(7) != 0;
       metric[y] = base + longint'($urandom_range(2 * 4095));
-      for (int p = 0; p < MaxPar; p++) begin
-        allowed[y][p] = p < par && $urandom_range(9) != 0;
+      for (int p = 0; p < MaxParallel; p++) begin
+        allowed[y][p] = p < parallel_count && $urandom_range(9) != 0;
         // Small metrics from a few values, so that ties are common
         bm[y][p] = ($urandom_range(2) == 0) ? $urandom_range(4) * 40 : $urandom_range(4095);
       end
     end
 
     // Subset minimum, flipped-bit minima and the branch summary
-    cand_valid = '0;
-    cand_metric = '0;
-    cand_bm = '0;
-    cand_label = '0;
+    candidate_valid = '0;
+    candidate_metric = '0;
+    candidate_bm = '0;
+    candidate_label = '0;
     flip_valid = '0;
     flip_bm = '0;
     for (int y = 0; y < Preds; y++) begin
       p_min[y] = -1;
-      for (int p = 0; p < par; p++) begin
+      for (int p = 0; p < parallel_count; p++) begin
         if (allowed[y][p] && (p_min[y] < 0 || bm[y][p] < bm[y][p_min[y]])) p_min[y] = p;
       end
       if (p_min[y] < 0) continue;
       c_min[y] = metric[y] + longint'(bm[y][p_min[y]]);
-      cand_valid[y] = src_valid[y];
-      cand_metric[y] = MetW'(c_min[y] % MetMod);
-      cand_bm[y] = BmW'(bm[y][p_min[y]]);
-      cand_label[y] = Bits'(subset[y] | (p_min[y] << z));
+      candidate_valid[y] = src_valid[y];
+      candidate_metric[y] = MetW'(c_min[y] % MetMod);
+      candidate_bm[y] = BmW'(bm[y][p_min[y]]);
+      candidate_label[y] = Bits'(subset[y] | (p_min[y] << z));
       for (int t = 0; t < m_log - z; t++) begin
         int best;
         best = -1;
-        for (int p = 0; p < par; p++) begin
+        for (int p = 0; p < parallel_count; p++) begin
           if (allowed[y][p] && ((p >> t) & 1) != ((p_min[y] >> t) & 1) &&
               (best < 0 || bm[y][p] < best))
             best = bm[y][p];
@@ -320,22 +321,23 @@ module fm_sova_tb;
         flip_valid[y][t] = best >= 0;
         flip_bm[y][t] = (best >= 0) ? BmW'(best) : BmW'($urandom);
       end
-      if (cand_valid[y]) any_valid = 1;
+      if (candidate_valid[y]) any_valid = 1;
     end
     if (!any_valid) begin
       src_valid[0] = 1;
       if (p_min[0] < 0) begin
         allowed[0][0] = 1;
         p_min[0] = 0;
-        for (int p = 1; p < par; p++) if (allowed[0][p] && bm[0][p] < bm[0][0]) p_min[0] = p;
+        for (int p = 1; p < parallel_count; p++)
+        if (allowed[0][p] && bm[0][p] < bm[0][0]) p_min[0] = p;
         c_min[0] = metric[0] + longint'(bm[0][p_min[0]]);
-        cand_metric[0] = MetW'(c_min[0] % MetMod);
-        cand_bm[0] = BmW'(bm[0][p_min[0]]);
-        cand_label[0] = Bits'(subset[0] | (p_min[0] << z));
+        candidate_metric[0] = MetW'(c_min[0] % MetMod);
+        candidate_bm[0] = BmW'(bm[0][p_min[0]]);
+        candidate_label[0] = Bits'(subset[0] | (p_min[0] << z));
         for (int t = 0; t < m_log - z; t++) begin
           int best;
           best = -1;
-          for (int p = 0; p < par; p++) begin
+          for (int p = 0; p < parallel_count; p++) begin
             if (allowed[0][p] && ((p >> t) & 1) != ((p_min[0] >> t) & 1) &&
                 (best < 0 || bm[0][p] < best))
               best = bm[0][p];
@@ -344,13 +346,13 @@ module fm_sova_tb;
           flip_bm[0][t] = (best >= 0) ? BmW'(best) : BmW'(0);
         end
       end
-      cand_valid[0] = 1'b1;
+      candidate_valid[0] = 1'b1;
     end
 
     // Winner as the ACS picks it: lowest metric, then lower digit
     y_w = -1;
     for (int y = 0; y < u; y++) begin
-      if (cand_valid[y] && (y_w < 0 || c_min[y] < c_min[y_w])) y_w = y;
+      if (candidate_valid[y] && (y_w < 0 || c_min[y] < c_min[y_w])) y_w = y;
     end
     p_w = p_min[y_w];
     key_w = coded ? (subset[y_w] | (p_w << z)) : (y_w | (p_w << k));
@@ -366,7 +368,7 @@ module fm_sova_tb;
       if (b < m_log) begin
         for (int y = 0; y < u; y++) begin
           if (!src_valid[y]) continue;
-          for (int p = 0; p < par; p++) begin
+          for (int p = 0; p < parallel_count; p++) begin
             int key;
             longint delta;
             if (!allowed[y][p] || (y == y_w && p == p_w)) continue;
@@ -403,14 +405,14 @@ module fm_sova_tb;
   task automatic compare_select(competitors_t exp, int index);
     checks++;
     for (int b = 0; b < Bits; b++) begin
-      if (int'(comp_d_out[b]) != exp.d[b] || (exp.found[b] && int'(comp_y[b]) != exp.y[b])) begin
+      if (int'(competitor_d_out[b]) != exp.d[b] || (exp.found[b] && int'(competitor_y[b]) != exp.y[b])) begin
         fail($sformatf(
              "%s select vector %0d bit %0d: y %0d d %0d, expected y %0d d %0d%s",
              BuildName,
              index,
              b,
-             comp_y[b],
-             comp_d_out[b],
+             competitor_y[b],
+             competitor_d_out[b],
              exp.y[b],
              exp.d[b],
              exp.found[b] ? "" : " (none)"
@@ -422,15 +424,15 @@ module fm_sova_tb;
   // Directed: the example of the specification, step j after the sample (2, 3) of uncoded QPSK
   task automatic directed_select(output competitors_t exp);
     localparam int BranchMetrics[4] = '{421, 557, 761, 625};
-    cand_valid = '0;
-    cand_metric = '0;
-    cand_bm = '0;
-    cand_label = '0;
+    candidate_valid = '0;
+    candidate_metric = '0;
+    candidate_bm = '0;
+    candidate_label = '0;
     flip_valid = '0;
     flip_bm = '0;
     for (int y = 0; y < 4; y++) begin
-      cand_valid[y]  = 1'b1;
-      cand_metric[y] = MetW'(1000 + BranchMetrics[y]);
+      candidate_valid[y]  = 1'b1;
+      candidate_metric[y] = MetW'(1000 + BranchMetrics[y]);
     end
     sel_m_log = 3'd2;
     sel_k = 3'd2;
@@ -482,7 +484,7 @@ module fm_sova_tb;
         sel_sent++;
       end else begin
         sel_in_valid = 1'b0;
-        cand_metric  = 'x;
+        candidate_metric = 'x;
       end
     end
     @(negedge clk);
@@ -546,7 +548,8 @@ module fm_sova_tb;
         draw();
         exp = model();
         for (int b = 0; b < Bits; b++) begin
-          for (int o = 0; o < b; o++) if (comp_d[o] == comp_d[b] && comp_d[b] != '1) ties_seen++;
+          for (int o = 0; o < b; o++)
+          if (competitor_d[o] == competitor_d[b] && competitor_d[b] != '1) ties_seen++;
           if (exp.leave[b] != RelW'(RelTop)) leave_lowered++;
         end
         for (int a = 1; a < Ages; a++) begin
@@ -558,7 +561,7 @@ module fm_sova_tb;
       end else begin
         in_valid = 1'b0;
         win_label = 'x;
-        comp_d = 'x;
+        competitor_d = 'x;
       end
     end
 
