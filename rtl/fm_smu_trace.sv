@@ -37,7 +37,7 @@ module fm_smu_trace
   localparam int unsigned StepW = 8;
   localparam int unsigned Walkers = 4;
   localparam int unsigned WalkerW = $clog2(Walkers);
-  localparam int unsigned Slots = 2;  // walkers per pair
+  localparam int unsigned PairSize = 2;  // walkers per pair
   localparam int unsigned Halves = 2;
   localparam int unsigned BlockAddrW = IndexW + 1;
   localparam logic signed [LlrW-1:0] LlrZero = LlrW'(31);
@@ -128,46 +128,46 @@ module fm_smu_trace
   logic [CtxW-1:0] half_ctx_q[Walkers][Halves];
   logic [2:0] half_m_log_q[Walkers][Halves];
 
-  // The two walkers of the pair in turn, as slots
-  walk_t slot_walk[Slots];
-  logic [Slots-1:0] slot_busy;
-  logic [Slots-1:0] slot_last;
-  logic [Slots-1:0] slot_emit;
-  logic [Slots-1:0] slot_next;
-  logic [Slots-1:0] slot_issue;
-  logic [LabelW-1:0] slot_y[Slots];
-  logic [LabelW-1:0] slot_label[Slots];
-  logic [IndexW-1:0] slot_index[Slots];
+  // The two walkers of the pair in turn
+  walk_t pair_walk[PairSize];
+  logic [PairSize-1:0] pair_busy;
+  logic [PairSize-1:0] pair_last;
+  logic [PairSize-1:0] pair_emit;
+  logic [PairSize-1:0] pair_next;
+  logic [PairSize-1:0] pair_issue;
+  logic [LabelW-1:0] pair_y[PairSize];
+  logic [LabelW-1:0] pair_label[PairSize];
+  logic [IndexW-1:0] pair_index[PairSize];
 
-  logic [Slots-1:0] start_slot;
+  logic [PairSize-1:0] start_member;
   logic start_read;
   logic [StepW-1:0] start_total;
   logic start_free;
   logic start_clash;
   logic [WalkerW-1:0] partner;
 
-  // Next read address per slot
-  logic [StateW-1:0] addr_state[Slots];
-  logic [RingRowW-1:0] addr_ring[Slots];
-  logic [ColW-1:0] addr_col[Slots];
-  logic [RowBits-1:0] addr_row[Slots];
+  // Next read address per pair member
+  logic [StateW-1:0] addr_state[PairSize];
+  logic [RingRowW-1:0] addr_ring[PairSize];
+  logic [ColW-1:0] addr_col[PairSize];
+  logic [RowBits-1:0] addr_row[PairSize];
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot_walk[s]  = walk_q[{turn_q, 1'(s)}];
-      slot_busy[s]  = busy_q[{turn_q, 1'(s)}];
-      slot_y[s]     = '0;
-      slot_label[s] = '0;
+    for (int s = 0; s < PairSize; s++) begin
+      pair_walk[s]  = walk_q[{turn_q, 1'(s)}];
+      pair_busy[s]  = busy_q[{turn_q, 1'(s)}];
+      pair_y[s]     = '0;
+      pair_label[s] = '0;
       for (int c = 0; c < Cols; c++) begin
-        if (slot_walk[s].col == ColW'(c)) begin
-          slot_y[s]     = ring_y[slot_walk[s].ring[0]][c];
-          slot_label[s] = ring_label[slot_walk[s].ring[0]][c];
+        if (pair_walk[s].col == ColW'(c)) begin
+          pair_y[s]     = ring_y[pair_walk[s].ring[0]][c];
+          pair_label[s] = ring_label[pair_walk[s].ring[0]][c];
         end
       end
-      slot_last[s]  = slot_busy[s] && slot_walk[s].step == slot_walk[s].total - StepW'(1);
-      slot_emit[s]  = slot_busy[s] && slot_walk[s].step >= slot_walk[s].skip;
-      slot_next[s]  = slot_busy[s] && !slot_last[s];
-      slot_index[s] = IndexW'(slot_walk[s].total - StepW'(1) - slot_walk[s].step);
+      pair_last[s]  = pair_busy[s] && pair_walk[s].step == pair_walk[s].total - StepW'(1);
+      pair_emit[s]  = pair_busy[s] && pair_walk[s].step >= pair_walk[s].skip;
+      pair_next[s]  = pair_busy[s] && !pair_last[s];
+      pair_index[s] = IndexW'(pair_walk[s].total - StepW'(1) - pair_walk[s].step);
     end
   end
 
@@ -183,19 +183,19 @@ module fm_smu_trace
   assign start_read = start && start_total != '0;
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      start_slot[s] = start && next_walker_q[0] == 1'(s);
+    for (int s = 0; s < PairSize; s++) begin
+      start_member[s] = start && next_walker_q[0] == 1'(s);
     end
   end
 
   always_comb begin
-    for (int s = 0; s < Slots; s++) begin
-      slot_issue[s] = slot_next[s] || (start_slot[s] && start_read);
-      if (slot_next[s]) begin
-        addr_state[s] = fm_pred(slot_walk[s].state, slot_walk[s].n, slot_walk[s].k, slot_y[s]);
-        addr_ring[s] = slot_walk[s].ring - RingRowW'(1);
-        addr_col[s] = fm_column(addr_state[s], slot_walk[s].n, slot_walk[s].k, slot_walk[s].g_log);
-        addr_row[s] = RowBits'(fm_row(addr_state[s], slot_walk[s].slot_base, slot_walk[s].g_log));
+    for (int s = 0; s < PairSize; s++) begin
+      pair_issue[s] = pair_next[s] || (start_member[s] && start_read);
+      if (pair_next[s]) begin
+        addr_state[s] = fm_pred(pair_walk[s].state, pair_walk[s].n, pair_walk[s].k, pair_y[s]);
+        addr_ring[s] = pair_walk[s].ring - RingRowW'(1);
+        addr_col[s] = fm_column(addr_state[s], pair_walk[s].n, pair_walk[s].k, pair_walk[s].g_log);
+        addr_row[s] = RowBits'(fm_row(addr_state[s], pair_walk[s].slot_base, pair_walk[s].g_log));
       end else begin
         addr_state[s] = head.start_state;
         addr_ring[s]  = head.start_row;
@@ -210,9 +210,9 @@ module fm_smu_trace
     rd_valid = '0;
     rd_col   = '0;
     rd_addr  = '0;
-    for (int s = 0; s < Slots; s++) begin
+    for (int s = 0; s < PairSize; s++) begin
       for (int b = 0; b < RingBanks; b++) begin
-        if (slot_issue[s] && addr_ring[s][0] == 1'(b)) begin
+        if (pair_issue[s] && addr_ring[s][0] == 1'(b)) begin
           rd_valid[b] = 1'b1;
           rd_col[b]   = addr_col[s];
           rd_addr[b]  = {addr_row[s], addr_ring[s][RingRowW-1:1]};
@@ -230,12 +230,12 @@ module fm_smu_trace
       next_walker_q <= '0;
     end else begin
       turn_q <= !turn_q;
-      for (int s = 0; s < Slots; s++) begin
-        if (start_slot[s]) begin
+      for (int s = 0; s < PairSize; s++) begin
+        if (start_member[s]) begin
           busy_q[{turn_q, 1'(s)}]      <= start_read;
           walk_half_q[{turn_q, 1'(s)}] <= fill_half_q[{turn_q, 1'(s)}];
           fill_half_q[{turn_q, 1'(s)}] <= !fill_half_q[{turn_q, 1'(s)}];
-        end else if (slot_last[s]) begin
+        end else if (pair_last[s]) begin
           busy_q[{turn_q, 1'(s)}] <= 1'b0;
         end
       end
@@ -246,8 +246,8 @@ module fm_smu_trace
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < Slots; s++) begin
-      if (start_slot[s]) begin
+    for (int s = 0; s < PairSize; s++) begin
+      if (start_member[s]) begin
         walk_q[{turn_q, 1'(s)}].n         <= head.n;
         walk_q[{turn_q, 1'(s)}].k         <= head.k;
         walk_q[{turn_q, 1'(s)}].g_log     <= head.g_log;
@@ -255,10 +255,10 @@ module fm_smu_trace
         walk_q[{turn_q, 1'(s)}].skip      <= StepW'(head.skip);
         walk_q[{turn_q, 1'(s)}].total     <= start_total;
         walk_q[{turn_q, 1'(s)}].step      <= '0;
-      end else if (slot_next[s]) begin
-        walk_q[{turn_q, 1'(s)}].step <= slot_walk[s].step + StepW'(1);
+      end else if (pair_next[s]) begin
+        walk_q[{turn_q, 1'(s)}].step <= pair_walk[s].step + StepW'(1);
       end
-      if (slot_issue[s]) begin
+      if (pair_issue[s]) begin
         walk_q[{turn_q, 1'(s)}].state <= addr_state[s];
         walk_q[{turn_q, 1'(s)}].ring  <= addr_ring[s];
         walk_q[{turn_q, 1'(s)}].col   <= addr_col[s];
@@ -277,9 +277,9 @@ module fm_smu_trace
 
   always_comb begin
     for (int w = 0; w < Walkers; w++) begin
-      buf_wr_en[w]   = turn_q == 1'(w >> 1) && slot_emit[w%Slots];
-      buf_wr_addr[w] = {walk_half_q[w], slot_index[w%Slots]};
-      buf_wr_data[w] = slot_label[w%Slots];
+      buf_wr_en[w]   = turn_q == 1'(w >> 1) && pair_emit[w%PairSize];
+      buf_wr_addr[w] = {walk_half_q[w], pair_index[w%PairSize]};
+      buf_wr_data[w] = pair_label[w%PairSize];
     end
   end
 
@@ -357,10 +357,10 @@ module fm_smu_trace
     end else begin
       for (int w = 0; w < Walkers; w++) begin
         for (int h = 0; h < Halves; h++) begin
-          if (start_slot[w%Slots] && turn_q == 1'(w >> 1) && !start_read &&
+          if (start_member[w%PairSize] && turn_q == 1'(w >> 1) && !start_read &&
               fill_half_q[w] == 1'(h)) begin
             half_full_q[w][h] <= 1'b1;
-          end else if (slot_last[w%Slots] && turn_q == 1'(w >> 1) && walk_half_q[w] == 1'(h)) begin
+          end else if (pair_last[w%PairSize] && turn_q == 1'(w >> 1) && walk_half_q[w] == 1'(h)) begin
             half_full_q[w][h] <= 1'b1;
           end else if (release_half && out_walker_q == WalkerW'(w) && rd_half_q[w] == 1'(h)) begin
             half_full_q[w][h] <= 1'b0;
@@ -455,11 +455,11 @@ module fm_smu_trace
 
   a_pair_banks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      &slot_issue |-> addr_ring[0][0] != addr_ring[1][0]);
+      &pair_issue |-> addr_ring[0][0] != addr_ring[1][0]);
 
-  for (genvar s = 0; s < Slots; s++) begin : g_sva_slot
+  for (genvar s = 0; s < PairSize; s++) begin : g_sva_member
     a_walk_column_range :
-    assert property (@(posedge clk) disable iff (!rst_n) slot_issue[s] |-> 32'(addr_col[s]) < Cols);
+    assert property (@(posedge clk) disable iff (!rst_n) pair_issue[s] |-> 32'(addr_col[s]) < Cols);
   end
 
   for (genvar w = 0; w < Walkers; w++) begin : g_sva_walker
