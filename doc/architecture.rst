@@ -278,7 +278,15 @@ state, so the cost per symbol depends only on tb_depth:
      - 1.54
 
 The cycles per symbol are the walker cycles per block divided by four walkers and by 32
-symbols. The worst-case step rate of any configuration is set by the input, because a
+symbols. This bound holds for a steady mix of full blocks. Jobs go to the walkers round
+robin and leave in the same order, so a round of four jobs lasts as long as its longest
+job. When short jobs of other contexts (for example bursts of one DATA symbol) fall
+between the full blocks of one 4-state TCM context, every full block lands on the same
+walker and a round of 35 symbols takes 197 cycles, 5.6 cycles per symbol. The ring then
+fills and input is held back. No target of the requirements is affected, because the
+36 Msym/s case has 8-cycle steps, but the per-job bound (2·(s + c) + 5 cycles on one
+walker) is the guarantee, and handing each job to the first free walker would remove
+this limit. The worst-case step rate of any configuration is set by the input, because a
 symbol takes two T/2 beats of the one input stream, so no configuration delivers more
 than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-state TCM
 8-PSK in the large build) reach that rate when enough of them run together. At 1.54
@@ -333,6 +341,13 @@ output below), one 5-bit value per label bit.
      - 20,971,520 bits
      - 655,360 bits
 
+These are data bits. Each group of 2,048 entries is tiled onto 16 ``fakeregfile_128x64``
+macros whatever its width, so every entry occupies 64 bits of macro: 33,554,432 macro
+bits in the large build (12.5% used, 44% with SOVA) and 1,048,576 in the small build, the
+same macros as the former 40-bit entry. The smaller entry saves no macro area until
+several ring rows are packed into one macro word, which needs a write mask or a
+narrower tile and a byte select in the walker loop.
+
 The former entry held the runner-up digit and parallel index and two 12-bit differences
 next to y and the label. Nothing read them, and one runner-up per state cannot give every
 label bit its own competitor, so they are gone. With SOVA every difference is scaled and
@@ -368,10 +383,13 @@ reliabilities, which go into the ring entry with y and the label.
 This computes exactly the rule of the specification. The window of the state on the
 surviving path at step i + W - 1 holds every competitor of symbol i that started at
 steps i .. i + W - 1, and the traceback start of the specification (e ≥ t + W - 1 for
-every block but the last) makes sure the walk passes that step. The walkers read the
+every block with e < N - 1) makes sure the walk passes that step. The walkers read the
 label of step j and the reliabilities of symbol j - W + 1 from the same entry and write
-them at their own places in the block buffer. For the last block of a burst the symbols
-after N - W are taken from the window of the terminal state, which the FINAL step reads.
+them at their own places in the block buffer. Every block with e = N - 1 takes its
+symbols above N - W from the window of the terminal state, which the FINAL step reads.
+With a large window that is up to three blocks of a burst (for N = 40, W = 64 and
+tb_depth 32 both blocks), so the terminal window is kept until the last of them has been
+walked.
 
 .. list-table:: Per-survivor window memory with SOVA
    :header-rows: 1

@@ -227,3 +227,50 @@ one changed the design.
      - Short picks, which issue nothing, leave the round-robin pointer alone.
      - ``make formal`` (``sched_fairness_small``), ``a_round_robin_bound`` in ``fm_sched``
      - passes
+
+Decision ring and SOVA review
+-----------------------------
+
+The banked ring, the traceback walkers, the ring entry and the SOVA plan were reviewed
+the same way. The parity argument, the walker figures, the ring sizes in data bits and
+the worked example of the specification were recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - V1
+     - The plan gave the terminal window only to the last block. With pre_len =
+       tail_len = 0, N = 40, tb_depth = 32 and W = 64, block 0 has e = 39 < t + W - 1,
+       so its walk reads the reliabilities of symbols before the burst.
+     - high
+     - Every block with e = N - 1 takes its symbols above N - W from the terminal
+       window, which is kept until the last such block is walked. The specification
+       names these blocks and gives the case as an example.
+     - SOVA model cases with W = 64, N = 40 and with W = 33, N = 50 (planned with SOVA)
+     - not built
+   * - V2
+     - Each ring group is tiled onto 64-bit macros whatever the entry width, so the
+       8-bit entry uses the same 4,096 tiles (33,554,432 macro bits) as the former
+       40-bit entry and saves no area.
+     - medium
+     - Not fixed. The architecture states the macro bits per build, and
+       ``dv/known_issues.list`` lists the waste. Packing rows into one macro word needs
+       a write mask or a narrower tile.
+     - ``make synth`` (not rerun)
+     - open
+   * - V3
+     - Round-robin walkers: full blocks of one 4-state TCM context that always land on
+       the same walker between short jobs of other contexts give 5.6 cycles per symbol.
+     - low
+     - Not fixed. The architecture states the per-job bound and this case as its limit.
+       Handing each job to the first free walker would remove it.
+     - ``fm_smu_tb`` (rate with full blocks only)
+     - open
+

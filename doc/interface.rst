@@ -587,10 +587,12 @@ is a digit bit of an uncoded context. Once a competitor path meets the surviving
   digit bits then keep R = 31, because their competitors differ only at earlier steps, so
   W must exceed n/k for those bits to be soft.
 - W = 64 follows each competitor over 64 steps, counting its start step.
-- Competitors start only at steps up to e. Every block but the last has e ≥ t + W - 1
-  (see Traceback), so its windows are whole. In the last block of a burst (e = N - 1)
-  the windows of the last W - 1 steps are cut at N - 1, and competitors from the TAIL
-  steps take part.
+- Competitors start only at steps up to e. A block with e < N - 1 has e ≥ t + W - 1 (see
+  Traceback), so its windows are whole. In every block with e = N - 1, which can be up to
+  three blocks of a burst when W is large, the windows of symbols above N - W are cut at
+  N - 1, and competitors from the TAIL steps take part. For example, with pre_len =
+  tail_len = 0, N = 40, tb_depth = 32 and W = 64, block 0 (symbols 0 to 31) has
+  e = min(31 + 63, 39) = 39 and every one of its windows is cut.
 - No path is followed below the block's first symbol f, which is at least pre_len. At
   the start of a burst and in a burst shorter than the window the window is simply cut
   there, and TRAIN steps never take part.
