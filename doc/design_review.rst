@@ -253,7 +253,7 @@ the worked example of the specification were recomputed and hold.
      - Every block with e = N - 1 takes its symbols above N - W from the terminal
        window, which is kept until the last such block is walked. The specification
        names these blocks and gives the case as an example.
-     - SOVA model cases with W = 64, N = 40 and with W = 33, N = 50 (planned with SOVA)
+     - ``top_sova_w64_n40``, ``top_sova_w33_n50`` (listed as failing until SOVA is built)
      - not built
    * - V2
      - Each ring group is tiled onto 64-bit macros whatever the entry width, so the
