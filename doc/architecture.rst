@@ -41,6 +41,9 @@ Units
      - survivor tails, decision ring, block traceback
    * - ``fm_survivor_buf``
      - source delay line and butterfly buffer used by every copy-on-select unit
+   * - ``fm_sova_select``, ``fm_sova_update``
+     - per-bit SOVA competitors and the register-exchange window update, not yet
+       connected
    * - ``fm_egress``
      - output FIFO, data and status beats
    * - ``fm_mlse``
@@ -356,12 +359,226 @@ Traceback and output
 --------------------
 
 ``fm_burst`` turns end-of-step records (``fm_done_t``) into traceback jobs
-(``fm_tb_req_t``) following the block rule of the interface specification.
-``fm_smu`` walks the decision ring one step per cycle, reverses each block and sends
-symbols and an end-of-burst marker (``fm_sym_t``) to ``fm_egress``, which adds the
-status beats from the record that ``fm_burst`` wrote at FINAL. Output backpressure
-stalls only the traceback. The ring then fills and the scheduler stops issuing for the
-contexts whose rows run out.
+(``fm_tb_req_t``) following the block rule of the interface specification, and every job
+carries the geometry it needs. ``fm_smu_trace`` walks the decision ring back from the
+job's start state, stores the decided labels of the block in a small buffer, and sends
+them oldest first, with an end-of-burst marker after the last block, as ``fm_sym_t`` to
+``fm_egress``. Egress adds the status beats from the record that ``fm_burst`` wrote at
+FINAL. Output backpressure stalls only the traceback. The ring then fills and the
+scheduler stops issuing for the contexts whose rows run out.
+
+Decision ring
+~~~~~~~~~~~~~
+
+The ring keeps one entry per survivor slot and step for the last 128 steps of every
+context. Each column has its own ring, and each column ring is split by step parity into
+two banks, so even steps and odd steps sit in different RAMs. Inside a bank the address
+is {row, ring row >> 1}. A bank is further split in depth into groups of 2,048 entries,
+each a ``fm_ram_1r1w`` of its own.
+
+Every group has its own copy of the read address, write address, write data and enables,
+each loaded one cycle before the RAM sees it. No logic sits between these registers and
+the RAM pins, and the largest group (16 tiles of ``fakeregfile_128x64``) is what one
+register can drive. This replaces the single read address net that drove every tile of
+the ring from the traceback logic. The write side keeps ``ring_wr_addr`` (column,
+{row, ring row}) as the logical address of each write, one stage ahead of the group
+registers.
+
+Traceback walkers
+~~~~~~~~~~~~~~~~~
+
+A walk is a loop through the RAM: the read data gives the predecessor digit, the digit
+gives the next state, and the state gives the next column, row and bank. With the
+registered group addresses this loop takes two cycles, so one walker advances one step
+every other cycle. ``fm_smu_trace`` therefore runs four walkers in two pairs. The pairs
+take turns: in one cycle the first pair's addresses are at the RAMs while the second
+pair works out its next addresses from the data it read, and in the next cycle they swap.
+The two walkers of a pair always read opposite banks. Every walk changes parity at each
+step, so once a walker has started on the other parity than its partner it never meets
+it again, and a walker that would start on its partner's parity waits one turn (two
+cycles). Together the four walkers read two ring steps per cycle and no bank ever sees
+two reads in a cycle.
+
+Jobs go to the walkers round robin, and each walker fills one of its own two block
+buffers. The output side reads the buffers in the same round-robin order, so blocks
+leave in job order whatever the walk lengths, and the done pulses stay in job order.
+
+A job of skip s and count c walks s + c steps, which take 2·(s + c) cycles on one walker
+plus three cycles to start and at most two cycles of parity wait. The block rule walks
+tb_depth + 32 steps for a full block of 32 symbols. The walker cycle count does not
+depend on S, U, P, G or the column map, because every step is one read whatever the
+state, so the cost per symbol depends only on tb_depth:
+
+.. list-table:: Traceback cycles per data symbol, four walkers, every legal configuration
+   :header-rows: 1
+
+   * - tb_depth
+     - steps walked per block
+     - walker cycles per block
+     - cycles per symbol
+   * - 16
+     - 48
+     - at most 101
+     - 0.79
+   * - 32
+     - 64
+     - at most 133
+     - 1.04
+   * - 64 (largest)
+     - 96
+     - at most 197
+     - 1.54
+
+The cycles per symbol are the walker cycles per block divided by four walkers and by 32
+symbols. This bound holds for a steady mix of full blocks. Jobs go to the walkers round
+robin and leave in the same order, so a round of four jobs lasts as long as its longest
+job. When short jobs of other contexts (for example bursts of one DATA symbol) fall
+between the full blocks of one 4-state TCM context, every full block lands on the same
+walker and a round of 35 symbols takes 197 cycles, 5.6 cycles per symbol. The ring then
+fills and input is held back. No target of the requirements is affected, because the
+36 Msym/s case has 8-cycle steps, but the per-job bound (2·(s + c) + 5 cycles on one
+walker) is the guarantee, and handing each job to the first free walker would remove
+this limit. The worst-case step rate of any configuration is set by the input, because a
+symbol takes two T/2 beats of the one input stream, so no configuration delivers more
+than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-state TCM
+8-PSK in the large build) reach that rate when enough of them run together. At 1.54
+cycles per symbol the walkers stay ahead of it for every tb_depth. The output side sends
+one symbol per cycle and adds one cycle per end-of-burst marker, which is below both.
+``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 913 cycles against a
+bound of 956), and ``top_throughput_large_tcm4`` runs the 4-state TCM case at full input
+rate over 16 contexts, where ``make test`` measured 131.74 Msym/s. Where the rest of the
+gap to 160 Msym/s goes has not been analysed.
+
+Ring entry
+~~~~~~~~~~
+
+An entry holds only what cannot be rebuilt from the state and the job. In this release
+the outputs are hard, so the entry is the winning predecessor digit y and the winner's
+label. SOVA adds the final reliabilities of the symbol that leaves the window (see Soft
+output below), one 5-bit value per label bit.
+
+.. list-table:: Decision ring entry (bits)
+   :header-rows: 1
+
+   * - field
+     - large build
+     - small build
+     - content
+   * - y
+     - 4
+     - 3
+     - winning predecessor digit
+   * - label
+     - 4
+     - 3
+     - symbol label of the winner
+   * - reliabilities (with SOVA)
+     - 4 × 5
+     - 3 × 5
+     - R of each label bit of the symbol W - 1 steps back on this survivor's path
+
+.. list-table:: Ring size
+   :header-rows: 1
+
+   * - entry
+     - large build (4,096 slots × 128 steps)
+     - small build (128 slots × 128 steps)
+   * - this release, 8 and 6 bits
+     - 4,194,304 bits
+     - 98,304 bits
+   * - with SOVA, 28 and 21 bits
+     - 14,680,064 bits
+     - 344,064 bits
+   * - former entry, 40 bits
+     - 20,971,520 bits
+     - 655,360 bits
+
+These are data bits. Each group of 2,048 entries is tiled onto 16 ``fakeregfile_128x64``
+macros whatever its width, so every entry occupies 64 bits of macro: 33,554,432 macro
+bits in the large build (12.5% used, 44% with SOVA) and 1,048,576 in the small build, the
+same macros as the former 40-bit entry. The smaller entry saves no macro area until
+several ring rows are packed into one macro word, which needs a write mask or a
+narrower tile and a byte select in the walker loop.
+
+The former entry held the runner-up digit and parallel index and two 12-bit differences
+next to y and the label. Nothing read them, and one runner-up per state cannot give every
+label bit its own competitor, so they are gone. With SOVA every difference is scaled and
+clamped to the five bits that an LLR magnitude can use before it is stored anywhere. A
+clamp and a floor shift keep order, so the minimum of stored values equals the stored
+value of the minimum and nothing is lost.
+
+The label is kept although it could be rebuilt. In an uncoded context it is the state's
+low digit and the parallel index, but in a coded context it needs the code table, and
+every walker would need its own table lookup per step.
+
+Soft output
+~~~~~~~~~~~
+
+SOVA is specified in the interface specification and is not built in this release, which
+refuses ``sova_win`` above 0. This section is the plan for it.
+
+Following the competitors back from the traceback does not keep up. A competitor path
+needs one ring read per step, and the merged competitors of a 64-state context need every
+state of every step of the window, which is 8 rows of 8 columns per step. A walker that
+reads whole steps from both banks spends about 12 cycles per symbol against the 8.9 that
+36 Msym/s allows, before any window bookkeeping.
+
+The reliabilities are therefore kept by register exchange, as one more per-survivor state
+with copy-on-select. ``fm_sova`` holds, for every survivor, the labels and the 5-bit
+reliabilities of the last W symbols on its path (up to 64 × 24 bits in the large build).
+At the select stage, destination d takes its winner's window, shifts in the new symbol
+with R = D_b for the bits whose key is the label and 31 otherwise, and then, for each
+label bit b, compares its window with the window of the competitor's source p_(y_b) and
+lowers every differing bit by D_b. The symbol that leaves the window has its final
+reliabilities, which go into the ring entry with y and the label.
+
+This computes exactly the rule of the specification. The window of the state on the
+surviving path at step i + W - 1 holds every competitor of symbol i that started at
+steps i .. i + W - 1, and the traceback start of the specification (e ≥ t + W - 1 for
+every block with e < N - 1) makes sure the walk passes that step. The walkers read the
+label of step j and the reliabilities of symbol j - W + 1 from the same entry and write
+them at their own places in the block buffer. Every block with e = N - 1 takes its
+symbols above N - W from the window of the terminal state, which the FINAL step reads.
+With a large window that is up to three blocks of a burst (for N = 40, W = 64 and
+tb_depth 32 both blocks), so the terminal window is kept until the last of them has been
+walked.
+
+.. list-table:: Per-survivor window memory with SOVA
+   :header-rows: 1
+
+   * - build
+     - bits per survivor (64 symbols)
+     - total, 2 banks
+   * - large
+     - 64 × (4 + 20) = 1,536
+     - 12,582,912
+   * - small
+     - 64 × (3 + 15) = 1,152
+     - 294,912
+
+Two parts of ``fm_sova`` exist and pass their unit tests (``fm_sova_tb``,
+``fm_sova_small_tb``), but nothing instantiates them yet:
+
+- ``fm_sova_select`` finds the competitor of every label bit of one destination. Bits
+  below Z are settled by the predecessor, so only a subset minimum can be that
+  competitor. For a parallel-index bit a predecessor offers its subset minimum when the
+  bit already differs from the winner's, and otherwise its best parallel symbol with the
+  bit flipped. The testbench checks this against a search over every candidate in the
+  specification's order, ties included.
+- ``fm_sova_update`` is the window update above. It sorts the competitors by difference
+  once, so each bit of each symbol takes its first differing competitor instead of a
+  minimum over all of them.
+
+Both take two pipeline stages. Three units must change before they can be connected:
+
+- ``fm_acs`` passes, per destination, every predecessor's candidate valid flag, metric,
+  branch metric and subset-minimum label to ``fm_sova_select``, and puts y_b and D_b on
+  the select bus in place of y_ru, p_ru, delta and delta_p.
+- ``fm_branch`` sends, for each parallel-index bit, the smallest metric of the allowed
+  parallel symbols with the other value of that bit, and whether there is one, besides
+  bm and bm2.
+- ``fm_survivor_buf`` returns the competitor sources' states of each destination as well
+  as the winner's, up to one per label bit.
 
 Memories
 --------
@@ -395,7 +612,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
      - ``fm_smu``
-     - 8 columns × 512 rows × 128 steps
+     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 8 bits (28 with SOVA)
    * - sample-pair queues
      - ``fm_ingress``
      - 64 contexts × 32 pairs

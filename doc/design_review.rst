@@ -97,10 +97,12 @@ First review
      - A one-step-per-cycle ring read caps traceback below the ingress rate for one-cycle
        steps.
      - medium
-     - Planned: ring banked by step parity for two steps per cycle. This release walks
-       one step per cycle, so contexts with one-cycle steps are limited by traceback.
-     - throughput case with 4-state TCM (planned)
-     - open
+     - The ring is banked by step parity, and four traceback walkers in two pairs read
+       two ring steps per cycle, at most 1.54 cycles per symbol for every legal
+       configuration. The ring's ports are registered per group of tiles.
+     - ``fm_smu_tb`` and ``fm_smu_small_tb`` (walker rate at the largest depth),
+       ``top_throughput_large_tcm4``
+     - passes
    * - R10
      - The code table could not hold every legal C·U.
      - medium
@@ -114,8 +116,10 @@ First review
      - SOVA could not follow the competitor for U > 2, and the parallel metric difference
        was never stored.
      - medium
-     - The ACS outputs y_ru and p_ru, the branch lanes output bm2, and the ring stores
-       both with the metric differences. SOVA itself is not in this release.
+     - The specification's Soft output rule gives each label bit its own competitor, the
+       best candidate whose key differs in that bit, which covers the runner-up and the
+       parallel symbols. The ACS and the branch lanes must supply these per bit. SOVA
+       itself is not in this release.
      - planned with SOVA
      - not built
 
@@ -259,3 +263,50 @@ one changed the design.
      - ``top_ff_bypass``, ``top_small_ring_release``, ``top_small_tcm_tables``,
        ``top_tcm_tables_large``
      - passes
+
+Decision ring and SOVA review
+-----------------------------
+
+The banked ring, the traceback walkers, the ring entry and the SOVA plan were reviewed
+the same way. The parity argument, the walker figures, the ring sizes in data bits and
+the worked example of the specification were recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - V1
+     - The plan gave the terminal window only to the last block. With pre_len =
+       tail_len = 0, N = 40, tb_depth = 32 and W = 64, block 0 has e = 39 < t + W - 1,
+       so its walk reads the reliabilities of symbols before the burst.
+     - high
+     - Every block with e = N - 1 takes its symbols above N - W from the terminal
+       window, which is kept until the last such block is walked. The specification
+       names these blocks and gives the case as an example.
+     - ``top_sova_w64_n40``, ``top_sova_w33_n50`` (listed as failing until SOVA is built)
+     - not built
+   * - V2
+     - Each ring group is tiled onto 64-bit macros whatever the entry width, so the
+       8-bit entry uses the same 4,096 tiles (33,554,432 macro bits) as the former
+       40-bit entry and saves no area.
+     - medium
+     - Not fixed. The architecture states the macro bits per build, and
+       ``dv/known_issues.list`` lists the waste. Packing rows into one macro word needs
+       a write mask or a narrower tile.
+     - ``make synth`` (not rerun)
+     - open
+   * - V3
+     - Round-robin walkers: full blocks of one 4-state TCM context that always land on
+       the same walker between short jobs of other contexts give 5.6 cycles per symbol.
+     - low
+     - Not fixed. The architecture states the per-job bound and this case as its limit.
+       Handing each job to the first free walker would remove it.
+     - ``fm_smu_tb`` (rate with full blocks only)
+     - open
+

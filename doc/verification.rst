@@ -169,7 +169,9 @@ cycles from the first accepted sample to the last output beat, both included, an
 ``THROUGHPUT <case> <value> Msym/s target <target>``
 
 where the value is the number of data beats (O lines with tuser 0) times 320 MHz over that
-cycle count. The test fails below the target.
+cycle count. The test fails below the target. The requirements set the first three targets. The TCM
+case has none there, and its 107 Msym/s is the ceiling of a traceback that reads one ring
+step per cycle (review R9), so the case fails whenever traceback limits it that way.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +192,9 @@ cycle count. The test fails below the target.
      - large build, one 16-state QPSK context with a per-survivor 16-tap filter
      - 7, the architecture's estimate of one step per 40 cycles less a margin, since the
        requirements give no filter figure
+   * - ``throughput_large_tcm4``
+     - large build, 16 contexts, 4-state TCM 8-PSK, one-cycle steps, tb_depth 64
+     - 107
 
 Running a case
 --------------
@@ -380,6 +385,9 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_throughput_small_16state``
      - small
      - 18 Msym/s target
+   * - ``top_throughput_large_tcm4``
+     - large
+     - 107 Msym/s target, traceback at full input rate
    * - ``top_rls_qpsk64_trained``, ``top_rls_qpsk64_blind``
      - large
      - 64-state QPSK DFSE with the 4-tap RLS estimator, trained and blind starts from a
@@ -551,7 +559,7 @@ Review findings
    * - R7 butterflies over several issue cycles
      - ``top_qam16_256state`` and every small-build test
    * - R9 traceback rate for one-cycle steps
-     - no top-level test yet
+     - ``top_throughput_large_tcm4``
    * - R10 code table size
      - ``top_config_refused_large``, ``top_config_refused_small`` (refusal),
        ``top_tcm_tables_large``, ``top_small_tcm_tables`` (full-size tables)
@@ -571,7 +579,8 @@ Review findings
        channel with both steps at 0.01 in ``model_selftest``, which requires f_0 to stay at
        1.0 and the gain of filter and channel together to stay within 0.15 of it
    * - R11 and S2 SOVA per-bit competitors
-     - ``top_sova_worked_example``, ``top_sova_tcm8psk_phase``, ``top_sova_window_1``
+     - ``fm_sova_tb`` and ``fm_sova_small_tb`` (units), ``top_sova_worked_example``,
+       ``top_sova_tcm8psk_phase``, ``top_sova_window_1``
    * - SOVA windows of blocks that start at N - 1
      - ``top_sova_w64_n40``, ``top_sova_w33_n50``
 
