@@ -17,12 +17,14 @@ TEST_MAP = ROOT / "dv" / "mutant_tests.map"
 TESTS_LIST = ROOT / "dv" / "tests.list"
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "file", "line", "old", "new", "test", "status"]
+MAX_WAIVED = 2
 
 HEADER = """\
 # Mutant table. Every row is a deliberate bug planted in a copy of the RTL under build/mutants/,
 # never in the product, to show that its test catches it.
 # Rows are added only by scripts/mutants.py draw. A row leaves only when it does not build or its
-# line is gone. The status column is empty, "removed: <why>" or "waived: <reason>".
+# line is gone. The status column is empty, "removed: <why>", "equivalent: <proof>" or
+# "waived: <reason>". At most two rows are waived.
 """
 
 # Lines that carry no logic to mutate
@@ -322,7 +324,7 @@ def run(args):
     print(f"{'id':6} {'result':14} {'test':24} file:line")
     for row in rows:
         result = results[row["id"]]
-        waived = row["status"].startswith("waived")
+        waived = row["status"].startswith(("waived", "equivalent"))
         marked = args.mark and result in ("no-build", "line gone")
         if result != "killed" and not waived and not marked:
             bad += 1
@@ -339,8 +341,12 @@ def run(args):
     for result in results.values():
         counts[result] = counts.get(result, 0) + 1
     print(", ".join(f"{n} {k}" for k, n in sorted(counts.items())) + f" of {len(rows)} rows")
+    waivers = [r["id"] for r in read_table(table) if r["status"].startswith("waived")]
+    if len(waivers) > MAX_WAIVED:
+        print(f"{len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVED} allowed")
+        bad += 1
     if bad:
-        print(f"{bad} rows neither killed nor waived")
+        print(f"{bad} rows neither killed nor waived, or too many waived")
     return 1 if bad else 0
 
 
