@@ -29,6 +29,8 @@ Units
      - per-survivor rotation and second-order phase loop
    * - ``fm_est``
      - per-survivor channel taps, residual ISI, LMS update
+   * - ``fm_est_rls``
+     - RLS memory of taps and P, copy-on-select and RLS update, saved P
    * - ``fm_branch``
      - candidate errors, branch metrics, subset minimum
    * - ``fm_acs``
@@ -138,6 +140,66 @@ INIT steps use the same issue pattern as an ordinary step, and every unit writes
 initial value for each destination on the select bus. A FINAL step is one issue cycle
 with the best state as its only source.
 
+RLS estimator
+-------------
+
+An RLS context keeps its taps and its P matrix together in the RLS memory of
+``fm_est_rls``, one entry of 640 bits per survivor (ten P entries of up to two 32-bit
+components, stored as 16 words, and four taps). The ordinary tap memory is not read or
+written for such a context. At issue both memories are read, and ``fm_est`` takes the
+source taps for the ISI sum and f_0 from the RLS memory when the record selects RLS. The
+source entries then travel through a ``fm_survivor_buf`` of their own, so P and taps of
+one survivor always move together, and each destination on the select bus takes its
+winner's entry, updates it and writes it to the other bank. No other survivor's P can
+reach a destination.
+
+The RLS datapath has four lanes, so ``fm_geometry`` limits an RLS context to
+G = 4 survivors per issue cycle (``RlsGLog`` in ``fm_pkg``). The RLS memory is four
+column memories of 2 banks × 256 rows, and ``fm_column`` places states in them as it does
+for the slot memories. A survivor's RLS row is rls_base + (state >> g), which the unit
+forms as rls_base + row - slot_base from the select bus. 64-state QPSK RLS therefore takes
+16 issue cycles per step instead of 8.
+
+The update runs in 24 stages after the select stage, against 5 for LMS, because the gain
+needs the reciprocal of w + aᴴPa. Each stage holds one multiply or two adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stages after select
+     - work
+   * - 1 .. 2
+     - winner entry from the butterfly buffer, regressor, P·a by shift-and-add (b-by-m)
+   * - 3 .. 5
+     - aᴴPa, rounding of P·a, d = w + max(aᴴPa, 0)
+   * - 6 .. 15
+     - leading one and normalization, table seed, two Newton steps of two multiplies each
+   * - 16 .. 17
+     - gain k, product and variable rounding shift
+   * - 18 .. 22
+     - rank-one products k·ûᴴ and tap products e·kᴴ (b-by-b), subtraction, scaling by 1/w,
+       rounding and clamps
+   * - 23
+     - write to the other bank
+
+1/w is formed once per select cycle by a fifth reciprocal pipeline from the record's
+forgetting factor. The scheduler keeps a per-context flag for RLS taken from the active
+record at take time and adds ``StWriteRls - StWrite`` = 19 cycles to the context's step
+timer, so the next step of an RLS context reads only after its last write. Other contexts
+issue in between as usual. Because the RLS memory is written only by this pipeline, its
+late writes never meet the tap memory's writes.
+
+The pools are kept apart by the build check. A commit or enable of an RLS context checks
+its RLS range against the end of the 256-row pool and against the RLS ranges of every
+other context that is enabled, frozen or still owns rows, exactly as for the slot pool.
+A context keeps its RLS rows until its last RLS write, because the step timer covers it.
+
+The saved P lives in ``fm_est_rls`` in a 64-entry memory, one per context, with a
+per-context flag in flops that tells whether the last saved state came from an RLS burst.
+The terminal survivor's P read by a FINAL step is delayed to the cycle in which
+``fm_burst`` writes the saved state and written with it. At INIT the select cycles read
+it back when ``from_saved`` is set and the flag is set.
+
 Traceback and output
 --------------------
 
@@ -170,6 +232,12 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - taps
      - ``fm_est``
      - 8 columns × 2 banks × 512 rows × 8 complex taps
+   * - RLS taps and P
+     - ``fm_est_rls``
+     - 4 columns × 2 banks × 256 rows × 640 bits
+   * - saved P
+     - ``fm_est_rls``
+     - 64 contexts × 512 bits
    * - phase and frequency
      - ``fm_phase``
      - 8 columns × 2 banks × 512 rows × 48 bits

@@ -250,6 +250,12 @@ w-bit range. Complex products are formed exactly before any rounding.
      - 24-bit signed, same unit per symbol
    * - gains μ, γ1, γ2
      - 16-bit unsigned register values
+   * - RLS matrix entry p_ij
+     - 32-bit signed per component, 36 fraction bits
+   * - RLS gain k
+     - 32-bit signed per component, 28 fraction bits
+   * - forgetting factor w
+     - 16-bit unsigned, 16 fraction bits, 0xE000 .. 0xFFC0
    * - LLR
      - 6-bit signed, -31 .. 31
 
@@ -344,6 +350,82 @@ Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``
 radians, so the gains are γ1 ≈ γ1_n·74168 and γ2 ≈ γ2_n·18986000 for normalized loop
 gains, and γ1_n = 0.1 gives 7417.
 
+RLS estimator
+~~~~~~~~~~~~~
+
+A context with the RLS estimator keeps, next to its taps, one Hermitian 4 × 4 matrix P
+per survivor. We store the upper triangle: four real diagonal entries p_ii and six complex
+entries p_ij (i < j), each component a 32-bit signed integer with 36 fraction bits, so
+P = p·2^-36. Entries below the diagonal are conj(p_ji). The channel model is
+y' = Σ f_i·a_i, and destination d takes its winner s's taps and P and updates them with the
+winning symbol and error, exactly as an LMS destination does, but with the gain
+k = P·a / (w + aᴴ·P·a) in place of μ·a.
+
+The active set A holds the taps i = 0 .. L that adapt. It is every such tap when the front
+filter is bypassed. While the front filter adapts (FF mode 1 or 2), f_0 is held and tap 0
+is left out of A. The regressor is a_i = â_i of the LMS rule (a_0 the winning symbol's
+point, a_i the point of the winner's tail label i) for i in A, and 0 otherwise. Every
+sum below runs over A only. All values are exact integers until a rounding is named.
+
+1. u_i = Σ_j p_ij·a_j for i in A, complex, using p_ij = conj(p_ji) for j < i.
+2. s = Σ_i (a_i.re·u_i.re + a_i.im·u_i.im), which is aᴴ·P·a with 36 fraction bits.
+3. d = forget·2^20 + max(s, 0). The forgetting factor w = forget/2^16 appears here with
+   36 fraction bits. A negative s can only come from a P that has lost positive
+   definiteness in fixed point, and it is replaced by 0, so d ≥ w and the reciprocal is
+   always defined.
+4. (y, t) = RECIP(d), defined below. 1/d is y·2^(12-t) in units of 2^-36.
+5. û_i = rnd(u_i, 8) per component, which is P·a with 28 fraction bits.
+6. k_i = rnd(û_i·y, t - 12) per component, the gain with 28 fraction bits.
+7. For every i ≤ j in A, per stored component (only the real part on the diagonal):
+
+   - t_ij = k_i·conj(û_j), so t_ij.re = k_i.re·û_j.re + k_i.im·û_j.im and
+     t_ij.im = k_i.im·û_j.re - k_i.re·û_j.im
+   - m_ij = p_ij - rnd(t_ij, 20)
+   - p_ij(d) = rnd(m_ij·v, 23), where v is the reciprocal of w below
+
+   A diagonal result is then clamped to 0 .. 2^31 - 1, and an off-diagonal component to the
+   signed 32-bit range. Entries with i or j outside A are copied.
+8. For i in A, ``f_i(d) = sat_16(f_i(s) + rnd(e·conj(k_i), 17))`` per component, with
+   (e·conj(k)).re = e.re·k.re + e.im·k.im and (e·conj(k)).im = e.im·k.re - e.re·k.im.
+   Taps outside A are copied.
+
+RECIP(d) takes a positive integer d and returns a mantissa y with 24 fraction bits and the
+exponent t, where t is the bit position of the leading one of d (2^t ≤ d < 2^(t+1)):
+
+- x = floor(d / 2^(t-23)), so 2^23 ≤ x < 2^24 (for the d above t is at least 35)
+- seed y_0 = 2^8·T[floor(x / 2^17) - 64] from the 64-entry table
+  ``T[i] = floor(2^23 / (129 + 2i) + 1/2)``, which is 2^16 over the middle of the index
+  interval (T[0] = 65028, T[63] = 32897)
+- two Newton steps, for n = 0 and 1: h = rnd(x·y_n, 23) and
+  y_(n+1) = rnd(y_n·(2^25 - h), 24)
+- the result is y = y_2. It is within 2^-23 of 2^47/x.
+
+The reciprocal of the forgetting factor is v = y from RECIP(forget·2^20), for which t is
+always 35 and x = forget·2^8, so v is 1/w with 23 fraction bits (v = 9586981 for forget =
+0xE000, 8396808 for 0xFFC0). It depends only on the record and is the same for every
+destination of a step.
+
+Per destination, a tap that saturates or a P entry that is clamped counts one saturation
+event, the same single event that an LMS tap update counts. The forgetting factor must lie
+in 0xE000 .. 0xFFC0 (w from 0.875 to 0.99902), and a commit with an RLS record outside
+that range is refused with reason 10. The upper limit keeps the steady-state P, about
+(1 - w)/|a|² on each axis, above 2^15 in stored units. Because every stored entry is
+in range and d ≥ 0.875·2^36, u, s, k and m fit in 40, 48, 32 and 45 signed bits, so no
+intermediate value wraps and k needs no saturation.
+
+At INIT every survivor's P is δ·I, with p_ii = MU[15:0]·2^15 and every off-diagonal entry
+0, so δ = μ·2^-21 and μ = 20972 gives δ = 0.01. With ``from_saved`` set, P is restored
+instead from the saved state when the burst that last wrote the saved state of the
+context ran RLS. Otherwise it starts from δ·I, while the taps come from the saved state
+as usual. The FINAL step saves the best survivor's P together with its taps, phase and
+frequency, under the same rule as the taps.
+
+For example, a 2-tap BPSK context (L = 1) with P = δ·I, δ = 0.01 (p_ii = 687,210,496),
+forget = 0xF800 and a = (24, -24) gives u = (16,493,051,904, -16,493,051,904), s =
+791,666,491,392 and d = 858,238,484,480. RECIP gives t = 39 and y = 10,746,863, so
+û_0 = 64,425,984 and k_0 = rnd(64,425,984·10,746,863, 27) = 5,158,612, which is 0.0192,
+the floating-point δ·24/(w + 11.52).
+
 INIT values
 ~~~~~~~~~~~
 
@@ -351,7 +433,7 @@ The INIT step writes every slot of the context. Metrics are 0. With a trained st
 ``init_state`` is valid, and with a blind start every state is valid. Tails are label 0.
 Taps, θ and ω come from the saved state when ``from_saved`` is set and a saved state
 exists for the context, and otherwise from ``INIT_TAPS``, ``INIT_PHASE`` and
-``INIT_FREQ``.
+``INIT_FREQ``. An RLS context also writes P as described under RLS estimator.
 
 Bursts
 ------
@@ -494,8 +576,10 @@ steps of different contexts. A context is ready when its next step's samples are
 (see Bursts), it has no step in flight, its decision ring has a free row and its output
 space is granted. A ready context waits for at most contexts - 1 steps of other contexts.
 A step takes 2^(n - g + r) issue cycles, where g and r come from the build's lane count
-(see the architecture document). A context's next step issues after its previous step's
-last survivor write, which is at most 22 cycles after its last issue cycle.
+(see the architecture document). A context with the RLS estimator has at most four
+survivors per issue cycle (g ≤ 2). A context's next step issues after its previous
+step's last survivor write, which is at most 22 cycles after its last issue cycle. The RLS
+update takes 19 cycles longer, so an RLS context waits 19 cycles more between steps.
 
 Registers
 ---------
@@ -568,11 +652,11 @@ effect.
      - EST
      - pending
      - 1:0 estimator (0 fixed, 1 LMS, 2 RLS), 7:4 bm_shift, 8 blind, 9 from_saved,
-       31:16 forgetting factor
+       31:16 forgetting factor (RLS only)
    * - 0x018
      - MU
      - pending
-     - 15:0 μ, 31:16 front-filter μ
+     - 15:0 μ (LMS step, or the RLS start value δ), 31:16 front-filter μ
    * - 0x01C
      - PHASE
      - pending
@@ -592,7 +676,7 @@ effect.
    * - 0x02C
      - POOL
      - pending
-     - 8:0 slot base (rows), 23:16 RLS base
+     - 8:0 slot base (rows), 23:16 RLS base (rows of the RLS pool)
    * - 0x030
      - INIT_PHASE
      - pending
@@ -687,8 +771,8 @@ configuration drops its samples as a disabled context does.
    * - 9
      - L + 1 above the build's taps
    * - 10
-     - estimator 3, or RLS with no RLS in the build, more than 4 taps or more than 64
-       states
+     - estimator 3, or RLS with no RLS in the build, more than 4 taps, more than 64
+       states or a forgetting factor outside 0xE000 .. 0xFFC0
    * - 11
      - front-filter mode 3, more taps than the build, or per-survivor mode with S > 16
    * - 12
@@ -704,7 +788,12 @@ configuration drops its samples as a disabled context does.
 
 A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
-128 in the small build. A disabled context keeps its rows until its last survivor write
+128 in the small build. A context whose record selects RLS also owns rows
+rls_base .. rls_base + S/G - 1 of the RLS pool, which has 256 rows in the large build
+(the small build has none). Both ranges are checked at commit and at enable in the same
+way, each against the ranges of its own pool. For example, a 64-state QPSK RLS context
+has G = 4, so it owns 16 rows of each pool, and at most 16 such contexts fit the RLS
+pool. A disabled context keeps its rows until its last survivor write
 and its last traceback block have finished.
 
 Errors
@@ -788,5 +877,3 @@ them already.
   difference, and a competitor starts from each. Bits resolved inside a subset take the
   parallel metric difference of the best parallel symbol that differs in that bit. The
   LLR is min(31, reliability >> llr_shift) with the sign of the decided bit.
-- RLS: per-survivor P matrix with forgetting factor w, gain computed with a table seed
-  and Newton steps.
