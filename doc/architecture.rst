@@ -143,11 +143,13 @@ with the best state as its only source.
 RLS estimator
 -------------
 
-An RLS context keeps its taps and its P matrix together in the RLS memory of
+An RLS context keeps its taps f_0 .. f_3 and its P matrix together in the RLS memory of
 ``fm_est_rls``, one entry of 640 bits per survivor (ten P entries of up to two 32-bit
-components, stored as 16 words, and four taps). The ordinary tap memory is not read or
-written for such a context. At issue both memories are read, and ``fm_est`` takes the
-source taps for the ISI sum and f_0 from the RLS memory when the record selects RLS. The
+components, stored as 16 words, and four taps). At issue both memories are read, and
+``fm_est`` takes taps 0 to 3 for the ISI sum, f_0 and the FINAL read-out from the RLS
+memory when the record selects RLS. The LMS path still copies every winner's taps in the
+ordinary tap memory with a zero gradient, which keeps taps 4 to 7 as the specification
+requires. The
 source entries then travel through a ``fm_survivor_buf`` of their own, so P and taps of
 one survivor always move together, and each destination on the select bus takes its
 winner's entry, updates it and writes it to the other bank. No other survivor's P can

@@ -69,6 +69,8 @@ module fm_burst
 
     input logic            sat_valid,
     input logic [CtxW-1:0] sat_ctx,
+    input logic            rls_sat_valid,
+    input logic [CtxW-1:0] rls_sat_ctx,
 
     output logic                    tb_valid,
     input  logic                    tb_ready,
@@ -332,7 +334,7 @@ module fm_burst
         end
       end
 
-      if (sat_valid && sat_ctx == CtxW'(c)) begin
+      if ((sat_valid && sat_ctx == CtxW'(c)) || (rls_sat_valid && rls_sat_ctx == CtxW'(c))) begin
         sat_d[c] = 1'b1;
       end
 

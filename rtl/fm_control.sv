@@ -52,6 +52,8 @@ module fm_control
 
     input logic            sat_valid,
     input logic [CtxW-1:0] sat_ctx,
+    input logic            rls_sat_valid,
+    input logic [CtxW-1:0] rls_sat_ctx,
 
     input  logic       [Contexts-1:0] status_room,
     output logic                      status_wr_en,
@@ -235,6 +237,8 @@ module fm_control
       .final_bus       (final_bus),
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
       .tb_valid        (tb_valid),
       .tb_ready        (tb_ready),
       .tb_req          (tb_req),

@@ -9,17 +9,22 @@ module fm_est
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  fm_issue_t                         issue,
-    input  fm_tail_t  [          GMaxAll-1:0] tail,
-    input  fm_sel_t                           sel,
-    output fm_isi_t   [          GMaxAll-1:0] fwd_isi,
-    output fm_tap_t   [          GMaxAll-1:0] fwd_f0,
-    output fm_taps_t                          final_taps,
-    output logic                              sat_valid,
-    output logic      [             CtxW-1:0] sat_ctx,
-    output logic      [$clog2(GMaxAll+1)-1:0] sat_count
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  fm_issue_t                            issue,
+    input  fm_tail_t  [             GMaxAll-1:0] tail,
+    input  fm_sel_t                              sel,
+    input  logic                                 saved_wr_en,
+    input  logic      [$clog2(CFG.contexts)-1:0] saved_wr_ctx,
+    output fm_isi_t   [             GMaxAll-1:0] fwd_isi,
+    output fm_tap_t   [             GMaxAll-1:0] fwd_f0,
+    output fm_taps_t                             final_taps,
+    output logic                                 sat_valid,
+    output logic      [                CtxW-1:0] sat_ctx,
+    output logic      [   $clog2(GMaxAll+1)-1:0] sat_count,
+    output logic                                 rls_sat_valid,
+    output logic      [                CtxW-1:0] rls_sat_ctx,
+    output logic      [   $clog2(GMaxAll+1)-1:0] rls_sat_count
 );
 
   localparam int unsigned Columns = int'(CFG.g_max);
@@ -40,6 +45,7 @@ module fm_est
   typedef struct packed {
     logic [GMaxAll-1:0] valid;
     logic               final_step;
+    logic               rls;
     logic [2:0]         l;
     logic [2:0]         m_log;
   } meta_t;
@@ -57,6 +63,7 @@ module fm_est
       end
     end
     issue_meta.final_step = issue.valid && issue.step == StepFinal;
+    issue_meta.rls = issue.cfg.est == EstRls;
     issue_meta.l = issue.cfg.l;
     issue_meta.m_log = issue.cfg.m_log;
   end
@@ -105,6 +112,45 @@ module fm_est
     end
   end
 
+  // RLS contexts keep their taps with P in the RLS memory
+  fm_tap_t [RlsLanes-1:0][RlsTaps-1:0] rls_taps;
+  taps_t   [ GMaxAll-1:0]              used_taps;
+
+  if (CFG.rls) begin : g_rls
+    fm_est_rls #(
+        .CFG(CFG)
+    ) u_rls (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .issue       (issue),
+        .tail        (tail),
+        .sel         (sel),
+        .saved_wr_en (saved_wr_en),
+        .saved_wr_ctx(saved_wr_ctx),
+        .src_taps    (rls_taps),
+        .sat_valid   (rls_sat_valid),
+        .sat_ctx     (rls_sat_ctx),
+        .sat_count   (rls_sat_count)
+    );
+  end else begin : g_no_rls
+    assign rls_taps      = '0;
+    assign rls_sat_valid = 1'b0;
+    assign rls_sat_ctx   = '0;
+    assign rls_sat_count = '0;
+  end
+
+  // Taps above the RLS taps stay in the tap memory, where the LMS path copies them.
+  always_comb begin
+    used_taps = src_taps_q;
+    if (meta2_q.rls) begin
+      for (int c = 0; c < RlsLanes; c++) begin
+        for (int i = 0; i < RlsTaps; i++) begin
+          used_taps[c][i] = rls_taps[c][i];
+        end
+      end
+    end
+  end
+
   // Residual ISI and f_0
   fm_est_isi #(
       .CFG(CFG)
@@ -114,7 +160,7 @@ module fm_est
       .valid(meta2_q.valid),
       .l    (meta2_q.l),
       .m_log(meta2_q.m_log),
-      .taps (src_taps_q),
+      .taps (used_taps),
       .tail (tail),
       .isi  (fwd_isi),
       .f0   (fwd_f0)
@@ -129,7 +175,7 @@ module fm_est
   always_comb begin
     for (int c = 0; c < GMaxAll; c++) begin
       src_survivor[c].tail = tail[c];
-      src_survivor[c].taps = src_taps_q[c];
+      src_survivor[c].taps = used_taps[c];
       win_tail[c] = win_survivor[c].tail;
       win_taps[c] = win_survivor[c].taps;
     end
@@ -175,7 +221,7 @@ module fm_est
     final_pick = '0;
     for (int c = 0; c < Columns; c++) begin
       if (meta2_q.valid[c]) begin
-        final_pick = final_pick | src_taps_q[c];
+        final_pick = final_pick | used_taps[c];
       end
     end
   end
@@ -207,7 +253,8 @@ module fm_est
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{issue, read_taps, src_taps_q, lms_wr_en, lms_wr_row, lms_wr_taps};
+  assign unused_inputs = ^{issue, read_taps, src_taps_q, lms_wr_en, lms_wr_row, lms_wr_taps,
+      saved_wr_en, saved_wr_ctx};
 
   // Assertions
 `ifndef SYNTHESIS

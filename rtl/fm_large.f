@@ -5,6 +5,9 @@ rtl/fm_ram_1p.sv
 rtl/fm_survivor_buf.sv
 rtl/fm_est_isi.sv
 rtl/fm_est_lms.sv
+rtl/fm_est_rls_recip.sv
+rtl/fm_est_rls_lane.sv
+rtl/fm_est_rls.sv
 rtl/fm_est.sv
 rtl/fm_branch.sv
 rtl/fm_acs_route.sv

@@ -104,6 +104,9 @@ module fm_mlse
   logic                                            sat_valid;
   logic        [             CtxW-1:0]             sat_ctx;
   logic        [$clog2(GMaxAll+1)-1:0]             sat_count;
+  logic                                            rls_sat_valid;
+  logic        [             CtxW-1:0]             rls_sat_ctx;
+  logic        [$clog2(GMaxAll+1)-1:0]             rls_sat_count;
 
   // Traceback and output
   logic                                            tb_valid;
@@ -186,6 +189,9 @@ module fm_mlse
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
       .sat_count       (sat_count),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
+      .rls_sat_count   (rls_sat_count),
       .sym_ev_valid    (sym_ev_valid),
       .sym_ev_ctx      (sym_ev_ctx)
   );
@@ -233,6 +239,8 @@ module fm_mlse
       .in_burst        (in_burst),
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
       .issue           (issue),
       .done            (done),
       .final_bus       (final_bus),
@@ -262,17 +270,22 @@ module fm_mlse
   fm_est #(
       .CFG(CFG)
   ) u_est (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .issue     (issue),
-      .tail      (tail),
-      .sel       (sel),
-      .fwd_isi   (fwd_isi),
-      .fwd_f0    (fwd_f0),
-      .final_taps(final_taps),
-      .sat_valid (sat_valid),
-      .sat_ctx   (sat_ctx),
-      .sat_count (sat_count)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .issue        (issue),
+      .tail         (tail),
+      .sel          (sel),
+      .saved_wr_en  (saved_wr_en),
+      .saved_wr_ctx (saved_wr_ctx),
+      .fwd_isi      (fwd_isi),
+      .fwd_f0       (fwd_f0),
+      .final_taps   (final_taps),
+      .sat_valid    (sat_valid),
+      .sat_ctx      (sat_ctx),
+      .sat_count    (sat_count),
+      .rls_sat_valid(rls_sat_valid),
+      .rls_sat_ctx  (rls_sat_ctx),
+      .rls_sat_count(rls_sat_count)
   );
 
   // Forward bus

@@ -87,6 +87,18 @@ package fm_pkg;
   localparam int unsigned RingRowW = 7;
   localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
 
+  // RLS estimator
+  localparam int unsigned RlsGLog = 2;  // survivors per issue cycle of an RLS context
+  localparam int unsigned RlsLanes = 1 << RlsGLog;
+  localparam int unsigned RlsTaps = 4;
+  localparam int unsigned RlsOff = RlsTaps * (RlsTaps - 1) / 2;  // entries above the diagonal
+  localparam int unsigned PW = 32;  // P entry component, 36 fraction bits
+  localparam int unsigned PFrac = 36;
+  localparam int unsigned GainFrac = 28;  // gain k and rounded P·a
+  localparam int unsigned RlsRowW = 8;
+  localparam logic [GainW-1:0] ForgetMin = 16'hE000;
+  localparam logic [GainW-1:0] ForgetMax = 16'hFFC0;
+
   localparam logic [BmW-1:0] BmMax = '1;
   localparam logic [DeltaW-1:0] DeltaMax = '1;
 
@@ -116,6 +128,22 @@ package fm_pkg;
   } fm_point_t;
 
   typedef fm_tap_t [TapsAll-1:0] fm_taps_t;
+
+  typedef struct packed {
+    logic signed [PW-1:0] im;
+    logic signed [PW-1:0] re;
+  } fm_pcx_t;
+
+  // Upper triangle of a Hermitian P, off-diagonal order 01 02 03 12 13 23
+  typedef struct packed {
+    fm_pcx_t [RlsOff-1:0]              off;
+    logic signed [RlsTaps-1:0][PW-1:0] diag;
+  } fm_rls_p_t;
+
+  typedef struct packed {
+    fm_rls_p_t             p;
+    fm_tap_t [RlsTaps-1:0] taps;
+  } fm_rls_entry_t;
 
   // Step types
   typedef enum logic [2:0] {
@@ -332,6 +360,7 @@ package fm_pkg;
   localparam int unsigned StBm = 11;
   localparam int unsigned StSel = 14;
   localparam int unsigned StWrite = 19;
+  localparam int unsigned StWriteRls = StWrite + 21;
   localparam int unsigned StFinal = StFwd;
 
   // Register map, byte addresses
@@ -446,6 +475,7 @@ package fm_pkg;
       r_log = 0;
       g_log = lanes_log - up_log;
       if (g_log > gmax_log) g_log = gmax_log;
+      if (cfg.est == EstRls && g_log > RlsGLog) g_log = RlsGLog;
       if (g_log > n) g_log = n;
       // Butterflies only pair when the middle digits leave room
       if (g_log > k && g_log < n && n < 2 * k + (g_log - k)) g_log = k;
@@ -526,6 +556,11 @@ package fm_pkg;
       t = base ^ b ^ (b << k);
     end
     return StateW'((y << (n - k)) | t);
+  endfunction
+
+  // Place of P entry (i, j), i < j, in fm_rls_p_t.off
+  function automatic int unsigned fm_rls_off(input int unsigned i, input int unsigned j);
+    return i * (2 * RlsTaps - i - 1) / 2 + (j - i - 1);
   endfunction
 
   // Predecessor of destination d on digit y

@@ -78,6 +78,9 @@ module fm_regs
     input logic                          sat_valid,
     input logic       [        CtxW-1:0] sat_ctx,
     input logic       [   SatCountW-1:0] sat_count,
+    input logic                          rls_sat_valid,
+    input logic       [        CtxW-1:0] rls_sat_ctx,
+    input logic       [   SatCountW-1:0] rls_sat_count,
     input logic                          sym_ev_valid,
     input logic       [          CW-1:0] sym_ev_ctx
 );
@@ -263,6 +266,12 @@ module fm_regs
   logic [HiW-1:0] active_hi_q[Contexts];
   logic [RowW-1:0] frozen_lo_q[Contexts];
   logic [HiW-1:0] frozen_hi_q[Contexts];
+  logic active_rls_q[Contexts];
+  logic [RlsRowW-1:0] active_rls_lo_q[Contexts];
+  logic [RlsRowW:0] active_rls_hi_q[Contexts];
+  logic frozen_rls_q[Contexts];
+  logic [RlsRowW-1:0] frozen_rls_lo_q[Contexts];
+  logic [RlsRowW:0] frozen_rls_hi_q[Contexts];
   fm_ctx_cfg_t active_cfg_q[Contexts];
   logic [GlbW-1:0] glb_err_q;
   logic [GlbW-1:0] irq_en_q;
@@ -311,6 +320,9 @@ module fm_regs
   logic [ReasonW-1:0] check_reasons;
   logic [RowW-1:0] check_lo;
   logic [HiW-1:0] check_hi;
+  logic check_rls;
+  logic [RlsRowW-1:0] check_rls_lo;
+  logic [RlsRowW:0] check_rls_hi;
 
   // Pending rows and take
   logic take_read;
@@ -352,6 +364,9 @@ module fm_regs
       .sat_valid(sat_valid),
       .sat_ctx(sat_ctx[CW-1:0]),
       .sat_count(sat_count),
+      .rls_sat_valid(rls_sat_valid),
+      .rls_sat_ctx(rls_sat_ctx[CW-1:0]),
+      .rls_sat_count(rls_sat_count),
       .rd_ctx(acc_ctx),
       .rd_index(3'(ctx_word - WordStats)),
       .rd_data(stats_data),
@@ -380,13 +395,22 @@ module fm_regs
       .active_hi      (active_hi_q),
       .frozen_lo      (frozen_lo_q),
       .frozen_hi      (frozen_hi_q),
+      .active_rls     (active_rls_q),
+      .active_rls_lo  (active_rls_lo_q),
+      .active_rls_hi  (active_rls_hi_q),
+      .frozen_rls     (frozen_rls_q),
+      .frozen_rls_lo  (frozen_rls_lo_q),
+      .frozen_rls_hi  (frozen_rls_hi_q),
       .done_valid     (check_done),
       .done_ctx       (check_ctx),
       .done_commit    (check_commit),
       .done_pass      (check_pass),
       .done_reasons   (check_reasons),
       .done_lo        (check_lo),
-      .done_hi        (check_hi)
+      .done_hi        (check_hi),
+      .done_rls       (check_rls),
+      .done_rls_lo    (check_rls_lo),
+      .done_rls_hi    (check_rls_hi)
   );
 
   // Access decode
@@ -668,6 +692,9 @@ module fm_regs
       if (sat_valid && sat_count != '0 && sat_ctx[CW-1:0] == CW'(c)) begin
         err_set[ErrSaturation] = 1'b1;
       end
+      if (rls_sat_valid && rls_sat_count != '0 && rls_sat_ctx[CW-1:0] == CW'(c)) begin
+        err_set[ErrSaturation] = 1'b1;
+      end
       if (drop_ev_valid && !drop_ev_disabled && drop_ev_ctx == CW'(c)) begin
         err_set[ErrDropped] = 1'b1;
       end
@@ -694,6 +721,12 @@ module fm_regs
         active_hi_q[c] <= '0;
         frozen_lo_q[c] <= '0;
         frozen_hi_q[c] <= '0;
+        active_rls_q[c] <= 1'b0;
+        active_rls_lo_q[c] <= '0;
+        active_rls_hi_q[c] <= '0;
+        frozen_rls_q[c] <= 1'b0;
+        frozen_rls_lo_q[c] <= '0;
+        frozen_rls_hi_q[c] <= '0;
         active_cfg_q[c] <= '0;
       end else begin
         err_q[c]   <= (err_q[c] & ~err_clear) | err_set;
@@ -707,6 +740,9 @@ module fm_regs
           frozen_q[c] <= 1'b1;
           frozen_lo_q[c] <= check_lo;
           frozen_hi_q[c] <= check_hi;
+          frozen_rls_q[c] <= check_rls;
+          frozen_rls_lo_q[c] <= check_rls_lo;
+          frozen_rls_hi_q[c] <= check_rls_hi;
         end
         if (check_here && !check_commit) begin
           enable_q[c] <= enable_q[c] || (check_pass && enable_want_q[c]);
@@ -729,6 +765,9 @@ module fm_regs
           active_valid_q[c] <= 1'b1;
           active_lo_q[c] <= frozen_lo_q[c];
           active_hi_q[c] <= frozen_hi_q[c];
+          active_rls_q[c] <= frozen_rls_q[c];
+          active_rls_lo_q[c] <= frozen_rls_lo_q[c];
+          active_rls_hi_q[c] <= frozen_rls_hi_q[c];
           active_cfg_q[c] <= record_cfg;
         end
 
@@ -752,7 +791,7 @@ module fm_regs
     glb_set[GlbBurst] = burst_ev_valid && (burst_ev_status.short_burst || burst_ev_status.odd);
     glb_set[GlbAborted] = burst_ev_valid && burst_ev_status.aborted;
     glb_set[GlbSaturation] = (burst_ev_valid && burst_ev_status.saturated)
-        || (sat_valid && sat_count != '0);
+        || (sat_valid && sat_count != '0) || (rls_sat_valid && rls_sat_count != '0);
     glb_set[GlbFrozenWrite] = refused_pulse;
     glb_clear = glb_err_write ? GlbW'(acc_wdata & byte_mask) : '0;
   end
@@ -825,6 +864,10 @@ module fm_regs
 
   a_sat_ctx_range :
   assert property (@(posedge clk) disable iff (!checks_on) sat_valid |-> 32'(sat_ctx) < Contexts);
+
+  a_rls_sat_ctx_range :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rls_sat_valid |-> 32'(rls_sat_ctx) < Contexts);
 
   a_irq_low_in_reset :
   assert property (@(posedge clk) !checks_on |-> !irq);

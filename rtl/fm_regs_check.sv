@@ -31,10 +31,16 @@ module fm_regs_check
     input logic [CFG.contexts-1:0] busy,
     input logic [CFG.contexts-1:0] active_valid,
     input logic [CFG.contexts-1:0] frozen,
-    input logic [        RowW-1:0] active_lo   [CFG.contexts],
-    input logic [         HiW-1:0] active_hi   [CFG.contexts],
-    input logic [        RowW-1:0] frozen_lo   [CFG.contexts],
-    input logic [         HiW-1:0] frozen_hi   [CFG.contexts],
+    input logic [        RowW-1:0] active_lo    [CFG.contexts],
+    input logic [         HiW-1:0] active_hi    [CFG.contexts],
+    input logic [        RowW-1:0] frozen_lo    [CFG.contexts],
+    input logic [         HiW-1:0] frozen_hi    [CFG.contexts],
+    input logic                    active_rls   [CFG.contexts],
+    input logic [     RlsRowW-1:0] active_rls_lo[CFG.contexts],
+    input logic [       RlsRowW:0] active_rls_hi[CFG.contexts],
+    input logic                    frozen_rls   [CFG.contexts],
+    input logic [     RlsRowW-1:0] frozen_rls_lo[CFG.contexts],
+    input logic [       RlsRowW:0] frozen_rls_hi[CFG.contexts],
 
     output logic               done_valid,
     output logic [     CW-1:0] done_ctx,
@@ -42,7 +48,10 @@ module fm_regs_check
     output logic               done_pass,
     output logic [ReasonW-1:0] done_reasons,
     output logic [   RowW-1:0] done_lo,
-    output logic [    HiW-1:0] done_hi
+    output logic [    HiW-1:0] done_hi,
+    output logic               done_rls,
+    output logic [RlsRowW-1:0] done_rls_lo,
+    output logic [  RlsRowW:0] done_rls_hi
 );
 
   localparam int unsigned Contexts = int'(CFG.contexts);
@@ -53,7 +62,11 @@ module fm_regs_check
   localparam int unsigned NLogMax = $clog2(CFG.states);
   localparam int unsigned TableLog = (NLogMax + 2 < 8) ? NLogMax + 2 : 8;
   localparam int unsigned ReleaseTableLog = $clog2(TableAll);
+  localparam int unsigned RlsPoolRows = int'(CFG.rls_slots) / RlsLanes;
   localparam int unsigned SpanW = 17;
+  // RLS ranges are compared in the same span, above every slot row.
+  localparam logic [SpanW-1:0] RlsSpan = SpanW'(1) << 12;
+  localparam int unsigned Ranges = 4;  // slot and RLS range, each active and frozen
 
   // Reason bits, STATUS bit 8 upwards
   localparam int unsigned ReasonTrellis = 0;
@@ -90,16 +103,16 @@ module fm_regs_check
   logic [CW-1:0] scan_q;
 
   // Candidate ranges of the context under check
-  logic cand_valid_q[2];
-  logic [SpanW-1:0] cand_lo_q[2];
-  logic [SpanW-1:0] cand_hi_q[2];
+  logic cand_valid_q[Ranges];
+  logic [SpanW-1:0] cand_lo_q[Ranges];
+  logic [SpanW-1:0] cand_hi_q[Ranges];
 
   // Scan stage A, the owner ranges of one other context
   logic scan_valid_q;
   logic scan_self_q;
-  logic own_valid_q[2];
-  logic [SpanW-1:0] own_lo_q[2];
-  logic [SpanW-1:0] own_hi_q[2];
+  logic own_valid_q[Ranges];
+  logic [SpanW-1:0] own_lo_q[Ranges];
+  logic [SpanW-1:0] own_hi_q[Ranges];
   logic overlap_q;
 
   logic [Contexts-1:0] requests;
@@ -112,6 +125,7 @@ module fm_regs_check
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SpanW-1:0] rows;
   logic [SpanW-1:0] range_hi;
+  logic [SpanW-1:0] rls_range_hi;
   logic overlap_now;
 
   // Round-robin pick
@@ -138,6 +152,7 @@ module fm_regs_check
     geom = fm_geometry(cfg_q, LanesLog, GMaxLog);
     rows = (cfg_q.n >= 4'(geom.g_log)) ? SpanW'(1) << (cfg_q.n - 4'(geom.g_log)) : SpanW'(1);
     range_hi = SpanW'(cfg_q.slot_base) + rows;
+    rls_range_hi = SpanW'(cfg_q.rls_base) + rows;
 
     reasons = '0;
     reasons[ReasonTrellis] = cfg_q.m_log == 3'd0 || 32'(cfg_q.m_log) > MLogMax
@@ -146,13 +161,15 @@ module fm_regs_check
         || (cfg_q.nu == 4'd0 && cfg_q.z != cfg_q.k);
     reasons[ReasonTaps] = 32'(cfg_q.l) + 1 > 32'(CFG.taps);
     reasons[ReasonEstimator] = cfg_q.est == fm_est_e'(2'd3)
-        || (cfg_q.est == EstRls && (!CFG.rls || cfg_q.l > 3'd3 || cfg_q.n > 4'd6));
+        || (cfg_q.est == EstRls && (!CFG.rls || cfg_q.l > 3'd3 || cfg_q.n > 4'd6
+        || cfg_q.forget < ForgetMin || cfg_q.forget > ForgetMax));
     reasons[ReasonFilter] = cfg_q.ff_mode == fm_ff_e'(2'd3) || cfg_q.ff_len > CFG.ff_taps
         || (cfg_q.ff_mode == FfSurvivor && cfg_q.n > 4'd4);
     reasons[ReasonBurst] = cfg_q.pre_len > 7'd64 || cfg_q.tail_len > TailMax
         || cfg_q.tb_depth == 7'd0 || cfg_q.tb_depth > 7'd64 || cfg_q.sova_win > 7'd64;
     reasons[ReasonTable] = 32'(cfg_q.nu) + 32'(cfg_q.k) > TableLog;
-    reasons[ReasonPool] = range_hi > SpanW'(PoolRows);
+    reasons[ReasonPool] = range_hi > SpanW'(PoolRows)
+        || (cfg_q.est == EstRls && CFG.rls && rls_range_hi > SpanW'(RlsPoolRows));
     reasons[ReasonFeature] = cfg_q.est == EstRls || cfg_q.ff_mode == FfSurvivor
         || cfg_q.ff_mode == FfShared || cfg_q.sova_win != 7'd0
         || (cfg_q.nu != 4'd0 && 32'(cfg_q.nu) + 32'(cfg_q.k) > ReleaseTableLog);
@@ -161,8 +178,8 @@ module fm_regs_check
   // Overlap of one owner with the candidates
   always_comb begin
     overlap_now = 1'b0;
-    for (int c = 0; c < 2; c++) begin
-      for (int o = 0; o < 2; o++) begin
+    for (int c = 0; c < Ranges; c++) begin
+      for (int o = 0; o < Ranges; o++) begin
         if (cand_valid_q[c] && own_valid_q[o] && cand_lo_q[c] < own_hi_q[o]
             && own_lo_q[o] < cand_hi_q[c]) begin
           overlap_now = 1'b1;
@@ -238,6 +255,12 @@ module fm_regs_check
         cand_valid_q[1] <= frozen[pick];
         cand_lo_q[1] <= SpanW'(frozen_lo[pick]);
         cand_hi_q[1] <= SpanW'(frozen_hi[pick]);
+        cand_valid_q[2] <= active_valid[pick] && active_rls[pick];
+        cand_lo_q[2] <= RlsSpan + SpanW'(active_rls_lo[pick]);
+        cand_hi_q[2] <= RlsSpan + SpanW'(active_rls_hi[pick]);
+        cand_valid_q[3] <= frozen[pick] && frozen_rls[pick];
+        cand_lo_q[3] <= RlsSpan + SpanW'(frozen_rls_lo[pick]);
+        cand_hi_q[3] <= RlsSpan + SpanW'(frozen_rls_hi[pick]);
       end
       EngDecode: cfg_q <= record_cfg;
       EngReasons: begin
@@ -246,6 +269,10 @@ module fm_regs_check
         cand_lo_q[0] <= SpanW'(cfg_q.slot_base);
         cand_hi_q[0] <= range_hi;
         cand_valid_q[1] <= 1'b0;
+        cand_valid_q[2] <= cfg_q.est == EstRls;
+        cand_lo_q[2] <= RlsSpan + SpanW'(cfg_q.rls_base);
+        cand_hi_q[2] <= RlsSpan + rls_range_hi;
+        cand_valid_q[3] <= 1'b0;
       end
       EngScan:   scan_q <= scan_q + CW'(1);
       default:   ;
@@ -258,6 +285,13 @@ module fm_regs_check
     own_valid_q[1] <= frozen[scan_q];
     own_lo_q[1] <= SpanW'(frozen_lo[scan_q]);
     own_hi_q[1] <= SpanW'(frozen_hi[scan_q]);
+    own_valid_q[2] <= active_valid[scan_q] && active_rls[scan_q] && (ctx_enable[scan_q] ||
+        busy[scan_q]);
+    own_lo_q[2] <= RlsSpan + SpanW'(active_rls_lo[scan_q]);
+    own_hi_q[2] <= RlsSpan + SpanW'(active_rls_hi[scan_q]);
+    own_valid_q[3] <= frozen[scan_q] && frozen_rls[scan_q];
+    own_lo_q[3] <= RlsSpan + SpanW'(frozen_rls_lo[scan_q]);
+    own_hi_q[3] <= RlsSpan + SpanW'(frozen_rls_hi[scan_q]);
 
     // Stage B, accumulate
     if (scan_valid_q && !scan_self_q && overlap_now) begin
@@ -283,6 +317,9 @@ module fm_regs_check
   assign done_pass = done_reasons == '0;
   assign done_lo = RowW'(cand_lo_q[0]);
   assign done_hi = HiW'(cand_hi_q[0]);
+  assign done_rls = cand_valid_q[2];
+  assign done_rls_lo = RlsRowW'(cand_lo_q[2]);
+  assign done_rls_hi = (RlsRowW + 1)'(cand_hi_q[2]);
 
   // Assertions
 `ifndef SYNTHESIS
@@ -314,6 +351,11 @@ module fm_regs_check
   a_passed_range_in_pool :
   assert property (@(posedge clk) disable iff (!checks_on)
     done_valid && done_pass && done_commit |-> 32'(done_hi) <= PoolRows && HiW'(done_lo) < done_hi);
+
+  a_passed_rls_range_in_pool :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    done_valid && done_pass && done_commit && done_rls |->
+    32'(done_rls_hi) <= RlsPoolRows && 32'(done_rls_lo) < 32'(done_rls_hi));
 
   a_set_and_cancel_exclusive :
   assert property (@(posedge clk) disable iff (!checks_on) !(enable_set && enable_cancel));

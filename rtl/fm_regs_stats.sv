@@ -25,6 +25,9 @@ module fm_regs_stats
     input logic                 sat_valid,
     input logic [       CW-1:0] sat_ctx,
     input logic [SatCountW-1:0] sat_count,
+    input logic                 rls_sat_valid,
+    input logic [       CW-1:0] rls_sat_ctx,
+    input logic [SatCountW-1:0] rls_sat_count,
 
     input  logic [CW-1:0] rd_ctx,
     input  logic [   2:0] rd_index,
@@ -73,23 +76,30 @@ module fm_regs_stats
   logic sat_q;
   logic [CW-1:0] sat_ctx_q;
   logic [SatCountW-1:0] sat_count_q;
+  logic rls_sat_q;
+  logic [CW-1:0] rls_sat_ctx_q;
+  logic [SatCountW-1:0] rls_sat_count_q;
 
   count_t bursts_next;
   count_t symbols_next;
   count_t dropped_next;
   count_t saturation_next;
+  count_t rls_saturation_next;
+  count_t both_saturation_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       burst_q <= 1'b0;
-      sym_q   <= 1'b0;
-      drop_q  <= 1'b0;
-      sat_q   <= 1'b0;
+      sym_q <= 1'b0;
+      drop_q <= 1'b0;
+      sat_q <= 1'b0;
+      rls_sat_q <= 1'b0;
     end else begin
+      rls_sat_q <= rls_sat_valid && rls_sat_count != '0;
       burst_q <= burst_ev_valid;
-      sym_q   <= sym_ev_valid;
-      drop_q  <= drop_ev_valid;
-      sat_q   <= sat_valid && sat_count != '0;
+      sym_q <= sym_ev_valid;
+      drop_q <= drop_ev_valid;
+      sat_q <= sat_valid && sat_count != '0;
     end
   end
 
@@ -102,6 +112,8 @@ module fm_regs_stats
     drop_disabled_q <= drop_ev_disabled;
     sat_ctx_q <= sat_ctx;
     sat_count_q <= sat_count;
+    rls_sat_ctx_q <= rls_sat_ctx;
+    rls_sat_count_q <= rls_sat_count;
   end
 
   // Shared adders
@@ -109,6 +121,10 @@ module fm_regs_stats
   assign symbols_next = add_saturating(symbols_q[sym_ctx_q], count_t'(1));
   assign dropped_next = add_saturating(dropped_q[drop_ctx_q], count_t'(1));
   assign saturation_next = add_saturating(saturation_q[sat_ctx_q], count_t'(sat_count_q));
+  assign rls_saturation_next = add_saturating(
+      saturation_q[rls_sat_ctx_q], count_t'(rls_sat_count_q)
+  );
+  assign both_saturation_next = add_saturating(saturation_next, count_t'(rls_sat_count_q));
 
   for (genvar c = 0; c < Contexts; c++) begin : g_ctx
     always_ff @(posedge clk or negedge rst_n) begin
@@ -131,8 +147,14 @@ module fm_regs_stats
         if (drop_q && drop_ctx_q == CW'(c)) begin
           dropped_q[c] <= dropped_next;
         end
-        if (sat_q && sat_ctx_q == CW'(c)) begin
+        // The LMS and RLS events of one cycle name different contexts in practice, but a
+        // shared context takes both counts.
+        if (sat_q && sat_ctx_q == CW'(c) && rls_sat_q && rls_sat_ctx_q == CW'(c)) begin
+          saturation_q[c] <= both_saturation_next;
+        end else if (sat_q && sat_ctx_q == CW'(c)) begin
           saturation_q[c] <= saturation_next;
+        end else if (rls_sat_q && rls_sat_ctx_q == CW'(c)) begin
+          saturation_q[c] <= rls_saturation_next;
         end
       end
     end

@@ -69,6 +69,7 @@ module fm_sched
   localparam logic [LenW-1:0] PipeLead = LenW'(3);  // arbitration to first sequencer cycle
   localparam logic [LenW-1:0] IssueLead = LenW'(4);  // arbitration to issue, less one
   localparam logic [LenW-1:0] WriteGap = LenW'(StWrite);
+  localparam logic [LenW-1:0] RlsGap = LenW'(StWriteRls - StWrite);
 
   typedef struct packed {
     logic [CtxIdW-1:0]               ctx;
@@ -88,6 +89,7 @@ module fm_sched
   logic [Contexts-1:0][OutLogW-1:0] out_log_q;
   logic [Contexts-1:0][CycLogW-1:0] grp_log_q;
   logic [Contexts-1:0][2:0] g_log_q;
+  logic [Contexts-1:0] rls_q;
   logic geo_load_q;
   logic [CtxIdW-1:0] geo_ctx_q;
   logic [Contexts-1:0] geo_valid_q;
@@ -107,6 +109,7 @@ module fm_sched
       out_log_q <= '0;
       grp_log_q <= '0;
       g_log_q <= '0;
+      rls_q <= '0;
     end else begin
       geo_load_q <= take_done;
       if (take_done) begin
@@ -118,6 +121,7 @@ module fm_sched
         out_log_q[geo_ctx_q] <= OutLogW'(geo_new.out_log);
         grp_log_q[geo_ctx_q] <= CycLogW'(geo_new.grp_log);
         g_log_q[geo_ctx_q] <= geo_new.g_log;
+        rls_q[geo_ctx_q] <= active_cfg[geo_ctx_q].est == EstRls;
       end
     end
   end
@@ -219,6 +223,7 @@ module fm_sched
       if (arb_valid && !arb_short) begin
         window_q <= window_base + arb_len - 1'b1;
         timer_q[arb_ctx] <= window_base + arb_len - 1'b1 + WriteGap +
+            (rls_q[arb_ctx] ? RlsGap : '0) +
             (arb_final ? LenW'(1) : LenW'(1) << out_log_q[arb_ctx]) - IssueLead;
       end else begin
         if (window_q != '0) begin
@@ -517,7 +522,8 @@ module fm_sched
     end else begin
       cycle_count <= cycle_count + 1;
       if (issue.valid && issue.step_last) begin
-        free_at[issue.ctx[CtxIdW-1:0]] <= cycle_count + longint'(StWrite) +
+        free_at[issue.ctx[CtxIdW-1:0]] <= cycle_count +
+            (issue.cfg.est == EstRls ? longint'(StWriteRls) : longint'(StWrite)) +
             (issue.step == StepFinal ? 1 : (longint'(1) << issue.geom.out_log));
       end
     end

@@ -62,6 +62,8 @@ module fm_control_tb;
   logic [Contexts-1:0] in_burst;
   logic sat_valid;
   logic [CtxW-1:0] sat_ctx;
+  logic rls_sat_valid;
+  logic [CtxW-1:0] rls_sat_ctx;
   logic status_wr_en;
   logic [CtxIdW-1:0] status_wr_ctx;
   fm_status_t status_wr_data;
@@ -117,6 +119,8 @@ module fm_control_tb;
       .in_burst        (in_burst),
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
       .status_wr_en    (status_wr_en),
       .status_wr_ctx   (status_wr_ctx),
       .status_wr_data  (status_wr_data),
@@ -893,6 +897,8 @@ module fm_control_tb;
     frozen = '0;
     sat_valid = 1'b0;
     sat_ctx = '0;
+    rls_sat_valid = 1'b0;
+    rls_sat_ctx = '0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
     s_axis_tuser = '0;

@@ -1,4 +1,4 @@
-// Random step sequences through fm_est against a per-survivor reference model
+// Random step sequences through fm_est against a per-survivor LMS and RLS reference model
 module fm_est_tb;
   import fm_pkg::*;
 
@@ -22,6 +22,9 @@ module fm_est_tb;
   localparam int ReportLimit = 40;
   localparam int WriteDeadline = StWrite - StSel - 1;
   localparam int SatDelay = 4;
+  localparam int RlsWriteDeadline = StWriteRls - StSel - 1;
+  localparam int RlsSatDelay = 25;
+  localparam int SavedDelay = StFinal + 3;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -33,30 +36,40 @@ module fm_est_tb;
   initial #1 rst_n = 1'b0;
 
   // Design under test
-  fm_issue_t                         issue;
-  fm_tail_t  [          GMaxAll-1:0] tail;
-  fm_sel_t                           sel;
-  fm_isi_t   [          GMaxAll-1:0] fwd_isi;
-  fm_tap_t   [          GMaxAll-1:0] fwd_f0;
-  fm_taps_t                          final_taps;
-  logic                              sat_valid;
-  logic      [             CtxW-1:0] sat_ctx;
-  logic      [$clog2(GMaxAll+1)-1:0] sat_count;
+  fm_issue_t                                  issue;
+  fm_tail_t  [                   GMaxAll-1:0] tail;
+  fm_sel_t                                    sel;
+  fm_isi_t   [                   GMaxAll-1:0] fwd_isi;
+  fm_tap_t   [                   GMaxAll-1:0] fwd_f0;
+  fm_taps_t                                   final_taps;
+  logic                                       sat_valid;
+  logic      [                      CtxW-1:0] sat_ctx;
+  logic      [         $clog2(GMaxAll+1)-1:0] sat_count;
+  logic                                       rls_sat_valid;
+  logic      [                      CtxW-1:0] rls_sat_ctx;
+  logic      [         $clog2(GMaxAll+1)-1:0] rls_sat_count;
+  logic                                       saved_wr_en;
+  logic      [$clog2(int'(CFG.contexts))-1:0] saved_wr_ctx;
 
   fm_est #(
       .CFG(CFG)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .tail      (tail),
-      .sel       (sel),
-      .fwd_isi   (fwd_isi),
-      .fwd_f0    (fwd_f0),
-      .final_taps(final_taps),
-      .sat_valid (sat_valid),
-      .sat_ctx   (sat_ctx),
-      .sat_count (sat_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .tail         (tail),
+      .sel          (sel),
+      .saved_wr_en  (saved_wr_en),
+      .saved_wr_ctx (saved_wr_ctx),
+      .fwd_isi      (fwd_isi),
+      .fwd_f0       (fwd_f0),
+      .final_taps   (final_taps),
+      .sat_valid    (sat_valid),
+      .sat_ctx      (sat_ctx),
+      .sat_count    (sat_count),
+      .rls_sat_valid(rls_sat_valid),
+      .rls_sat_ctx  (rls_sat_ctx),
+      .rls_sat_count(rls_sat_count)
   );
 
   // Bookkeeping
@@ -180,10 +193,185 @@ module fm_est_tb;
     return saturated;
   endfunction
 
+  // RLS reference, written from the interface specification with 128-bit integers
+  typedef logic signed [127:0] big_t;
+
+  typedef struct {
+    longint diag[4];
+    longint off_re[6];
+    longint off_im[6];
+  } p_model_t;
+
+  typedef struct {
+    big_t re;
+    big_t im;
+  } bigc_t;
+
+  function automatic big_t brnd(big_t x, int s);
+    return (x + (big_t'(1) <<< (s - 1))) >>> s;
+  endfunction
+
+  function automatic int off_index(int i, int j);
+    int idx;
+    idx = 0;
+    for (int a = 0; a < 4; a++) begin
+      for (int b = a + 1; b < 4; b++) begin
+        if (a == i && b == j) return idx;
+        idx++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Seed table from its definition, 2^16 over the middle of each interval
+  function automatic longint seed_of(int i);
+    return longint'($floor(8388608.0 / real'(129 + 2 * i) + 0.5));
+  endfunction
+
+  // Mantissa y (24 fraction bits) and leading-one position t of a positive d
+  function automatic void recip_of(big_t d, output big_t y, output int t);
+    big_t x;
+    big_t h;
+    t = 0;
+    for (int b = 0; b < 127; b++) begin
+      if (d[b]) t = b;
+    end
+    x = d >>> (t - 23);
+    y = big_t'(seed_of(int'(x >>> 17) - 64)) <<< 8;
+    for (int n = 0; n < 2; n++) begin
+      h = brnd(x * y, 23);
+      y = brnd(y * ((big_t'(1) <<< 25) - h), 24);
+    end
+  endfunction
+
+  function automatic bigc_t p_at(p_model_t p, int i, int j);
+    bigc_t v;
+    if (i == j) v = '{re: big_t'(p.diag[i]), im: 0};
+    else if (i < j)
+      v = '{re: big_t'(p.off_re[off_index(i, j)]), im: big_t'(p.off_im[off_index(i, j)])};
+    else v = '{re: big_t'(p.off_re[off_index(j, i)]), im: -big_t'(p.off_im[off_index(j, i)])};
+    return v;
+  endfunction
+
+  function automatic longint clamp(big_t x, big_t lo, big_t hi, ref bit clamped);
+    if (x > hi) begin
+      clamped = 1'b1;
+      return longint'(hi);
+    end
+    if (x < lo) begin
+      clamped = 1'b1;
+      return longint'(lo);
+    end
+    return longint'(x);
+  endfunction
+
+  int unsigned negative_s_seen;
+
+  // RLS update of one survivor; returns whether a tap saturated or a P entry was clamped
+  function automatic bit rls_of(ref taps_model_t f, ref p_model_t p, input logic [TailW-1:0] t,
+                                input int label, input cpx_t e, input int l, input int m_log,
+                                input bit ff_adapt, input int forget);
+    bit    active[4];
+    cpx_t  a[4];
+    bigc_t u[4];
+    bigc_t uh[4];
+    bigc_t k[4];
+    bigc_t pij;
+    big_t  s;
+    big_t  d;
+    big_t  y;
+    big_t  v;
+    big_t  tre;
+    big_t  tim;
+    int    exponent;
+    int    w_exponent;
+    bit    clamped;
+    p_model_t old;
+    clamped = 1'b0;
+    old = p;
+    for (int i = 0; i < 4; i++) begin
+      active[i] = i <= l && !(i == 0 && ff_adapt);
+      a[i] = '{re: 0, im: 0};
+      if (active[i]) a[i] = (i == 0) ? point_of(m_log, label) : point_of(m_log, tail_label(t, i));
+    end
+    s = 0;
+    for (int i = 0; i < 4; i++) begin
+      u[i] = '{re: 0, im: 0};
+      if (!active[i]) continue;
+      for (int j = 0; j < 4; j++) begin
+        if (!active[j]) continue;
+        pij = p_at(old, i, j);
+        u[i].re += pij.re * a[j].re - pij.im * a[j].im;
+        u[i].im += pij.re * a[j].im + pij.im * a[j].re;
+      end
+      s += big_t'(a[i].re) * u[i].re + big_t'(a[i].im) * u[i].im;
+    end
+    if (s < 0) negative_s_seen++;
+    d = (big_t'(forget) <<< 20) + ((s < 0) ? big_t'(0) : s);
+    recip_of(d, y, exponent);
+    recip_of(big_t'(forget) <<< 20, v, w_exponent);
+    for (int i = 0; i < 4; i++) begin
+      uh[i] = '{re: brnd(u[i].re, 8), im: brnd(u[i].im, 8)};
+      k[i]  = '{re: brnd(uh[i].re * y, exponent - 12), im: brnd(uh[i].im * y, exponent - 12)};
+    end
+    for (int i = 0; i < 4; i++) begin
+      if (!active[i]) continue;
+      for (int j = i; j < 4; j++) begin
+        if (!active[j]) continue;
+        tre = k[i].re * uh[j].re + k[i].im * uh[j].im;
+        tim = k[i].im * uh[j].re - k[i].re * uh[j].im;
+        if (i == j) begin
+          p.diag[i] = clamp(brnd((big_t'(old.diag[i]) - brnd(tre, 20)) * v, 23), 0,
+                            big_t'(32'h7FFF_FFFF), clamped);
+        end else begin
+          p.off_re[off_index(
+              i, j
+          )] = clamp(
+              brnd(
+                  (big_t'(old.off_re[off_index(i, j)]) - brnd(tre, 20)) * v, 23
+              ),
+              -big_t'(64'h8000_0000),
+              big_t'(32'h7FFF_FFFF),
+              clamped
+          );
+          p.off_im[off_index(
+              i, j
+          )] = clamp(
+              brnd(
+                  (big_t'(old.off_im[off_index(i, j)]) - brnd(tim, 20)) * v, 23
+              ),
+              -big_t'(64'h8000_0000),
+              big_t'(32'h7FFF_FFFF),
+              clamped
+          );
+        end
+      end
+      f[i].re = sat16(
+          longint'(f[i].re) + longint'(brnd(
+              big_t'(e.re) * k[i].re + big_t'(e.im) * k[i].im, 17
+          )),
+          clamped
+      );
+      f[i].im = sat16(
+          longint'(f[i].im) + longint'(brnd(
+              big_t'(e.im) * k[i].re - big_t'(e.re) * k[i].im, 17
+          )),
+          clamped
+      );
+    end
+    return clamped;
+  endfunction
+
   // Per-context model: taps and tail of every state in both banks
   taps_model_t model_taps[Contexts][2][MaxStates];
   logic [TailW-1:0] model_tail[Contexts][2][MaxStates];
   bit model_known[Contexts][2][MaxStates];
+  p_model_t model_p[Contexts][2][MaxStates];
+
+  // Saved P of each context, written by a FINAL step unless its burst was aborted
+  bit saved_rls_m[Contexts];
+  bit saved_known_m[Contexts];
+  p_model_t saved_p_m[Contexts];
 
   // Trellis settings under test: m_log, n, k, z, nu
   typedef struct {
@@ -219,6 +407,7 @@ module fm_est_tb;
   // Context slots of the testbench
   int ctx_id[Contexts];
   int ctx_base[Contexts];
+  int ctx_rls_base[Contexts];
   fm_ctx_cfg_t ctx_cfg[Contexts];
   int ctx_bank[Contexts];
   int ctx_bursts[Contexts];
@@ -229,11 +418,13 @@ module fm_est_tb;
 
   initial begin
 `ifdef FM_TB_SMALL
-    ctx_id   = '{1, 4, 7};
+    ctx_id = '{1, 4, 7};
     ctx_base = '{3, 50, 100};
+    ctx_rls_base = '{0, 0, 0};
 `else
-    ctx_id   = '{5, 33, 62};
+    ctx_id = '{5, 33, 62};
     ctx_base = '{0, 160, 320};
+    ctx_rls_base = '{0, 64, 128};
 `endif
   end
 
@@ -253,6 +444,7 @@ module fm_est_tb;
     logic [RowsW:0] addr;
     bit data_known;
     taps_model_t taps;
+    p_model_t p;
   } write_expect_t;
 
   typedef struct {
@@ -267,7 +459,20 @@ module fm_est_tb;
   fwd_expect_t fwd_at[longint];
   taps_model_t final_at[longint];
   sat_expect_t sat_at[longint];
+  sat_expect_t rls_sat_at[longint];
+  int saved_at[longint];
   write_expect_t write_queue[GMaxAll][$];
+  write_expect_t rls_write_queue[RlsLanes][$];
+
+  // What the RLS part of the run reached
+  int unsigned rls_bursts;
+  int unsigned rls_write_checks;
+  int unsigned rls_saturations_seen;
+  int unsigned forget_min_bursts;
+  int unsigned forget_max_bursts;
+  int unsigned shared_winners;
+  int unsigned empty_regressor_bursts;
+  int unsigned saved_restores;
 
   function automatic logic [31:0] random_word();
     return $urandom;
@@ -331,6 +536,40 @@ module fm_est_tb;
       default: cfg.mu = 16'($urandom_range(2000));
     endcase
     cfg.slot_base = RowW'(ctx_base[m]);
+
+    // RLS for up to 4 taps and 64 states, with the forgetting factor at both limits
+    if (CFG.rls && set.n <= 6 && ($urandom_range(1) == 0 || saved_rls_m[m])) begin
+      cfg.est = EstRls;
+      if (saved_rls_m[m]) cfg.from_saved = $urandom_range(3) != 0;
+      cfg.l = 3'($urandom_range(3));
+      if (ctx_bursts[m] == 0) cfg.l = 3'd3;
+      case ($urandom_range(
+          3
+      ))
+        0: cfg.forget = ForgetMin;
+        1: cfg.forget = ForgetMax;
+        default: cfg.forget = 16'($urandom_range(int'(ForgetMax), int'(ForgetMin)));
+      endcase
+      case ($urandom_range(
+          5
+      ))
+        0: cfg.mu = 16'hffff;
+        1: cfg.mu = 16'd0;
+        2: cfg.mu = 16'($urandom);
+        default: cfg.mu = 16'($urandom_range(30000, 10000));
+      endcase
+      cfg.rls_base = 8'(ctx_rls_base[m]);
+      if (ctx_bursts[m] > 0 && $urandom_range(4) == 0) begin
+        cfg.l = 3'd0;
+        cfg.ff_mode = FfSurvivor;
+      end
+      rls_bursts++;
+      if (cfg.forget == ForgetMin) forget_min_bursts++;
+      if (cfg.forget == ForgetMax) forget_max_bursts++;
+      if (cfg.l == 0 && (cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared)) begin
+        empty_regressor_bursts++;
+      end
+    end
     ctx_cfg[m] = cfg;
     for (int i = 0; i < TapsAll; i++) begin
       ctx_init_taps[m][i] = (i < Taps) ? fm_tap_t'(random_word()) : fm_tap_t'(0);
@@ -345,6 +584,39 @@ module fm_est_tb;
     $display("ctx %0d burst %0d: M %0d, %0d states, U %0d, L %0d, %s mu %0d, G %0d, R %0d",
              ctx_id[m], ctx_bursts[m], 1 << set.m_log, 1 << set.n, 1 << set.k, cfg.l,
              cfg.est.name(), cfg.mu, 1 << geometry_of(cfg).g_log, 1 << geometry_of(cfg).r_log);
+  endfunction
+
+  // Overwrite one source entry in the RLS memory and the model with an arbitrary P, which is
+  // the only way to reach a P that is not positive definite and a negative aᴴPa.
+  function automatic void poke_rls(int m, int p, int s);
+`ifndef FM_TB_SMALL
+    fm_ctx_cfg_t cfg;
+    fm_geom_t geom;
+    fm_rls_entry_t entry;
+    int col;
+    int addr;
+    cfg  = ctx_cfg[m];
+    geom = geometry_of(cfg);
+    col  = int'(fm_column(StateW'(s), cfg.n, cfg.k, geom.g_log));
+    addr = (p << 8) | (ctx_rls_base[m] + (s >> geom.g_log));
+    for (int i = 0; i < 4; i++) begin
+      model_p[m][p][s].diag[i] = longint'($urandom_range(32'h7FFF_FFFF));
+      entry.p.diag[i] = PW'(model_p[m][p][s].diag[i]);
+      entry.taps[i] = to_tap(model_taps[m][p][s][i]);
+    end
+    for (int o = 0; o < 6; o++) begin
+      model_p[m][p][s].off_re[o] = longint'(signed'(32'($urandom)));
+      model_p[m][p][s].off_im[o] = longint'(signed'(32'($urandom)));
+      entry.p.off[o].re = PW'(model_p[m][p][s].off_re[o]);
+      entry.p.off[o].im = PW'(model_p[m][p][s].off_im[o]);
+    end
+    case (col)
+      0: dut.g_rls.u_rls.g_memory[0].u_entries.mem_q[addr] = entry;
+      1: dut.g_rls.u_rls.g_memory[1].u_entries.mem_q[addr] = entry;
+      2: dut.g_rls.u_rls.g_memory[2].u_entries.mem_q[addr] = entry;
+      default: dut.g_rls.u_rls.g_memory[3].u_entries.mem_q[addr] = entry;
+    endcase
+`endif
   endfunction
 
   // Plan every issue, tail, select and check of one step of context m starting at c0.
@@ -373,10 +645,16 @@ module fm_est_tb;
     bit sat_known;
     int lane_states[GMaxAll];
     bit saturated;
+    bit rls;
+    p_model_t pm;
+    taps_model_t copied;
+    int rls_sat_in_cycle;
+    int winners[$];
 
     cfg = ctx_cfg[m];
     geom = geometry_of(cfg);
     step = ctx_next[m];
+    rls = cfg.est == EstRls;
     n = cfg.n;
     k = cfg.k;
     g_log = geom.g_log;
@@ -400,6 +678,13 @@ module fm_est_tb;
     for (int gi = 0; gi < groups; gi++) begin
       for (int j = 0; j < outs; j++) begin
         if (sel_at.exists(c0 + gi * group_len + group_len - 1 + StSel + j)) return 1'b0;
+      end
+    end
+
+    // An arbitrary P in a few sources of some RLS steps
+    if (rls && step != StepInit && step != StepFinal && $urandom_range(7) == 0) begin
+      for (int s = 0; s < states; s++) begin
+        if (model_known[m][p][s] && $urandom_range(3) == 0) poke_rls(m, p, s);
       end
     end
 
@@ -498,6 +783,14 @@ module fm_est_tb;
         if (step == StepFinal && model_known[m][p][best]) begin
           final_at[c0+cyc+StFinal] = model_taps[m][p][best];
         end
+
+        // Burst control writes the saved state unless the burst was aborted.
+        if (step == StepFinal && $urandom_range(3) != 0) begin
+          saved_at[c0+cyc+SavedDelay] = ctx_id[m];
+          saved_rls_m[m] = rls;
+          saved_known_m[m] = model_known[m][p][best];
+          saved_p_m[m] = model_p[m][p][best];
+        end
       end
 
       // Destinations of the group's butterflies
@@ -569,7 +862,9 @@ module fm_est_tb;
         sl.cfg = cfg;
         sl.init.taps = ctx_init_taps[m];
         sat_in_cycle = 0;
+        rls_sat_in_cycle = 0;
         sat_known = 1'b1;
+        winners.delete();
         for (int c = 0; c < GMaxAll; c++) begin
           sl.lane[c].valid = 1'b0;
           used_col[c] = 1'b0;
@@ -608,26 +903,61 @@ module fm_est_tb;
           if (!lane.valid) continue;
 
           // Reference copy-on-select
-          wr.deadline = sel_cycle + WriteDeadline;
+          wr.deadline = sel_cycle + (rls ? RlsWriteDeadline : WriteDeadline);
           wr.ctx = m;
           wr.state = d;
           wr.addr = {!p[0], RowsW'(lane.row)};
+          if (rls) wr.addr = (RowsW + 1)'({!p[0], 8'(ctx_rls_base[m] + (d >> geom.g_log))});
           if (step == StepInit) begin
             for (int t = 0; t < TapsAll; t++) begin
               f[t] = '{re: int'(ctx_init_taps[m][t].re), im: int'(ctx_init_taps[m][t].im)};
             end
-            model_tail[m][!p[0]][d]  = fm_tail_t'(random_word());
+            copied = f;
+            model_tail[m][!p[0]][d] = fm_tail_t'(random_word());
             model_known[m][!p[0]][d] = 1'b1;
+            if (rls) begin
+              if (cfg.from_saved && saved_rls_m[m]) begin
+                model_p[m][!p[0]][d] = saved_p_m[m];
+                model_known[m][!p[0]][d] = saved_known_m[m];
+                if (j == 0 && i == 0) saved_restores++;
+              end else begin
+                for (int t = 0; t < 4; t++) begin
+                  model_p[m][!p[0]][d].diag[t] = longint'(cfg.mu) <<< 15;
+                end
+                for (int t = 0; t < 6; t++) begin
+                  model_p[m][!p[0]][d].off_re[t] = 0;
+                  model_p[m][!p[0]][d].off_im[t] = 0;
+                end
+              end
+            end
           end else begin
             f = model_taps[m][p][src];
+            copied = f;
+            pm = model_p[m][p][src];
             saturated = 1'b0;
             if (cfg.est == EstLms) begin
               saturated = lms_of(f, model_tail[m][p][src], label, e, cfg.l, cfg.m_log, cfg.mu);
+            end else if (rls) begin
+              saturated = rls_of(
+                  f,
+                  pm,
+                  model_tail[m][p][src],
+                  label,
+                  e,
+                  cfg.l,
+                  cfg.m_log,
+                  cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared,
+                  int'(cfg.forget)
+              );
+              if (src inside {winners}) shared_winners++;
+              winners.push_back(src);
             end
             if (!model_known[m][p][src]) sat_known = 1'b0;
+            else if (saturated && rls) rls_sat_in_cycle++;
             else if (saturated) sat_in_cycle++;
-            model_tail[m][!p[0]][d]  = (model_tail[m][p][src] << LabelW) | fm_tail_t'(label);
+            model_tail[m][!p[0]][d] = (model_tail[m][p][src] << LabelW) | fm_tail_t'(label);
             model_known[m][!p[0]][d] = model_known[m][p][src];
+            model_p[m][!p[0]][d] = pm;
           end
           if (TailLabels < 7) begin
             model_tail[m][!p[0]][d] &= (fm_tail_t'(1) << (LabelW * TailLabels)) - 1;
@@ -635,16 +965,32 @@ module fm_est_tb;
           model_taps[m][!p[0]][d] = f;
           wr.data_known = model_known[m][!p[0]][d];
           wr.taps = f;
+          wr.p = model_p[m][!p[0]][d];
+          if (rls) begin
+            // The tap memory of an RLS context takes a plain copy, which keeps taps 4 to 7.
+            rls_write_queue[col].push_back(wr);
+            wr.deadline = sel_cycle + WriteDeadline;
+            wr.addr = {!p[0], RowsW'(lane.row)};
+            wr.taps = copied;
+          end
           write_queue[col].push_back(wr);
         end
         sel_at[sel_cycle] = sl;
-        sat_at[sel_cycle+SatDelay] = '{known: sat_known, count: sat_in_cycle, ctx: ctx_id[m]};
+        if (rls) begin
+          rls_sat_at[sel_cycle+RlsSatDelay] = '{
+              known: sat_known,
+              count: rls_sat_in_cycle,
+              ctx: ctx_id[m]
+          };
+        end else begin
+          sat_at[sel_cycle+SatDelay] = '{known: sat_known, count: sat_in_cycle, ctx: ctx_id[m]};
+        end
       end
     end
 
     // Context timing and next step
     ctx_bank[m] = (step == StepFinal) ? p : 1 - p;
-    ctx_ready_at[m] = c0 + cycles + StWrite + outs;
+    ctx_ready_at[m] = c0 + cycles + (rls ? StWriteRls : StWrite) + outs;
     if ($test$plusargs("trace"))
       $display(
           "plan ctx %0d step %0d at %0d cycles %0d outs %0d ready %0d",
@@ -758,6 +1104,100 @@ module fm_est_tb;
       end
     end
 
+    // Every RLS write is the winner's taps and P updated with its branch, in order per column
+`ifndef FM_TB_SMALL
+    for (int c = 0; c < RlsLanes; c++) begin
+      if (dut.g_rls.u_rls.wr_en[c]) begin
+        if (rls_write_queue[c].size() == 0) begin
+          check(1'b0, $sformatf("unexpected RLS write in column %0d", c));
+        end else begin
+          fm_rls_entry_t got;
+          wr = rls_write_queue[c].pop_front();
+          rls_write_checks++;
+          got = dut.g_rls.u_rls.wr_entry[c];
+          check(dut.g_rls.u_rls.wr_addr[c] == wr.addr, $sformatf(
+                "RLS column %0d wrote address %0h for state %0d, expected %0h",
+                c,
+                dut.g_rls.u_rls.wr_addr[c],
+                wr.state,
+                wr.addr
+                ));
+          if (wr.data_known) begin
+            for (int i = 0; i < RlsTaps; i++) begin
+              expected = to_tap(wr.taps[i]);
+              check(got.taps[i] == expected, $sformatf(
+                    "RLS column %0d state %0d of ctx %0d: tap %0d is %s, expected %s",
+                    c,
+                    wr.state,
+                    ctx_id[wr.ctx],
+                    i,
+                    tap_text(
+                        got.taps[i]
+                    ),
+                    tap_text(
+                        expected
+                    )
+                    ));
+              check(longint'(got.p.diag[i]) == wr.p.diag[i], $sformatf(
+                    "RLS column %0d state %0d of ctx %0d: p%0d%0d is %0d, expected %0d",
+                    c,
+                    wr.state,
+                    ctx_id[wr.ctx],
+                    i,
+                    i,
+                    got.p.diag[i],
+                    wr.p.diag[i]
+                    ));
+            end
+            for (int o = 0; o < 6; o++) begin
+              check(
+                  longint'(got.p.off[o].re) == wr.p.off_re[o] &&
+                    longint'(got.p.off[o].im) == wr.p.off_im[o],
+                  $sformatf(
+                  "RLS column %0d state %0d of ctx %0d: off-diagonal %0d is (%0d, %0d), expected (%0d, %0d)",
+                  c,
+                  wr.state,
+                  ctx_id[wr.ctx],
+                  o,
+                  got.p.off[o].re,
+                  got.p.off[o].im,
+                  wr.p.off_re[o],
+                  wr.p.off_im[o]
+                  ));
+            end
+          end
+        end
+      end
+      while (rls_write_queue[c].size() > 0 && rls_write_queue[c][0].deadline < now) begin
+        check(1'b0, $sformatf(
+              "RLS column %0d missed the write of state %0d", c, rls_write_queue[c][0].state));
+        void'(rls_write_queue[c].pop_front());
+      end
+    end
+`endif
+
+    if (rls_sat_at.exists(now)) begin
+      if (rls_sat_at[now].known) begin
+        check(
+            rls_sat_valid == (rls_sat_at[now].count != 0) &&
+              int'(rls_sat_count) == rls_sat_at[now].count,
+            $sformatf(
+            "RLS saturation count %0d (valid %0b), expected %0d",
+            rls_sat_count,
+            rls_sat_valid,
+            rls_sat_at[now].count
+            ));
+        if (rls_sat_at[now].count != 0) begin
+          rls_saturations_seen++;
+          check(int'(rls_sat_ctx) == rls_sat_at[now].ctx, $sformatf(
+                "RLS saturation context %0d, expected %0d", rls_sat_ctx, rls_sat_at[now].ctx));
+        end
+      end
+      rls_sat_at.delete(now);
+    end else begin
+      check(!rls_sat_valid, "RLS saturation reported without a select cycle");
+    end
+
     // Saturation events
     if (sat_at.exists(now)) begin
       if (sat_at[now].known) begin
@@ -800,14 +1240,24 @@ module fm_est_tb;
     end else begin
       sel = '0;
     end
+    saved_wr_en  = saved_at.exists(now);
+    saved_wr_ctx = '0;
+    if (saved_at.exists(now)) begin
+      saved_wr_ctx = $bits(saved_wr_ctx)'(saved_at[now]);
+      saved_at.delete(now);
+    end
   endfunction
 
   function automatic bit schedule_empty();
     bit empty;
     empty = issue_at.size() == 0 && tail_at.size() == 0 && sel_at.size() == 0 &&
-        fwd_at.size() == 0 && final_at.size() == 0 && sat_at.size() == 0;
+        fwd_at.size() == 0 && final_at.size() == 0 && sat_at.size() == 0 &&
+        rls_sat_at.size() == 0 && saved_at.size() == 0;
     for (int c = 0; c < GMaxAll; c++) begin
       if (write_queue[c].size() != 0) empty = 1'b0;
+    end
+    for (int c = 0; c < RlsLanes; c++) begin
+      if (rls_write_queue[c].size() != 0) empty = 1'b0;
     end
     return empty;
   endfunction
@@ -820,7 +1270,13 @@ module fm_est_tb;
     fwd_at.delete();
     final_at.delete();
     sat_at.delete();
+    rls_sat_at.delete();
+    saved_at.delete();
     for (int c = 0; c < GMaxAll; c++) write_queue[c].delete();
+    for (int c = 0; c < RlsLanes; c++) rls_write_queue[c].delete();
+    for (int m = 0; m < Contexts; m++) begin
+      saved_rls_m[m] = 1'b0;
+    end
     for (int m = 0; m < Contexts; m++) begin
       if (ctx_bursts[m] < BurstsPerContext) start_burst(m);
       ctx_ready_at[m] = now;
@@ -837,7 +1293,10 @@ module fm_est_tb;
     issue = '0;
     tail = '0;
     sel = '0;
+    saved_wr_en = 1'b0;
+    saved_wr_ctx = '0;
     now = 0;
+    for (int m = 0; m < Contexts; m++) saved_rls_m[m] = 1'b0;
     issue_free = 0;
     for (int m = 0; m < Contexts; m++) begin
       ctx_bank[m] = $urandom_range(1);
@@ -892,9 +1351,10 @@ module fm_est_tb;
       drive_inputs();
       if ($test$plusargs("trace")) begin
         $display(
-            "%0d issue v%0b ctx %0d bank %0d step %0d grp %0b%0b | sel v%0b ctx %0d bank %0d | wr %b bank %0d",
+            "%0d issue v%0b ctx %0d bank %0d step %0d grp %0b%0b | sel v%0b ctx %0d bank %0d | wr %b bank %0d | saved %0b ctx %0d",
             now, issue.valid, issue.ctx, issue.bank, issue.step, issue.grp_first, issue.grp_last,
-            sel.valid, sel.ctx, sel.bank, dut.lms_wr_en, dut.lms_wr_bank);
+            sel.valid, sel.ctx, sel.bank, dut.lms_wr_en, dut.lms_wr_bank, saved_wr_en,
+            saved_wr_ctx);
         $fflush();
       end
 
@@ -910,12 +1370,30 @@ module fm_est_tb;
       end
     end
 
+    // The last cycle's inputs were driven just before the loop ended.
+    @(negedge clk);
+    issue = '0;
+    tail = '0;
+    sel = '0;
+    saved_wr_en = 1'b0;
     repeat (8) @(negedge clk);
     $display("checks %0d, tap writes %0d, saturating select cycles %0d, INIT %0d, FINAL %0d",
              checks, write_checks, saturations_seen, steps_run[int'(StepInit)],
              steps_run[int'(StepFinal)]);
     check(write_checks > 0 && saturations_seen > 0 && reset_at >= 0,
           "the run did not reach writes, saturation and the mid-traffic reset");
+    $display("RLS: bursts %0d, writes %0d, saturating select cycles %0d, forget at 0xE000 %0d",
+             rls_bursts, rls_write_checks, rls_saturations_seen, forget_min_bursts);
+    $display("RLS: forget at 0xFFC0 %0d, shared winners %0d, empty regressor bursts %0d",
+             forget_max_bursts, shared_winners, empty_regressor_bursts);
+    $display("RLS: restores from saved P %0d, negative aHPa %0d", saved_restores, negative_s_seen);
+    if (CFG.rls) begin
+      check(
+          rls_write_checks > 0 && rls_saturations_seen > 0 && forget_min_bursts > 0 &&
+            forget_max_bursts > 0 && shared_winners > 0 && empty_regressor_bursts > 0 &&
+            saved_restores > 0,
+          "the run did not reach every RLS case");
+    end
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -16,6 +16,7 @@ module fm_regs_tb;
   localparam int unsigned BuildTaps = (Contexts == 64) ? 8 : 4;
   localparam int unsigned BuildFilterTaps = (Contexts == 64) ? 16 : 8;
   localparam bit BuildRls = Contexts == 64;
+  localparam int unsigned RlsPoolRows = BuildRls ? 256 : 0;
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned ReportLimit = 30;
   localparam int unsigned Words = 256;
@@ -104,6 +105,9 @@ module fm_regs_tb;
   logic sat_valid = 1'b0;
   logic [CtxW-1:0] sat_ctx = '0;
   logic [ColW:0] sat_count = '0;
+  logic rls_sat_valid = 1'b0;
+  logic [CtxW-1:0] rls_sat_ctx = '0;
+  logic [ColW:0] rls_sat_count = '0;
   logic sym_ev_valid = 1'b0;
   logic [CW-1:0] sym_ev_ctx = '0;
 
@@ -163,6 +167,9 @@ module fm_regs_tb;
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
       .sat_count       (sat_count),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
+      .rls_sat_count   (rls_sat_count),
       .sym_ev_valid    (sym_ev_valid),
       .sym_ev_ctx      (sym_ev_ctx)
   );
@@ -339,13 +346,15 @@ module fm_regs_tb;
     bits[0] = m == 0 || m > MLogMax || n > NMax || k == 0 || k > ((n < 4) ? n : 4) || z > m
         || nu > n || (nu == 0 && z != k);
     bits[1] = l + 1 > BuildTaps;
-    bits[2] = r.est == 2'd3 || (r.est == EstRls && (!BuildRls || l + 1 > 4 || (1 << n) > 64));
+    bits[2] = r.est == 2'd3 || (r.est == EstRls && (!BuildRls || l + 1 > 4 || (1 << n) > 64
+        || r.forget < 16'hE000 || r.forget > 16'hFFC0));
     bits[3] = r.ff_mode == 2'd3 || int'(r.ff_len) > BuildFilterTaps
         || (r.ff_mode == FfSurvivor && (1 << n) > 16);
     bits[4] = r.pre_len > 64 || r.tail_len > 16 || r.tb_depth == 0 || r.tb_depth > 64
         || r.sova_win > 64;
     bits[5] = (1 << (nu + k)) > TableSize;
-    bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows;
+    bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
+        (r.est == EstRls && BuildRls && int'(r.rls_base) + rows_of(r) > RlsPoolRows);
     bits[7] = r.est == EstRls || r.ff_mode == FfSurvivor || r.ff_mode == FfShared
         || r.sova_win != 0 || (nu > 0 && (1 << (nu + k)) > 32);
     return bits;
@@ -836,6 +845,33 @@ module fm_regs_tb;
     end
   endtask
 
+  // The RLS saturation port, alone or in the cycle of an LMS event
+  task automatic rls_sat_event(int c, int count, int lms_ctx = -1, int lms_count = 0);
+    rls_sat_valid = 1'b1;
+    rls_sat_ctx   = CtxW'(c);
+    rls_sat_count = (ColW + 1)'(count);
+    if (lms_ctx >= 0) begin
+      sat_valid = 1'b1;
+      sat_ctx   = CtxW'(lms_ctx);
+      sat_count = (ColW + 1)'(lms_count);
+    end
+    @(negedge clk);
+    rls_sat_valid = 1'b0;
+    sat_valid = 1'b0;
+    saturation_m[c] = sat_add(saturation_m[c], 32'(count));
+    if (count != 0) begin
+      err_m[c][5] = 1'b1;
+      glb_m[4] = 1'b1;
+    end
+    if (lms_ctx >= 0) begin
+      saturation_m[lms_ctx] = sat_add(saturation_m[lms_ctx], 32'(lms_count));
+      if (lms_count != 0) begin
+        err_m[lms_ctx][5] = 1'b1;
+        glb_m[4] = 1'b1;
+      end
+    end
+  endtask
+
   task automatic sym_event(int c);
     sym_ev_valid = 1'b1;
     sym_ev_ctx   = CW'(c);
@@ -1018,6 +1054,22 @@ module fm_regs_tb;
 
     // Reason 14: pool end
     try_reason(c, WPool, 32'(PoolRows - legal_rows() + 1), ~32'h1FF, 14);
+
+    // RLS forgetting factor outside 0xE000 .. 0xFFC0 and the end of the RLS pool. RLS is
+    // refused with reason 15 as well, and every reason is compared with the model.
+    if (BuildRls) begin
+      logic [31:0] pool;
+      pool = pend[c][WPool];
+      try_reason(c, WEst, 32'hDFFF_0002, ~32'hFFFF_0003, 10);
+      try_reason(c, WEst, 32'hFFC1_0002, ~32'hFFFF_0003, 10);
+      try_reason(c, WEst, 32'hE000_0002, ~32'hFFFF_0003, 15);
+      try_reason(c, WEst, 32'hFFC0_0002, ~32'hFFFF_0003, 15);
+      reg_write(c, WPool, (pool & ~32'hFF_0000) | (32'(RlsPoolRows - legal_rows() + 1) << 16));
+      try_reason(c, WEst, 32'hF000_0002, ~32'hFFFF_0003, 14);
+      reg_write(c, WPool, (pool & ~32'hFF_0000) | (32'(RlsPoolRows - legal_rows()) << 16));
+      try_reason(c, WEst, 32'hF000_0002, ~32'hFFFF_0003, 15);
+      reg_write(c, WPool, pool);
+    end
 
     // Reason 15: features this release does not contain
     try_reason(c, WEst, 32'h2, ~32'h3, 15);
@@ -1210,12 +1262,16 @@ module fm_regs_tb;
     for (int n = 0; n < 40; n++) begin
       int e;
       int k;
-      e = $urandom_range(0, 3);
+      e = $urandom_range(0, 5);
       k = ctx_list[$urandom_range(0, 2)];
       case (e)
         0: burst_event(k, random_status());
         1: drop_event(k, 1'($urandom));
         2: sat_event(k, $urandom_range(0, 8));
+        3: rls_sat_event(k, $urandom_range(0, 4));
+        4:
+        rls_sat_event(k, $urandom_range(1, 4), ctx_list[$urandom_range(0, 2)], $urandom_range(0, 8
+                      ));
         default: sym_event(k);
       endcase
     end
