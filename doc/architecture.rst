@@ -149,11 +149,10 @@ components, stored as 16 words, and four taps). At issue both memories are read,
 ``fm_est`` takes taps 0 to 3 for the ISI sum, f_0 and the FINAL read-out from the RLS
 memory when the record selects RLS. The LMS path still copies every winner's taps in the
 ordinary tap memory with a zero gradient, which keeps taps 4 to 7 as the specification
-requires. The
-source entries then travel through a ``fm_survivor_buf`` of their own, so P and taps of
-one survivor always move together, and each destination on the select bus takes its
-winner's entry, updates it and writes it to the other bank. No other survivor's P can
-reach a destination.
+requires. The RLS source entries travel through a ``fm_survivor_buf`` of their own, so
+P and taps of one survivor always move together, and each destination on the select bus
+takes its winner's entry, updates it and writes it to the other bank. No other
+survivor's P can reach a destination.
 
 The RLS datapath has four lanes, so ``fm_geometry`` limits an RLS context to
 G = 4 survivors per issue cycle (``RlsGLog`` in ``fm_pkg``). The RLS memory is four
@@ -162,31 +161,32 @@ for the slot memories. A survivor's RLS row is rls_base + (state >> g), which th
 forms as rls_base + row - slot_base from the select bus. 64-state QPSK RLS therefore takes
 16 issue cycles per step instead of 8.
 
-The update runs in 24 stages after the select stage, against 5 for LMS, because the gain
-needs the reciprocal of w + aᴴPa. Each stage holds one multiply or two adds.
+The update writes 24 cycles after the select cycle, against 3 for LMS, because the gain
+needs the reciprocal of w + aᴴPa. Each stage holds one multiply or two adds. The table
+counts cycles after the select cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - stages after select
      - work
-   * - 1 .. 2
+   * - 1 .. 3
      - winner entry from the butterfly buffer, regressor, P·a by shift-and-add (b-by-m)
-   * - 3 .. 5
+   * - 4 .. 6
      - aᴴPa, rounding of P·a, d = w + max(aᴴPa, 0)
-   * - 6 .. 15
+   * - 7 .. 16
      - leading one and normalization, table seed, two Newton steps of two multiplies each
-   * - 16 .. 17
+   * - 17 .. 18
      - gain k, product and variable rounding shift
-   * - 18 .. 22
+   * - 19 .. 23
      - rank-one products k·ûᴴ and tap products e·kᴴ (b-by-b), subtraction, scaling by 1/w,
        rounding and clamps
-   * - 23
+   * - 24
      - write to the other bank
 
 1/w is formed once per select cycle by a fifth reciprocal pipeline from the record's
 forgetting factor. The scheduler keeps a per-context flag for RLS taken from the active
-record at take time and adds ``StWriteRls - StWrite`` = 19 cycles to the context's step
+record at take time and adds ``StWriteRls - StWrite`` = 21 cycles to the context's step
 timer, so the next step of an RLS context reads only after its last write. Other contexts
 issue in between as usual. Because the RLS memory is written only by this pipeline, its
 late writes never meet the tap memory's writes.

@@ -579,7 +579,7 @@ A step takes 2^(n - g + r) issue cycles, where g and r come from the build's lan
 (see the architecture document). A context with the RLS estimator has at most four
 survivors per issue cycle (g ≤ 2). A context's next step issues after its previous
 step's last survivor write, which is at most 22 cycles after its last issue cycle. The RLS
-update takes 19 cycles longer, so an RLS context waits 19 cycles more between steps.
+update takes 21 cycles longer, so an RLS context waits 21 cycles more between steps.
 
 Registers
 ---------
@@ -856,7 +856,7 @@ Features
    * - coded contexts with C·U above 32
      - refused with reason 15
    * - RLS estimator
-     - refused with reason 15
+     - contained in the large build
    * - front filter modes 1 and 2
      - refused with reason 15
    * - SOVA (sova_win > 0)

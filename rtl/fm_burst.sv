@@ -388,8 +388,9 @@ module fm_burst
         last_sent_d[c] = 1'b0;
       end
 
+      // A traceback block may finish in the same cycle, so count from live_d.
       if (here && act_sym) begin
-        live_base = started_q[c] ? live_q[c] : '0;
+        live_base = started_q[c] ? live_d[c] : '0;
         row_d[c] = row_q[c] + 1'b1;
         bank_d[c] = !bank_q[c];
         done_wait_d[c] = 1'b1;

@@ -170,7 +170,7 @@ module fm_regs_check
     reasons[ReasonTable] = 32'(cfg_q.nu) + 32'(cfg_q.k) > TableLog;
     reasons[ReasonPool] = range_hi > SpanW'(PoolRows)
         || (cfg_q.est == EstRls && CFG.rls && rls_range_hi > SpanW'(RlsPoolRows));
-    reasons[ReasonFeature] = cfg_q.est == EstRls || cfg_q.ff_mode == FfSurvivor
+    reasons[ReasonFeature] = cfg_q.ff_mode == FfSurvivor
         || cfg_q.ff_mode == FfShared || cfg_q.sova_win != 7'd0
         || (cfg_q.nu != 4'd0 && 32'(cfg_q.nu) + 32'(cfg_q.k) > ReleaseTableLog);
   end

@@ -149,11 +149,11 @@ LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256,
 SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15, 0, 8)
 BUILDS = {"large": LARGE, "small": SMALL}
 
-# Features that the build check still refuses with reason 15. Cases of a feature that the
-# RTL does not have yet are generated with it added to the model's features.
+# Features that this release contains. The build check refuses the others with reason 15,
+# and cases of a feature that the RTL does not have yet are generated with it added.
 FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
-RELEASE_FEATURES = frozenset()
+RELEASE_FEATURES = frozenset({FEATURE_RLS})
 ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER})
 
 

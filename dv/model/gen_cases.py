@@ -634,7 +634,7 @@ REFUSED_LARGE = [
      dict(m_log=3, n=4, k=1, z=2, nu=4, est=3), None),
     ("Z below k in a coded trellis", dict(m_log=3, n=4, k=2, z=1, nu=2), None),
     ("estimator 3", dict(est=3), None),
-    ("RLS is not in this release", dict(est=EST_RLS, forget=0xF800), None),
+    ("RLS with a forgetting factor below 0xE000", dict(est=EST_RLS, forget=0xDFFF), None),
     ("RLS with 128 states", dict(est=EST_RLS, n=7, k=1, z=1, m_log=1), None),
     ("front filter mode 3", dict(ff_mode=3), None),
     ("per-survivor front filter", dict(ff_mode=FF_SURVIVOR, ff_taps=8), None),
@@ -1016,8 +1016,7 @@ def case_registers(build: str) -> Case:
 
 
 
-# RLS cases. They run with RLS among the model's features, so the block must accept what
-# the release build check still refuses.
+# RLS cases, run with RLS among the model's features
 RLS_FEATURES = frozenset({FEATURE_RLS})
 RLS_CHANNEL = [0.8 + 0.1j, 0.4 - 0.2j, -0.2 + 0.1j, 0.1j]
 # P starts at 0.01·I
@@ -1055,6 +1054,24 @@ def case_rls_qpsk64(blind: bool) -> Case:
         case.sync()
         case.idle(SETTLE)
         case.counters(ctx)
+    return case
+
+
+def case_throughput_rls(contexts: int) -> Case:
+    name = f"throughput_rls_{contexts}ctx"
+    case = Case(name, "large",
+                f"throughput workload, {contexts} context(s) of 64-state QPSK with the 4-tap RLS "
+                "estimator, 300 symbols each", RLS_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 40 + contexts)
+    configs = {ctx: rls_qpsk64(slot_base=16 * ctx, rls_base=16 * ctx) for ctx in range(contexts)}
+    sent = {ctx: make_labels(cfg, 300, rng)[1] for ctx, cfg in configs.items()}
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        labels = sent[ctx]
+        case.send(ctx, channel_words(2, labels, RLS_CHANNEL, 22, rng,
+                                     phase=ch.frequency_offset(300, 0.0003, 0.1)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
     return case
 
 
@@ -1511,6 +1528,8 @@ CASES.update({
     "rls_lms_switch": case_rls_lms_switch,
     "rls_saved_state": case_rls_saved_state,
     "rls_pool_refused": case_rls_pool_refused,
+    "throughput_rls_1ctx": lambda: case_throughput_rls(1),
+    "throughput_rls_8ctx": lambda: case_throughput_rls(8),
     "ff_survivor_large": lambda: case_ff_survivor("large"),
     "ff_survivor_small": lambda: case_ff_survivor("small"),
     "ff_shared_qpsk64": case_ff_shared_qpsk64,

@@ -418,9 +418,9 @@ def test_modulo_compare_over_a_long_run():
     (LARGE, dict(l=7), 0),
     (SMALL, dict(l=4), 1 << 9),
     (LARGE, dict(est=3), 1 << 10),
-    (LARGE, dict(est=EST_RLS, forget=0xF800), 1 << 15),
-    (LARGE, dict(est=EST_RLS, n=8, k=2, z=2), (1 << 10) | (1 << 15)),
-    (SMALL, dict(est=EST_RLS), (1 << 10) | (1 << 15)),
+    (LARGE, dict(est=EST_RLS, forget=0xF800), 0),
+    (LARGE, dict(est=EST_RLS, n=8, k=2, z=2), 1 << 10),
+    (SMALL, dict(est=EST_RLS), 1 << 10),
     (LARGE, dict(ff_mode=3), 1 << 11),
     (LARGE, dict(ff_mode=FF_SURVIVOR, ff_taps=8), 1 << 15),
     (LARGE, dict(ff_mode=FF_SURVIVOR, n=6), (1 << 11) | (1 << 15)),
@@ -1045,19 +1045,19 @@ def test_rls_acquires_faster_than_lms():
 
 
 @pytest.mark.parametrize("fields,reasons", [
-    (dict(est=EST_RLS, forget=0xF800), 1 << 15),
-    (dict(est=EST_RLS, forget=0xDFFF), (1 << 10) | (1 << 15)),
-    (dict(est=EST_RLS, forget=0xFFC1), (1 << 10) | (1 << 15)),
-    (dict(est=EST_RLS, forget=0xFFC0, l=4), (1 << 10) | (1 << 15)),
-    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=240), 1 << 15),
-    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=241), (1 << 14) | (1 << 15)),
+    (dict(est=EST_RLS, forget=0xF800), 0),
+    (dict(est=EST_RLS, forget=0xDFFF), 1 << 10),
+    (dict(est=EST_RLS, forget=0xFFC1), 1 << 10),
+    (dict(est=EST_RLS, forget=0xFFC0, l=4), 1 << 10),
+    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=240), 0),
+    (dict(est=EST_RLS, forget=0xE000, n=6, rls_base=241), 1 << 14),
 ])
 def test_rls_build_check(fields, reasons):
     base = dict(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16)
     base.update(fields)
     assert build_check(ContextConfig(**base), LARGE) == reasons
     from fm_model import ALL_FEATURES
-    assert build_check(ContextConfig(**base), LARGE, ALL_FEATURES) == reasons & ~(1 << 15)
+    assert build_check(ContextConfig(**base), LARGE, ALL_FEATURES) == reasons
 
 
 def test_rls_pool_overlap_and_saved_p():

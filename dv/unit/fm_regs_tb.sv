@@ -17,6 +17,7 @@ module fm_regs_tb;
   localparam int unsigned BuildFilterTaps = (Contexts == 64) ? 16 : 8;
   localparam bit BuildRls = Contexts == 64;
   localparam int unsigned RlsPoolRows = BuildRls ? 256 : 0;
+  localparam logic [31:0] RlsForgetLimits[2] = '{32'hE000_0002, 32'hFFC0_0002};
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned ReportLimit = 30;
   localparam int unsigned Words = 256;
@@ -355,7 +356,7 @@ module fm_regs_tb;
     bits[5] = (1 << (nu + k)) > TableSize;
     bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
         (r.est == EstRls && BuildRls && int'(r.rls_base) + rows_of(r) > RlsPoolRows);
-    bits[7] = r.est == EstRls || r.ff_mode == FfSurvivor || r.ff_mode == FfShared
+    bits[7] = r.ff_mode == FfSurvivor || r.ff_mode == FfShared
         || r.sova_win != 0 || (nu > 0 && (1 << (nu + k)) > 32);
     return bits;
   endfunction
@@ -1055,24 +1056,29 @@ module fm_regs_tb;
     // Reason 14: pool end
     try_reason(c, WPool, 32'(PoolRows - legal_rows() + 1), ~32'h1FF, 14);
 
-    // RLS forgetting factor outside 0xE000 .. 0xFFC0 and the end of the RLS pool. RLS is
-    // refused with reason 15 as well, and every reason is compared with the model.
+    // RLS forgetting factor outside 0xE000 .. 0xFFC0 and the end of the RLS pool, then both
+    // limits on the last rows of the pool, which pass
     if (BuildRls) begin
       logic [31:0] pool;
+      logic [31:0] est;
       pool = pend[c][WPool];
+      est  = pend[c][WEst];
       try_reason(c, WEst, 32'hDFFF_0002, ~32'hFFFF_0003, 10);
       try_reason(c, WEst, 32'hFFC1_0002, ~32'hFFFF_0003, 10);
-      try_reason(c, WEst, 32'hE000_0002, ~32'hFFFF_0003, 15);
-      try_reason(c, WEst, 32'hFFC0_0002, ~32'hFFFF_0003, 15);
       reg_write(c, WPool, (pool & ~32'hFF_0000) | (32'(RlsPoolRows - legal_rows() + 1) << 16));
       try_reason(c, WEst, 32'hF000_0002, ~32'hFFFF_0003, 14);
       reg_write(c, WPool, (pool & ~32'hFF_0000) | (32'(RlsPoolRows - legal_rows()) << 16));
-      try_reason(c, WEst, 32'hF000_0002, ~32'hFFFF_0003, 15);
+      foreach (RlsForgetLimits[i]) begin
+        reg_write(c, WEst, (est & ~32'hFFFF_0003) | RlsForgetLimits[i]);
+        commit(c, passed);
+        check(passed, $sformatf("RLS with forgetting factor %h refused", RlsForgetLimits[i]));
+        if (passed) take(c);
+      end
+      reg_write(c, WEst, est);
       reg_write(c, WPool, pool);
     end
 
     // Reason 15: features this release does not contain
-    try_reason(c, WEst, 32'h2, ~32'h3, 15);
     try_reason(c, WFf, 32'h1, ~32'h3, 15);
     try_reason(c, WFf, 32'h2, ~32'h3, 15);
     try_reason(c, WBurst, 32'd1 << 24, ~32'h7F00_0000, 15);
