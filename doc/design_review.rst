@@ -223,3 +223,42 @@ one changed the design.
      - Short picks, which issue nothing, leave the round-robin pointer alone.
      - ``make formal`` (``sched_fairness_small``), ``a_round_robin_bound`` in ``fm_sched``
      - passes
+
+RLS review
+----------
+
+The RLS change (specification, pool and step gap) was reviewed in the same way. The
+reviewers reran the reciprocal over every mantissa, the worked example, the width bounds
+and the stage table, and found them as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - L1
+     - Context X runs on RLS rows 0 to 15 and commits a new record on rows 16 to 31,
+       which freezes while the burst continues. Y then commits and enables on rows 0 to
+       15. The specification said that the check uses only the frozen range of a context
+       that has one, so both checks would pass and the two contexts would share P and taps.
+     - high
+     - A context owns the union of its active and frozen ranges until the take and its
+       last write, in the slot pool and in the RLS pool. The check in ``fm_regs_check``
+       and the model already compared both ranges, and the specification sentence now
+       says so.
+     - ``fm_regs_check`` owner and candidate ranges, ``top_rls_pool_refused`` for the
+       overlap at commit and enable
+     - no directed test of this order yet
+   * - L2
+     - f_0 was held whenever the front filter was in mode 1 or 2, even with a filter step
+       of 0, where the filter does not adapt.
+     - low
+     - f_0 is held and left out of the RLS update only in mode 1 or 2 with a front-filter
+       μ above 0.
+     - ``fm_est_tb``
+     - passes

@@ -362,8 +362,8 @@ winning symbol and error, exactly as an LMS destination does, but with the gain
 k = P·a / (w + aᴴ·P·a) in place of μ·a.
 
 The active set A holds the taps i = 0 .. L that adapt. It is every such tap when the front
-filter is bypassed. While the front filter adapts (FF mode 1 or 2), f_0 is held and tap 0
-is left out of A. The regressor is a_i = â_i of the LMS rule (a_0 the winning symbol's
+filter is bypassed. While the front filter adapts (FF mode 1 or 2 with a front-filter μ
+above 0), f_0 is held and tap 0 is left out of A. The regressor is a_i = â_i of the LMS rule (a_0 the winning symbol's
 point, a_i the point of the winner's tail label i) for i in A, and 0 otherwise. Every
 sum below runs over A only. All values are exact integers until a rounding is named.
 
@@ -753,8 +753,10 @@ CTRL.enable is live and is not part of the pending copy. Setting it runs the poo
 again against every other context that is enabled, frozen or still owns rows, and a
 failure leaves enable clear with ERR bit 0 and GLB_ERR bit 0. The write response of a
 CTRL write that sets enable comes once this check has finished, so samples sent after the
-response find the context enabled. The check uses the frozen
-range of a context when it has one and its active range otherwise. CTRL.reset aborts the
+response find the context enabled. A context owns the union of its frozen range and its
+active range, and both are compared on each side: the ranges of the context under check
+with every range of each other context that is frozen, enabled or still has work in
+flight. CTRL.reset aborts the
 burst in progress and drops its input up to TLAST like a disable, and keeps the enable
 bit, every configuration copy and the saved state. Every reason that applies is set in
 STATUS 15:8. A context enabled with no frozen or active

@@ -227,25 +227,26 @@ module fm_est_rls
     fm_est_rls_lane #(
         .RowsW(AddrW)
     ) u_lane (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .sel_valid   (sel_writes && sel.lane[c].valid),
-        .sel_init    (sel.step == StepInit),
-        .sel_m_log   (sel.cfg.m_log),
-        .sel_l       (sel.cfg.l),
-        .sel_ff_adapt(sel.cfg.ff_mode == FfSurvivor || sel.cfg.ff_mode == FfShared),
-        .sel_label   (sel.lane[c].label),
-        .sel_e       (sel.lane[c].e),
-        .sel_addr    ({sel.bank, dest_row}),
-        .win_entry   (win_survivor[c].entry),
-        .win_tail    (win_survivor[c].tail),
-        .init_entry  (init_entry),
-        .w_term      (48'(meta_q[6].forget) << 20),
-        .w_inv       (w_inv),
-        .wr_en       (wr_en[c]),
-        .wr_addr     (wr_addr[c]),
-        .wr_entry    (wr_entry[c]),
-        .wr_sat      (wr_sat[c])
+        .clk(clk),
+        .rst_n(rst_n),
+        .sel_valid(sel_writes && sel.lane[c].valid),
+        .sel_init(sel.step == StepInit),
+        .sel_m_log(sel.cfg.m_log),
+        .sel_l(sel.cfg.l),
+        .sel_ff_adapt((sel.cfg.ff_mode == FfSurvivor || sel.cfg.ff_mode == FfShared) &&
+                      sel.cfg.ff_mu != '0),
+        .sel_label(sel.lane[c].label),
+        .sel_e(sel.lane[c].e),
+        .sel_addr({sel.bank, dest_row}),
+        .win_entry(win_survivor[c].entry),
+        .win_tail(win_survivor[c].tail),
+        .init_entry(init_entry),
+        .w_term(48'(meta_q[6].forget) << 20),
+        .w_inv(w_inv),
+        .wr_en(wr_en[c]),
+        .wr_addr(wr_addr[c]),
+        .wr_entry(wr_entry[c]),
+        .wr_sat(wr_sat[c])
     );
   end
 

@@ -562,11 +562,12 @@ module fm_est_tb;
       if (ctx_bursts[m] > 0 && $urandom_range(4) == 0) begin
         cfg.l = 3'd0;
         cfg.ff_mode = FfSurvivor;
+        cfg.ff_mu = 16'($urandom_range(65535, 1));
       end
       rls_bursts++;
       if (cfg.forget == ForgetMin) forget_min_bursts++;
       if (cfg.forget == ForgetMax) forget_max_bursts++;
-      if (cfg.l == 0 && (cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared)) begin
+      if (cfg.l == 0 && (cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared) && cfg.ff_mu != 0) begin
         empty_regressor_bursts++;
       end
     end
@@ -946,7 +947,7 @@ module fm_est_tb;
                   e,
                   cfg.l,
                   cfg.m_log,
-                  cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared,
+                  (cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared) && cfg.ff_mu != 0,
                   int'(cfg.forget)
               );
               if (src inside {winners}) shared_winners++;
