@@ -195,6 +195,9 @@ step per cycle (review R9), so the case fails whenever traceback limits it that 
    * - ``throughput_large_tcm4``
      - large build, 16 contexts, 4-state TCM 8-PSK, one-cycle steps, tb_depth 64
      - 107
+   * - ``throughput_rls_1ctx``, ``throughput_rls_8ctx``
+     - large build, one and 8 contexts, 64 states, M = 4, four taps with RLS
+     - none (measured and printed, run with a target of 0)
 
 Running a case
 --------------
@@ -532,6 +535,16 @@ Note that no check tells the tie order (lower y, then lower p) from the reverse.
 branch metric does not depend on the source, the candidates that qualify for a bit form
 a product of digits and parallel indices, so both orders pick the same one, and with ISI
 an exact tie of that kind has not come up on the seeds we ran.
+The estimator unit test ``fm_est_tb`` runs random step sequences of three contexts through
+``fm_est`` and compares every tap, P and ISI value with its own fixed-point model of the
+interface specification, written with 128-bit integers. Half of the large-build bursts of
+up to 64 states use RLS, with the forgetting factor at 0xE000, at 0xFFC0 or between,
+δ up to 0xFFFF, L from 0 to 3 (L = 0 with the filter adapting leaves the active set
+empty), INIT from the saved P, and random errors up to full scale so that taps and P
+entries saturate. In some steps the testbench overwrites a few source entries of the RLS
+memory and of its model with arbitrary P, which is the only way to reach a P that is not
+positive definite and a negative aᴴPa. Two destinations of one butterfly often pick the
+same winner, and the run requires every one of these cases at least once.
 
 Review findings
 ---------------

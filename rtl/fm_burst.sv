@@ -72,6 +72,8 @@ module fm_burst
 
     input logic            sat_valid,
     input logic [CtxW-1:0] sat_ctx,
+    input logic            rls_sat_valid,
+    input logic [CtxW-1:0] rls_sat_ctx,
 
     output logic                    tb_valid,
     input  logic                    tb_ready,
@@ -340,7 +342,7 @@ module fm_burst
         end
       end
 
-      if (sat_valid && sat_ctx == CtxW'(c)) begin
+      if ((sat_valid && sat_ctx == CtxW'(c)) || (rls_sat_valid && rls_sat_ctx == CtxW'(c))) begin
         sat_d[c] = 1'b1;
       end
 
@@ -394,6 +396,7 @@ module fm_burst
         last_sent_d[c] = 1'b0;
       end
 
+      // A traceback block may finish in the same cycle, so count from live_d.
       if (here && act_sym) begin
         // From live_d, so that a traceback finishing in this cycle still returns its rows
         live_base = started_q[c] ? live_d[c] : '0;

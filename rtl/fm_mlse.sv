@@ -110,6 +110,9 @@ module fm_mlse
   fm_ff_taps_t                                     final_ff_taps;
   logic        [             CtxW-1:0]             sat_ctx;
   logic        [$clog2(GMaxAll+1)-1:0]             sat_count;
+  logic                                            rls_sat_valid;
+  logic        [             CtxW-1:0]             rls_sat_ctx;
+  logic        [$clog2(GMaxAll+1)-1:0]             rls_sat_count;
 
   // Traceback and output
   logic                                            tb_valid;
@@ -192,6 +195,9 @@ module fm_mlse
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
       .sat_count       (sat_count),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
+      .rls_sat_count   (rls_sat_count),
       .sym_ev_valid    (sym_ev_valid),
       .sym_ev_ctx      (sym_ev_ctx)
   );
@@ -239,6 +245,8 @@ module fm_mlse
       .in_burst        (in_burst),
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
       .issue           (issue),
       .done            (done),
       .final_bus       (final_bus),
@@ -288,17 +296,22 @@ module fm_mlse
   fm_est #(
       .CFG(CFG)
   ) u_est (
-      .clk       (clk),
-      .rst_n     (rst_sync_n),
-      .issue     (issue),
-      .tail      (tail),
-      .sel       (sel),
-      .fwd_isi   (fwd_isi),
-      .fwd_f0    (fwd_f0),
-      .final_taps(final_taps),
-      .sat_valid (est_sat_valid),
-      .sat_ctx   (est_sat_ctx),
-      .sat_count (est_sat_count)
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .issue        (issue),
+      .tail         (tail),
+      .sel          (sel),
+      .saved_wr_en  (saved_wr_en),
+      .saved_wr_ctx (saved_wr_ctx),
+      .fwd_isi      (fwd_isi),
+      .fwd_f0       (fwd_f0),
+      .final_taps   (final_taps),
+      .sat_valid    (est_sat_valid),
+      .sat_ctx      (est_sat_ctx),
+      .sat_count    (est_sat_count),
+      .rls_sat_valid(rls_sat_valid),
+      .rls_sat_ctx  (rls_sat_ctx),
+      .rls_sat_count(rls_sat_count)
   );
 
   // Forward bus

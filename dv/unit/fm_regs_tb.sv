@@ -16,6 +16,8 @@ module fm_regs_tb;
   localparam int unsigned BuildTaps = (Contexts == 64) ? 8 : 4;
   localparam int unsigned BuildFilterTaps = (Contexts == 64) ? 16 : 8;
   localparam bit BuildRls = Contexts == 64;
+  localparam int unsigned RlsPoolRows = BuildRls ? 256 : 0;
+  localparam logic [31:0] RlsForgetLimits[2] = '{32'hE000_0002, 32'hFFC0_0002};
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned ReportLimit = 30;
   localparam int unsigned Words = 256;
@@ -108,6 +110,9 @@ module fm_regs_tb;
   logic sat_valid = 1'b0;
   logic [CtxW-1:0] sat_ctx = '0;
   logic [ColW:0] sat_count = '0;
+  logic rls_sat_valid = 1'b0;
+  logic [CtxW-1:0] rls_sat_ctx = '0;
+  logic [ColW:0] rls_sat_count = '0;
   logic sym_ev_valid = 1'b0;
   logic [CW-1:0] sym_ev_ctx = '0;
 
@@ -167,6 +172,9 @@ module fm_regs_tb;
       .sat_valid       (sat_valid),
       .sat_ctx         (sat_ctx),
       .sat_count       (sat_count),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx),
+      .rls_sat_count   (rls_sat_count),
       .sym_ev_valid    (sym_ev_valid),
       .sym_ev_ctx      (sym_ev_ctx)
   );
@@ -347,15 +355,17 @@ module fm_regs_tb;
     bits[0] = m == 0 || m > MLogMax || n > NMax || k == 0 || k > ((n < 4) ? n : 4) || z > m
         || nu > n || (nu == 0 && z != k);
     bits[1] = l + 1 > BuildTaps;
-    bits[2] = r.est == 2'd3 || (r.est == EstRls && (!BuildRls || l + 1 > 4 || (1 << n) > 64));
+    bits[2] = r.est == 2'd3 || (r.est == EstRls && (!BuildRls || l + 1 > 4 || (1 << n) > 64
+        || r.forget < 16'hE000 || r.forget > 16'hFFC0));
     bits[3] = r.ff_mode == 2'd3 || int'(r.ff_len) > BuildFilterTaps
         || (r.ff_mode == FfSurvivor && (1 << n) > 16) || (r.ff_mode != FfBypass && r.ff_len < 2);
     bits[4] = r.pre_len > 64 || r.tail_len > 16 || r.tb_depth == 0 || r.tb_depth > 64
         || r.sova_win > 64;
     bits[5] = (1 << (nu + k)) > TableSize;
     bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
-        (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks);
-    bits[7] = r.est == EstRls || r.sova_win != 0;
+        (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks) ||
+        (r.est == EstRls && BuildRls && int'(r.rls_base) + rows_of(r) > RlsPoolRows);
+    bits[7] = r.sova_win != 0;
     return bits;
   endfunction
 
@@ -872,6 +882,33 @@ module fm_regs_tb;
     end
   endtask
 
+  // The RLS saturation port, alone or in the cycle of an LMS event
+  task automatic rls_sat_event(int c, int count, int lms_ctx = -1, int lms_count = 0);
+    rls_sat_valid = 1'b1;
+    rls_sat_ctx   = CtxW'(c);
+    rls_sat_count = (ColW + 1)'(count);
+    if (lms_ctx >= 0) begin
+      sat_valid = 1'b1;
+      sat_ctx   = CtxW'(lms_ctx);
+      sat_count = (ColW + 1)'(lms_count);
+    end
+    @(negedge clk);
+    rls_sat_valid = 1'b0;
+    sat_valid = 1'b0;
+    saturation_m[c] = sat_add(saturation_m[c], 32'(count));
+    if (count != 0) begin
+      err_m[c][5] = 1'b1;
+      glb_m[4] = 1'b1;
+    end
+    if (lms_ctx >= 0) begin
+      saturation_m[lms_ctx] = sat_add(saturation_m[lms_ctx], 32'(lms_count));
+      if (lms_count != 0) begin
+        err_m[lms_ctx][5] = 1'b1;
+        glb_m[4] = 1'b1;
+      end
+    end
+  endtask
+
   task automatic sym_event(int c);
     sym_ev_valid = 1'b1;
     sym_ev_ctx   = CW'(c);
@@ -1058,8 +1095,29 @@ module fm_regs_tb;
     // Per-survivor filter on a block past the filter pool
     try_reason(c, WFf, 32'h1 | (32'd4 << 4) | (32'(FfBlocks) << 16), ~32'h3F_01F3, 14);
 
+    // RLS forgetting factor outside 0xE000 .. 0xFFC0 and the end of the RLS pool, then both
+    // limits on the last rows of the pool, which pass
+    if (BuildRls) begin
+      logic [31:0] pool;
+      logic [31:0] est;
+      pool = pend[c][WPool];
+      est  = pend[c][WEst];
+      try_reason(c, WEst, 32'hDFFF_0002, ~32'hFFFF_0003, 10);
+      try_reason(c, WEst, 32'hFFC1_0002, ~32'hFFFF_0003, 10);
+      reg_write(c, WPool, (pool & ~32'hFF_0000) | (32'(RlsPoolRows - legal_rows() + 1) << 16));
+      try_reason(c, WEst, 32'hF000_0002, ~32'hFFFF_0003, 14);
+      reg_write(c, WPool, (pool & ~32'hFF_0000) | (32'(RlsPoolRows - legal_rows()) << 16));
+      foreach (RlsForgetLimits[i]) begin
+        reg_write(c, WEst, (est & ~32'hFFFF_0003) | RlsForgetLimits[i]);
+        commit(c, passed);
+        check(passed, $sformatf("RLS with forgetting factor %h refused", RlsForgetLimits[i]));
+        if (passed) take(c);
+      end
+      reg_write(c, WEst, est);
+      reg_write(c, WPool, pool);
+    end
+
     // Reason 15: features this release does not contain
-    try_reason(c, WEst, 32'h2, ~32'h3, 15);
     try_reason(c, WBurst, 32'd1 << 24, ~32'h7F00_0000, 15);
 
     // The legal base still passes and is taken
@@ -1295,12 +1353,16 @@ module fm_regs_tb;
     for (int n = 0; n < 40; n++) begin
       int e;
       int k;
-      e = $urandom_range(0, 3);
+      e = $urandom_range(0, 5);
       k = ctx_list[$urandom_range(0, 2)];
       case (e)
         0: burst_event(k, random_status());
         1: drop_event(k, 1'($urandom));
         2: sat_event(k, $urandom_range(0, 8));
+        3: rls_sat_event(k, $urandom_range(0, 4));
+        4:
+        rls_sat_event(k, $urandom_range(1, 4), ctx_list[$urandom_range(0, 2)], $urandom_range(0, 8
+                      ));
         default: sym_event(k);
       endcase
     end
