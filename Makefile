@@ -71,7 +71,13 @@ FORMAL_PROOFS := \
   sched_spacing_small:fm_sched:spacing_small \
   sched_spacing_tiny:fm_sched:spacing_tiny \
   ingress_accounting:fm_ingress:accounting \
-  ingress_order:fm_ingress:order
+  ingress_order:fm_ingress:order \
+  acs_spread_step:fm_acs:spread_step \
+  acs_owner:fm_acs:owner \
+  acs_owner_two_columns:fm_acs:owner_two_columns \
+  est_owner:fm_est:owner \
+  phase_owner:fm_phase:owner \
+  smu_owner:fm_smu:owner
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(p))))
 
 formal:

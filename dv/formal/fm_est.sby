@@ -1,0 +1,25 @@
+# fm_est tap memories: every write lies in the slot range and bank of the context that owns
+# its select cycle. Two contexts in a 16-row pool.
+[tasks]
+owner
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_est_isi.sv fm_est_lms.sv fm_est.sv fm_formal_traffic.sv fm_formal_owner.sv fm_est_formal.sv --top fm_est_formal
+prep -top fm_est_formal
+
+[files]
+rtl/fm_pkg.sv
+rtl/fm_ram_1r1w.sv
+rtl/fm_survivor_buf.sv
+rtl/fm_est_isi.sv
+rtl/fm_est_lms.sv
+rtl/fm_est.sv
+dv/formal/fm_formal_traffic.sv
+dv/formal/fm_formal_owner.sv
+dv/formal/fm_est_formal.sv

@@ -1,0 +1,24 @@
+# fm_phase memories: every write lies in the slot range and bank of the context that owns its
+# select cycle. Two contexts in a 16-row pool.
+[tasks]
+owner
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_trig_table.sv fm_phase.sv fm_formal_traffic.sv fm_formal_owner.sv fm_phase_formal.sv --top fm_phase_formal
+prep -top fm_phase_formal
+
+[files]
+rtl/fm_pkg.sv
+rtl/fm_ram_1r1w.sv
+rtl/fm_survivor_buf.sv
+rtl/fm_trig_table.sv
+rtl/fm_phase.sv
+dv/formal/fm_formal_traffic.sv
+dv/formal/fm_formal_owner.sv
+dv/formal/fm_phase_formal.sv
