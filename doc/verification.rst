@@ -454,13 +454,19 @@ The properties that simulation misses most easily are checked with SymbiYosys at
 sizes. Each check has a wrapper in ``dv/formal`` that drives the unit from free inputs,
 constrains them to what the neighbouring units may legally do, and keeps a small shadow
 model of the property. Every assumption carries a comment that names the contract it comes
-from. The same property is also written as concurrent SVA in the unit itself, so it runs
-in every Verilator test.
+from. Each property is written twice: once as an immediate or one-expression clocked
+assertion, which is the form that SymbiYosys reads through ``read_slang``, and once as
+concurrent SVA that runs in Verilator. The scheduler, ingress and survivor buffer checks
+have their concurrent form in the unit itself. The ownership and spread checks keep both
+forms in ``dv/formal``, selected by ```ifdef FORMAL``, because the RTL of the units they
+watch is still changing, and their concurrent form runs in the twin tests below.
 
 ``make formal`` runs every check in parallel, each in ``build/formal/<name>``, and prints
-one line per check with its result and kind. A bounded check holds for every input
-sequence up to its depth in cycles from reset. A failing check stays in the list, and the
-target then exits non-zero.
+one line per check with its result and kind. A check in prove mode is unbounded and
+passes only when the engine proves it. A bounded check holds for every input sequence up
+to its depth in cycles from reset. A failing or unfinished check stays in the list, and
+the target then exits non-zero. Use ``FORMAL_JOBS`` to limit the parallel runs
+(``make formal FORMAL_JOBS=2``).
 
 Copy-on-select is checked against one source that the solver chooses. The wrapper records
 the state presented for that source at ``InStage`` and the source's place in its butterfly
@@ -470,6 +476,117 @@ cycle later. The queue order check works the same way on one written pair and th
 which the pair must come back. The beat accounting check keeps a balance per context:
 accepted beats, less the samples written in pairs and the dropped samples, must equal the
 beats held in the skid register and as first halves.
+
+Legal traffic
+~~~~~~~~~~~~~
+
+The ownership and spread checks share ``fm_formal_traffic``, which plays the scheduler and
+the ACS for two contexts. The configurations are taken while reset is low and must pass
+the subset of the build check that the units rely on (legal M, n, k, Z and ν, taps within
+the build, LMS or a fixed estimator, no front filter, slot ranges inside the pool and
+disjoint). After that every input is a choice that the model masks into a legal step, so
+no further assumption is needed and a random generator drives the same model. The model
+issues steps as the pipeline contract of the architecture allows: INIT first, then TRAIN,
+DATA, TAIL and FINAL steps in any order and INIT again after FINAL, sources from ``fm_source``, ``fm_column`` and
+``fm_row``, banks alternating per step, a context's next step no earlier than StWrite plus
+its select cycles after its last issue cycle, and a step's first group ending no earlier
+than the last select cycle already claimed. The sample and the known symbol are fixed for
+a step. Reset may come back at any cycle, and a new configuration is taken then.
+
+The model also keeps the select schedule. A group leaves StSel cycles after its last issue
+cycle and holds 2^out select cycles, and each of them is owned by the group's context and
+carries its write bank, ring row and a step tag. For units that take the select bus, the
+model drives it from this schedule: every lane names a destination of the owning context
+(any state of its trellis), its row from ``fm_row`` and a winner position that the group
+has filled. The other fields are free.
+
+Slot ownership
+~~~~~~~~~~~~~~
+
+``fm_formal_owner`` watches the write port of one memory as the RAM wrapper sees it. A
+write that comes L cycles after a select cycle belongs to the owner of that cycle, where L
+is the unit's write delay. The row must lie in the owner's range and the bank (or, for the
+decision ring, the ring row) must be the owner's. A context owns the rows
+slot_base .. slot_base + S/G - 1 of the slot pool, and a decision ring address is the row
+followed by the ring row of the step. A write with no owner fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - unit
+     - write delay L
+     - tag
+   * - metric and valid flag
+     - ``fm_acs``
+     - 0
+     - bank
+   * - taps
+     - ``fm_est``
+     - 3
+     - bank
+   * - phase and frequency
+     - ``fm_phase``
+     - 5
+     - bank
+   * - tail
+     - ``fm_smu``
+     - 2
+     - bank
+   * - decision ring
+     - ``fm_smu``
+     - 1
+     - ring row, TRAIN, DATA and TAIL steps only
+
+The RLS and front-filter pools will get the same check. A pool adds a function in
+``fm_formal_traffic`` that gives every context's base and row count in that pool (the RLS
+base or the front-filter base from the configuration record), and one
+``fm_formal_owner`` instance on each of its memories with that range and the unit's write
+delay. The traffic model then also has to leave the RLS estimator and the front filter to
+the configuration check instead of refusing them.
+
+Metric spread
+~~~~~~~~~~~~~
+
+The ACS harness keeps a shadow of every metric memory row with the step tag of its last
+write. When a valid metric is written, it is compared with every valid entry of the same
+context and the same step, and the modulo distance must be at most D·4095, with
+D = ceil(n/k). That is the stored-spread bound of the architecture, well below 2^17. The
+candidate bound (D + 1)·4095 is checked by the assertions inside ``fm_acs``
+(``a_spread_level1``, ``a_spread_level2``, ``a_spread_group``), which run in every
+Verilator test that contains the unit.
+
+Branch metrics are free in 0 .. 4095. Whether a branch is allowed follows the branch lanes:
+every branch in a DATA step, in a TRAIN step the branches whose subset holds the known
+symbol, and in a TAIL step the branch with the known label. The formal task covers
+uncoded contexts only, because the bound relies on every state being reachable from every
+other through allowed branches in D steps. That holds whenever the allowed set depends on
+x alone, as in DATA and TAIL steps. In a TRAIN step of a coded context it also depends on
+the code state, and with free branch metrics a table can keep two groups of states valid
+that never merge. For example n = 2, ν = 2, Z = 1 with the table 0, 1, 1, 1, 1, 1, 1, 0
+keeps states 0 and 3 valid under the known symbol 0, so their spread can grow by 4095 per
+step. In a real burst TRAIN steps come only right after INIT, when every valid survivor
+holds the same state and so sees the same branch metrics, which keeps the spread at 0.
+That argument involves burst control and the per-survivor units, and no check covers it.
+
+The bound needs the last D steps of history, so no one-step invariant of a single bank
+exists for D > 1, and a run from reset needs about 21 cycles per step of one context. We
+therefore prove the full-state case (n = k, so D = 1) by induction over steps, so far for
+2-state trellises (n = k = 1), whose first step fits in the task's depth. In the
+``spread_step`` task a context may start with any step, so its first step reads whatever
+the metric memory holds. The harness assumes that the valid metrics read that way are
+within 4095 of each other, which is the bound for D = 1, and checks every write. With the
+INIT step, which writes metric 0, as the base case, every step of a full-state context
+then keeps the bound. Trellises with D > 1 are checked only in simulation, by the twin
+test below, which runs trellises up to D = 3.
+
+Results
+~~~~~~~
+
+The table gives the result of ``make formal FORMAL_JOBS=2`` on this revision, on a machine
+whose load stayed near 30. The run did not complete before this revision was written, so
+some rows show the earlier runs listed below it instead. Every configuration is the small
+build's, with the pool shortened as stated.
 
 .. list-table::
    :header-rows: 1
@@ -521,18 +638,173 @@ beats held in the skid register and as first halves.
      - 2 contexts, 4 pairs each
      - bounded
      - 16
+     - not finished
+   * - ``a_metric_spread``
+     - ``fm_acs``
+     - one context, 2-state full-state uncoded trellises, free start
+     - bounded
+     - 21
+     - not finished, earlier run A passed
+   * - ``a_write_owner``, metric memory
+     - ``fm_acs``
+     - 2 contexts, 16-row pool
+     - bounded
+     - 40
+     - not finished, earlier run B passed
+   * - ``a_write_owner``, metric memory
+     - ``fm_acs``
+     - the same with two columns
+     - bounded
+     - 40
+     - not finished, never completed
+   * - ``a_write_owner``, tap memory
+     - ``fm_est``
+     - 2 contexts, 16-row pool
+     - proof
+     - unbounded
+     - pass
+   * - ``a_write_owner``, phase memory
+     - ``fm_phase``
+     - 2 contexts, 16-row pool
+     - proof
+     - unbounded
+     - pass
+   * - ``a_write_owner``, tail memory and ring
+     - ``fm_smu``
+     - 2 contexts, 16-row pool
+     - proof
+     - unbounded
      - pass
 
-Unbounded runs (``abc pdr`` and k-induction) were tried on every check and did not finish
-within the time of the target, so all checks are bounded for now. The round-robin check
-first failed at cycle 14 on a real starvation case: while the issue window was busy, a
-short-burst pick moved the round-robin pointer past a context that waited for the window,
-so that context could be passed over more than contexts - 1 times. Short picks issue
-nothing and now leave the pointer alone, and the bound counts issued steps, as the
-specification states it. The wrapper also holds ``a_step_spacing``, but a
+The earlier runs used the same properties and configurations with earlier versions of the
+harnesses, which drew a new sample and tail in every issue cycle and had no code table.
+None of these changes touches the written addresses or the spread rule.
+
+- Run A: the free-start spread task on trellises of up to 4 states (n = k up to 2), a
+  superset of the task's configurations, passed ``abc bmc3`` through frame 21, which is
+  depth 22.
+- Run B: ``abc bmc3`` passed at depth 40.
+
+The two ownership tasks of ``fm_acs`` run 40 cycles, which holds every select cycle of
+the first steps of both contexts, including back-to-back groups of the two. The spread
+task at depth 21 holds the whole first step of every 2-state configuration, so with the
+INIT step as the base case it is a complete induction step for those trellises. A 4-state
+full-state trellis needs depth 28, and its run did not finish (below).
+
+Unbounded engines were tried on every new check. ``abc pdr`` proved the ownership of the
+tap, phase, tail and ring memories, in about 1.5 minutes for ``fm_est`` and about 6
+minutes each for ``fm_phase`` and ``fm_smu`` on a heavily loaded machine, so these three
+run in prove mode. On the two ``fm_acs`` ownership tasks ``abc pdr`` ran for 50 minutes
+without a result and was stopped, so they stay bounded. For the spread we ran ``abc bmc3``
+from reset with one context of up to 4 states, which reached depth 29 in 16 minutes while
+a step of one context takes about 21 cycles, and ``smtbmc yices`` on the same task, which
+had reached step 19 after 4.5 minutes when we stopped it. The free-start task on 4-state
+trellises finished frame 21 with ``abc bmc3`` in 4 minutes and then did not finish frame 22
+in 18 minutes, and ``smtbmc bitwuzla`` was still on step 20 after 17 minutes. No unbounded
+engine was tried on the spread, because no one-bank invariant exists for D > 1 and the
+free start already gives the induction for D = 1. The older checks were not tried again
+here. Their earlier runs of ``abc pdr`` and k-induction did not finish within the time of
+the target.
+
+The round-robin check first failed at cycle 14 on a real starvation case: while the issue
+window was busy, a short-burst pick moved the round-robin pointer past a context that waited
+for the window, so that context could be passed over more than contexts - 1 times. Short
+picks issue nothing and now leave the pointer alone, and the bound counts issued steps, as
+the specification states it. The scheduler wrapper also holds ``a_step_spacing``, but a
 context's second step can issue no earlier than about cycle 27, beyond both depths, so that
-property is checked in simulation only. The metric spread of ``fm_acs`` and the slot range of
-its metric writes have no formal check yet.
+property is checked in simulation only.
+
+Note that the copy-on-select wrapper assumes distinct positions within a butterfly group.
+A survivor that spans several issue cycles (R > 1, which the small build has whenever U·P
+is above 4) is issued once per cycle by ``fm_sched``, so the wrapper never drives that case
+as the scheduler does. The twin tests do, and ``a_copy_on_select`` held in them.
+
+Twin tests
+~~~~~~~~~~
+
+Each new harness also runs in Verilator as a test of ``dv/tests.list``. The testbench
+``fm_formal_twin_tb`` draws a legal configuration, holds reset for three cycles, and
+drives every choice input of the harness from ``$urandom`` for 4,000 cycles. It does this
+60 times with new configurations of up to 16 states (8 for the spread test), so reset
+also falls in the middle of traffic. A run fails on any assertion, the harness's or the
+units' own, and when it saw fewer than 600 steps or 600 checked writes. The spread test
+uses the same allowed rule as the formal task, and its branch metrics are 0 or 4095 in
+half of the draws so that the spread reaches its bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - harness
+     - checks
+   * - ``fm_formal_acs_spread_twin``
+     - ``fm_acs_formal``, uncoded, up to 8 states
+     - ``a_metric_spread``
+   * - ``fm_formal_acs_owner_twin``
+     - ``fm_acs_formal``, two columns, coded and uncoded
+     - ``a_write_owner`` of the metric memories
+   * - ``fm_formal_est_twin``
+     - ``fm_est_formal``
+     - ``a_write_owner`` of the tap memories
+   * - ``fm_formal_phase_twin``
+     - ``fm_phase_formal``
+     - ``a_write_owner`` of the phase memories
+   * - ``fm_formal_smu_twin``
+     - ``fm_smu_formal``
+     - ``a_write_owner`` of the tail memories and the ring
+
+Each twin was shown to fail once. We planted one-line bugs with ``scripts/mutants.py run``
+and a scratch table outside the repository, so every bug lived only in a copy under
+``build/mutants``, and ran the twin on it. The same copies were also run through SymbiYosys.
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted bug
+     - twin test
+     - twin result
+     - formal result
+   * - ``fm_phase`` takes the write address one stage early
+     - ``fm_formal_phase_twin``
+     - fails, ``a_write_owner``
+     - fails at step 24 (``abc bmc3``, depth 40)
+   * - ``fm_est`` writes the taps to the read bank
+     - ``fm_formal_est_twin``
+     - fails, ``a_write_owner``
+     - fails at step 21 (``abc bmc3``, depth 40)
+   * - ``fm_acs`` writes every metric one row up
+     - ``fm_formal_acs_owner_twin``
+     - fails, ``a_write_owner``
+     - not run
+   * - ``fm_smu`` writes the tails to the read bank
+     - ``fm_formal_smu_twin``
+     - fails, ``a_write_owner``
+     - not run
+   * - ``fm_smu`` takes the ring row from the select bus, one cycle late
+     - ``fm_formal_smu_twin``
+     - fails, ``a_write_owner``
+     - fails at step 61 with ``abc pdr``, passes ``abc bmc3`` at depth 40
+   * - ``fm_acs`` adds 16 times the branch metric
+     - ``fm_formal_acs_spread_twin``
+     - fails, first on ``a_spread_level1`` in ``fm_acs``
+     - not run
+   * - ``fm_acs`` adds the metric difference to every stored metric
+     - ``fm_formal_acs_spread_twin``
+     - passes (see below)
+     - not run
+   * - ``fm_acs`` adds 4095 to the stored metric of every odd row
+     - ``fm_formal_acs_spread_twin``
+     - fails, ``a_metric_spread``
+     - not run
+
+The ring-row bug needs the decision steps of two contexts back to back. Each context
+starts with an INIT step, which stores no decisions, so the first such pair of select
+cycles comes at about cycle 45. A bounded run of 40 cycles misses it, and the unbounded
+proof finds it.
+
+The spread twin missed the bug that adds the metric difference. That sum stays within
+the bound unless the spread is already near it, and random branch metrics seldom take it
+there, so the twin is a weak check of the spread and the bound rests on the formal task.
 
 Coverage
 --------

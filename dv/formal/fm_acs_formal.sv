@@ -78,7 +78,7 @@ module fm_acs_formal
   logic        [Contexts-1:0] enabled;
   logic        [    RowW-1:0] range_base     [Contexts];
   logic        [    RowW-1:0] range_size     [Contexts];
-  logic        [         3:0] span_d         [Contexts];
+  logic        [         3:0] span_steps     [Contexts];
   fm_issue_t                  issue;
   logic                       owner_valid;
   logic        [  CtxIdW-1:0] owner_ctx;
@@ -115,7 +115,7 @@ module fm_acs_formal
       .enabled        (enabled),
       .range_base     (range_base),
       .range_size     (range_size),
-      .span_d         (span_d),
+      .span_steps     (span_steps),
       .issue          (issue),
       .owner_valid    (owner_valid),
       .owner_ctx      (owner_ctx),
@@ -294,11 +294,11 @@ module fm_acs_formal
             for (int r = 0; r < Rows; r++) begin
               if ((RowW + 1)'(r) >= base && (RowW + 1)'(r) < limit && shadow_q[d][r].sv &&
                   shadow_q[d][r].tag == owner_tag) begin
-                spread_ok &= near(metric_wr_value[c], shadow_q[d][r].metric, span_d[owner_ctx]);
+                spread_ok &= near(metric_wr_value[c], shadow_q[d][r].metric, span_steps[owner_ctx]);
               end
             end
             if (d != c && metric_wr_en[d] && metric_wr_sv[d]) begin
-              spread_ok &= near(metric_wr_value[c], metric_wr_value[d], span_d[owner_ctx]);
+              spread_ok &= near(metric_wr_value[c], metric_wr_value[d], span_steps[owner_ctx]);
             end
           end
         end
@@ -372,12 +372,12 @@ module fm_acs_formal
             for (int d = 0; d < Columns; d++) begin
               for (int r = 0; r < Rows; r++) begin
                 if ((RowW + 1)'(r) >= base && (RowW + 1)'(r) < limit && first_sv_q[d][r]) begin
-                  assume (near(metric_rd_value[c], first_metric_q[d][r], span_d[read_ctx_q]));
+                  assume (near(metric_rd_value[c], first_metric_q[d][r], span_steps[read_ctx_q]));
                 end
               end
               if (d != c && read_q[d] && !written_q[read_bank_q[d]][read_row_q[d]] &&
                   metric_rd_sv[d]) begin
-                assume (near(metric_rd_value[c], metric_rd_value[d], span_d[read_ctx_q]));
+                assume (near(metric_rd_value[c], metric_rd_value[d], span_steps[read_ctx_q]));
               end
             end
           end

@@ -70,7 +70,7 @@ module fm_est_formal
   logic        [Contexts-1:0] enabled;
   logic        [    RowW-1:0] range_base     [Contexts];
   logic        [    RowW-1:0] range_size     [Contexts];
-  logic        [         3:0] span_d         [Contexts];
+  logic        [         3:0] span_steps     [Contexts];
   fm_issue_t                  issue;
   logic                       owner_valid;
   logic        [  CtxIdW-1:0] owner_ctx;
@@ -104,7 +104,7 @@ module fm_est_formal
       .enabled        (enabled),
       .range_base     (range_base),
       .range_size     (range_size),
-      .span_d         (span_d),
+      .span_steps     (span_steps),
       .issue          (issue),
       .owner_valid    (owner_valid),
       .owner_ctx      (owner_ctx),

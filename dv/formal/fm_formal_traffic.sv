@@ -1,11 +1,10 @@
 // Legal issue and select traffic for the per-survivor units, from free choices
 //
 // We play the scheduler and the ACS for a few contexts whose configurations are taken during
-// reset. Every choice input is masked so that whatever a solver or a random generator
-// drives is a legal step order under the pipeline contract, so no assumption is needed after
-// the configuration check. The select schedule names the context that owns each select cycle.
-// With FreeStart a context may begin with any step, so its first step reads whatever the
-// memories hold.
+// reset. Every choice input is masked into a legal step under the pipeline contract, so a
+// solver or a random generator needs no assumption beyond the configuration check. The
+// select schedule names the owner of every select cycle, and with FreeStart the first step of
+// a context reads whatever the memories hold.
 module fm_formal_traffic
   import fm_pkg::*;
 #(
@@ -41,7 +40,7 @@ module fm_formal_traffic
     output logic        [Contexts-1:0] enabled,
     output logic        [    RowW-1:0] range_base[Contexts],
     output logic        [    RowW-1:0] range_size[Contexts],
-    output logic        [         3:0] span_d    [Contexts],
+    output logic        [         3:0] span_steps[Contexts],
 
     output fm_issue_t issue,
 
@@ -136,7 +135,7 @@ module fm_formal_traffic
     for (int c = 0; c < Contexts; c++) begin
       range_base[c] = cfg[c].slot_base;
       range_size[c] = rows_of(cfg[c]);
-      span_d[c] = span_of(cfg[c].n, cfg[c].k);
+      span_steps[c] = span_of(cfg[c].n, cfg[c].k);
     end
   end
 
