@@ -638,7 +638,7 @@ build's, with the pool shortened as stated.
      - 2 contexts, 4 pairs each
      - bounded
      - 16
-     - not finished
+     - pass
    * - ``a_metric_spread``
      - ``fm_acs``
      - one context, 2-state full-state uncoded trellises, free start
