@@ -25,8 +25,10 @@ Units
        addresses
    * - ``fm_burst``
      - per-context burst state, step types, traceback jobs, status records, saved state
+   * - ``fm_ffe``
+     - T/2 front filter, per survivor (mode 1) or shared per context (mode 2)
    * - ``fm_phase``
-     - per-survivor rotation and second-order phase loop
+     - per-survivor rotation and second-order phase loop, ε for the front filter
    * - ``fm_est``
      - per-survivor channel taps, residual ISI, LMS update
    * - ``fm_est_rls``
@@ -82,6 +84,41 @@ every legal configuration of both builds.
    * - 256-state 16-QAM DFSE
      - 2
      - 128
+
+Code tables
+-----------
+
+A coded context keeps its SUBSET table of C·U labels in ``fm_regs``, one RAM row per
+context holding every entry: 256 entries (1,024 bits) in the large build and 64 entries
+(256 bits) in the small build. The pending RAM and the active RAM have the same shape, so a
+take copies the whole table in one cycle, together with the known symbols and the initial
+values. A software write to SUBSET reads the pending row, merges its word and writes the
+row back. Valid flags per group of four words make words that were never written read as
+zero, because reset does not clear the RAM.
+
+``fm_sched`` reads the active row once per step, in the same cycle as the known symbol,
+and loads it with the step into a table register beside the cycle sequencer. The RAM's
+output register holds the table of the next step while the sequencer works through the
+current one, so the two form a double buffer and the table never costs an issue cycle.
+
+An issue cycle does not carry the whole table. The entries of a source s are
+c·U .. c·U + U - 1 with c = s mod C, and since U divides 16 they all lie in one code row
+of 16 entries, the row (c·U) >> 4. In the sequencer stage each source position selects
+its code row from the table register (16 rows in the large build, 4 in the small). The
+row is registered with the source state and placed in the source's column, and the issue
+bus carries it as ``code_row``, 16 labels for each of the 8 columns (512 bits, in place of
+the 32-entry ``code_table``). ``fm_branch`` then takes entry (c·U + x) mod 16 of its
+column's row for each lane, in the stage after issue, and delays the per-lane subset
+labels to StFwd instead of the table.
+
+For example, a 64-state 8-PSK code with U = 4 runs two butterflies per cycle. Cycle 0
+holds sources 0, 16, 32, 48, 5, 21, 37 and 53, whose code states are the states
+themselves. Source 37 needs entries 148 .. 151, which sit in code row 9 at offsets 4 .. 7.
+
+The step geometry, the step lengths, the pick-to-issue latency and the recursion loop stay
+those of an uncoded context, so every configuration keeps its throughput. The cost is the wider table RAMs (64 × 1,024 bits twice in the large build),
+the 1,024-bit table register with eight 16-way row selects in the scheduler, and a wider
+issue register.
 
 Pipeline contract
 -----------------
@@ -200,6 +237,121 @@ The terminal survivor's P read by a FINAL step is delayed to the cycle in which
 ``fm_burst`` writes the saved state and written with it. At INIT the select cycles read
 it back when ``from_saved`` is set and the flag is set.
 
+Front filter
+------------
+
+``fm_ffe`` sits ahead of the rotator and stays out of the recursion loop. In mode 1 every
+survivor slot of the filter pool holds the survivor's taps and its next output z, so the
+rotator of step j takes z straight from the slot read at issue, just as it takes the
+sample in bypass. While step j runs, ``fm_ffe`` forms each source's look-ahead sum P on
+the pair of symbol j + 1 and keeps it with the source in its own ``fm_survivor_buf``.
+After selection a destination needs only its winner's P, one product α·ε·c_j with the
+step's lag product, and the LMS update of the winner's taps. This is the copy-on-select
+of the channel estimator, with the filter state in place of the channel taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - what ``fm_ffe`` does (mode 1)
+   * - 0
+     - reads the source's slot {bank, ``FF.base``, state} and the context's sample history
+   * - 1 .. 3
+     - sends the stored z to ``fm_phase`` as the sample of the column, forms x_(j+1) from
+       the history and the look-ahead pair on the issue bus
+   * - 2 .. 6
+     - P of the source and c_j of the step (products, then two adds per stage)
+   * - 6
+     - P, c_j and the source taps enter the survivor buffer
+   * - StSel + 1 .. 2
+     - the winner's taps, P and c_j leave the buffer, and α multiplies conj(x_j[i]) and c_j
+   * - StSel + 3
+     - ε of the select lane arrives from ``fm_phase`` and multiplies those products
+   * - StSel + 4 .. 5
+     - rounded sums, then saturation
+   * - StSel + 6
+     - writes taps and z of the destination to the other bank
+
+The filter write lands one cycle after StWrite, so the scheduler lets a mode-1 context
+issue its next step StWrite + 1 + 2^out cycles after its last issue cycle. The history
+of a step is written from its first issue cycle, because a long step's first select
+cycles come before its last issue cycle. Later issue cycles of the step reuse the value
+read at the first.
+
+Geometry and rate
+~~~~~~~~~~~~~~~~~
+
+A mode-1 context carries one survivor per issue cycle (``fm_geometry`` gives g = 0 for
+it in both builds), so one filter datapath of N_f complex taps serves every issue cycle.
+A step of a 16-state QPSK context then takes 16 issue cycles, and its slot-pool range is
+slot_base .. slot_base + S - 1. Alone, such a context runs one step every 16 + 19 + 1 + 4
+cycles, 8 Msym/s at 320 MHz. ``make test`` measured 7.52 Msym/s for one 16-state
+QPSK context with a 16-tap filter in the large build (``top_ff_throughput_large_1ctx``,
+which counts the preamble and the pipeline fill).
+
+Filter pool
+~~~~~~~~~~~
+
+The filter slot memory is one ``fm_ram_1r1w`` of two banks, each of 256 slots in the
+large build and 128 in the small build. Banks alternate with the step exactly as the
+slot pool does. A slot holds the build's filter taps (16 or 8 complex, 16 bits per
+component) and z (24 bits). The pool is cut into blocks of 16 slots, since a mode-1
+context never has more than 16 survivors. ``FF.base`` names the context's block, and the
+slot of state s is 16·base + s. The build check refuses a block beyond the pool, and a
+block that another mode-1 context owns while it is enabled, frozen or still has work in
+flight, at commit and again at enable (reason 14), which gives 16 filter contexts in the
+large build and 8 in the small build.
+
+Sample history and look-ahead
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In filter modes the queue read of a symbol step moves to the pair after the popped one,
+and INIT reads the first pair of the burst without popping it. The pair travels on the
+issue bus (``ahead``) beside the bypass sample. ``fm_burst`` issues a symbol step in a
+filter mode only when the next pair is queued or the burst's TLAST is, and for the last
+symbol it reads the popped pair instead and the scheduler zeroes ``ahead``. ``fm_ffe``
+keeps the N_f + 2 newest samples of each context in a history memory, read and rewritten
+once per step, and in a second copy that the select side reads for x_j. The two oldest
+samples serve mode 2, which updates with x_(j-1).
+
+Shared filter
+~~~~~~~~~~~~~
+
+In mode 2 ``fm_ffe`` keeps one record per context: taps, the output z_j of the next step,
+and ε* of the last finished step. The record is read at every issue cycle of step j and
+z_j goes to every column. The update starts at the step's last issue cycle and rewrites
+the record with b^(j+1) and z_(j+1) eleven cycles later, long before the context's next
+step. ε* comes from a running best-state reduction over the select lanes that follows
+the ACS rule, and the end-of-step record of the ACS closes it. The best state of step
+j - 1 is known before step j issues, so the update needs no extra cycle.
+
+Error in the filter frame
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fm_phase`` keeps the C and S of each source's rotation with the source in its survivor
+buffer. At the select stage it multiplies the winning error by C + jS and sends ε for
+every select lane three cycles behind the select bus. Because ε comes last, ``fm_ffe``
+applies α to the regressor and to c_j first, which keeps its write one cycle behind
+StWrite. ε serves every destination in mode 1 and the best state in mode 2.
+
+Saturation events
+~~~~~~~~~~~~~~~~~
+
+Saturation counts reach the registers and burst control on one event port. ``fm_ffe``
+delays the estimator's events by three cycles, so that they meet the filter events of
+the same select cycle, which always belong to the same context, and adds the counts. A
+mode-2 step reports its update with its last select cycle.
+
+Start, saved state and readback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The initial-value record ``fm_init_t`` carries the filter start taps with the channel
+taps, so ``FF_INIT_TAPS`` and the saved filter taps take the same path from the registers
+to the INIT step. A FINAL step reads the terminal survivor's filter (mode 1) or the
+context's record (mode 2) onto the final bus, and the status record and saved state take
+them from there. Egress appends F filter beats to the status record of a context in a
+filter mode.
+
 Traceback and output
 --------------------
 
@@ -247,6 +399,18 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - sample-pair queues
      - ``fm_ingress``
      - 64 contexts × 32 pairs
+   * - front-filter slots
+     - ``fm_ffe``
+     - 2 banks × 256 slots × (16 complex taps + z)
+   * - front-filter history
+     - ``fm_ffe``
+     - 2 copies × 64 contexts × 18 samples
+   * - shared front filter
+     - ``fm_ffe``
+     - 64 contexts × (16 complex taps + z + ε*)
    * - pending configuration and tables
      - ``fm_regs``
-     - per context
+     - per context, SUBSET as one row of 1,024 bits
+   * - active tables
+     - ``fm_regs``
+     - per context, SUBSET as one row of 1,024 bits

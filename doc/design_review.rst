@@ -46,8 +46,9 @@ First review
      - RLS and front-filter memories smaller than the slot pool aliased between contexts.
      - high
      - Separate RLS and filter bases, each checked against its own pool and for overlap.
-     - ``fm_regs_tb`` (pool end and overlap refusals)
-     - passes for the slot pool, the other pools belong to refused features
+       The filter pool is cut into blocks of 16 slots, one per per-survivor filter context.
+     - ``fm_regs_tb`` (pool end and overlap refusals, filter blocks), ``top_ff_pool_refused``
+     - passes for the slot and filter pools, the RLS pool belongs to a refused feature
    * - R4
      - A context reset in mid-burst turned the rest of the burst into a phantom burst, or
        a flush deleted the next burst's preamble.
@@ -63,7 +64,9 @@ First review
      - high
      - Every per-context control field is a flop reset by ``rst_n``. RAMs hold data only.
      - ``fm_control_tb`` (reset in mid-traffic), ``top_reset_mid_traffic``,
-       ``top_interleaved_8ctx_reset``, every test runs from random initial state
+       ``top_interleaved_8ctx_reset``, ``top_reset_first_cycle_large``,
+       ``top_reset_first_cycle_small``, ``top_reset_output_waiting_large``,
+       ``top_reset_output_waiting_small``, every test runs from random initial state
      - passes
    * - R6
      - The digit-sum column map was not conflict-free (64-state QPSK, 4-state TCM).
@@ -84,10 +87,12 @@ First review
    * - R8
      - The front-filter update used the rotated-frame error and diverged past π/2.
      - high
-     - The filter gradient uses ε = e·e^(jθ). The front filter is not in this release
-       and its modes are refused by the build check.
-     - planned with the front filter
-     - not built
+     - The filter gradient uses ε = e·e^(jθ), formed by ``fm_phase`` from the winner's
+       own table entry and sent three cycles behind the select bus.
+     - ``fm_phase_tb`` (ε of every lane), ``fm_ffe_tb`` (updates from ε),
+       ``top_ff_survivor_large`` and ``top_ff_survivor_small`` (carrier offset 3π/4 and a
+       frequency offset)
+     - passes
    * - R9
      - A one-step-per-cycle ring read caps traceback below the ingress rate for one-cycle
        steps.
@@ -99,11 +104,12 @@ First review
    * - R10
      - The code table could not hold every legal C·U.
      - medium
-     - C·U is capped at 256 (large) and 64 (small) by the build check. This release
-       carries 32 entries per step and refuses larger coded tables with reason 15.
+     - C·U is capped at 256 (large) and 64 (small) by the build check (reason 13). The
+       whole table is read once per step, and each issue cycle carries the code row of
+       each column's source.
      - ``fm_regs_tb`` (table-size refusal), ``top_config_refused_large``,
-       ``top_config_refused_small``
-     - unit test passes, see the known issues for two top-level vectors
+       ``top_config_refused_small``, ``top_tcm_tables_large``, ``top_small_tcm_tables``
+     - passes
    * - R11
      - SOVA could not follow the competitor for U > 2, and the parallel metric difference
        was never stored.
@@ -144,10 +150,10 @@ Second review
    * - S3
      - A front filter and channel taps adapting together decay toward zero.
      - high
-     - While the filter adapts, f_0 is held at 1.0 and excluded from the updates. The
-       front filter is not in this release.
-     - planned with the front filter
-     - not built
+     - While the filter adapts, f_0 keeps the value INIT wrote and is left out of the
+       LMS and RLS updates.
+     - ``fm_est_tb`` (LMS with the rule), ``top_ff_gain_hold``, ``top_ff_with_rls``
+     - passes for LMS, the RLS case waits for the RLS estimator
    * - S4
      - Two disabled contexts committed on the same rows and then enabled overwrite each
        other, and a disabled context's waiting traceback read another context's rows.
@@ -165,6 +171,17 @@ Second review
      - ``fm_control_tb`` (one full queue), ``top_interleaved_8ctx``,
        ``top_interleaved_8ctx_ignore_room``
      - passes
+
+Code table review
+-----------------
+
+The full-size code tables (the Code tables section of the architecture document, the
+SUBSET register and the Features table) were reviewed by a reader who had no part in
+them. The cases worked were the row rule for every U from 1 to 16 and every C·U up to
+256, the example of source 37, the table and bus sizes, every step geometry (G at least
+U, a butterfly over U/G cycles, one survivor over R cycles), back-to-back one-cycle steps
+of different contexts, a take that meets a row read of another context, and the small
+build's SUBSET window. No fault was shown.
 
 Found during integration
 ------------------------
@@ -206,8 +223,9 @@ one changed the design.
      - medium
      - Egress reports per-context room for status records, and burst control issues FINAL
        only while there is room.
-     - ``a_record_not_overwritten`` in ``fm_egress``
-     - assertion only, no directed test yet
+     - ``a_record_not_overwritten`` in ``fm_egress``, ``top_status_room_large``,
+       ``top_status_room_small``
+     - passes
    * - I4
      - In the small build a tail of 16 symbols needs 17 queued symbol pairs, but the queue
        holds 16, so such a burst waited forever.
@@ -222,4 +240,22 @@ one changed the design.
      - medium
      - Short picks, which issue nothing, leave the round-robin pointer alone.
      - ``make formal`` (``sched_fairness_small``), ``a_round_robin_bound`` in ``fm_sched``
+     - passes
+   * - I6
+     - With the filter history written after a step's last issue cycle, the first select
+       cycles of a 16-cycle step read the history before the write and the later ones
+       after it, so one step updated with two different regressors.
+     - high
+     - The history is written from the step's first issue cycle and held for the rest of
+       the step on the issue side.
+     - ``fm_ffe_tb``, ``a_no_collision`` of the history memory
+     - passes
+   * - I7
+     - A traceback that finished in the same cycle as a symbol step of its context returned
+       no ring rows, so the ring of that context filled and it hung. A bypass context next
+       to a per-survivor filter context met the coincidence.
+     - high
+     - The symbol step counts its row on top of the rows already returned in that cycle.
+     - ``top_ff_bypass``, ``top_small_ring_release``, ``top_small_tcm_tables``,
+       ``top_tcm_tables_large``
      - passes

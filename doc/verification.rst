@@ -28,7 +28,8 @@ build's narrower context fields are zero-extended into it.
      - reads and checks the case file before the run starts
    * - ``fm_axil_driver``
      - AXI4-Lite master. Each write puts the address first, the data first, or both in the
-       same cycle, at random. Valid delays and the ready of the response are random.
+       same cycle, at random. Valid delays and the ready of the response are random. In
+       back-to-back mode it issues a run of accesses without waiting for responses.
    * - ``fm_stream_source``
      - keeps one queue of samples per context and offers the head of a random context
        whose ``s_axis_room`` bit is set, with random gaps
@@ -83,12 +84,34 @@ RESET, which are decimal.
    * - ``RESET cycles``
      - hold ``rst_n`` low that long. Samples and expected beats still pending are
        discarded.
+   * - ``QUICK``
+     - the next sample and the next register access start in the first cycle after the
+       command before ``QUICK`` has ended
+   * - ``HOLD``, ``RELEASE``
+     - hold ``m_axis_tready`` low from here, and return to the random backpressure
+   * - ``WAIT_OUTPUT``
+     - after HOLD, wait until an output beat has waited for ``m_axis_tready``
 
 Register accesses run in file order and wait for their response. S and O lines only
 queue their beat, so samples can still be in flight when a later register access runs.
 A case that needs a sample accepted before a register access puts a SYNC between them.
 The beats of one context keep their order, and the order between contexts is free.
 Beats that leave before a RESET are compared with the expected beats given before it.
+A SYNC between HOLD and RELEASE waits in vain and fails on the progress check, so a case
+lets time pass with IDLE while the output is held.
+
+A sample that must start in the first cycle after a reset or a register access is put
+on the bus by the command loop itself, in the same time step as the edge at which the
+reset or the response ended. After a reset the beat goes out before ``s_axis_room``
+rises. After QUICK it needs room for its context and a free input bus, and the test
+fails when either is missing, because the case could then not do what it says.
+
+With ``+axil_back_to_back`` the driver keeps awvalid, wvalid and arvalid high from one
+access of a run to the next and holds both response readies high, so every AXI4-Lite
+channel can carry transfers in consecutive cycles. A run is a sequence of accesses in
+the same direction. Reads and writes are not ordered against each other on AXI4-Lite,
+so a read waits for the responses of the writes before it, and the other way round.
+Any other command waits until every response of the run has arrived.
 
 Checks
 ------
@@ -133,9 +156,9 @@ synchronizer sees no reset edge when the synchronizer output starts at 0, and it
 its random value until that edge. Every later reset is checked from its first edge.
 
 When the testbench releases reset, the next register access is offered in the same
-cycle. A sample that directly follows a RESET line is offered in that cycle too, before
-``s_axis_room`` rises. Beats handshaked while ``rst_n`` is low are not transfers and are
-ignored.
+cycle. A sample that directly follows a RESET line, or the ``build`` line for power-up,
+is offered in that cycle too, before ``s_axis_room`` rises. Beats handshaked while
+``rst_n`` is low are not transfers and are ignored.
 
 Throughput
 ----------
@@ -163,6 +186,10 @@ cycle count. The test fails below the target.
    * - ``throughput_small_16state``
      - small build, 16 states, M = 4
      - 18
+   * - ``ff_throughput_large_1ctx``
+     - large build, one 16-state QPSK context with a per-survivor 16-tap filter
+     - 7, the architecture's estimate of one step per 40 cycles less a margin, since the
+       requirements give no filter figure
 
 Running a case
 --------------
@@ -217,6 +244,9 @@ For the small build, use ``rtl/fm_small.f`` and add ``+define+FM_TB_SMALL``.
    * - ``+drain_cycles=<n>``
      - 1,000
      - cycles after the last expected beat in which no further beat may arrive
+   * - ``+axil_back_to_back``
+     - off
+     - issue runs of register accesses without waiting for each response
 
 With ``+reset_after`` the testbench waits for the next command boundary or waiting cycle,
 resets the engine with beats pending on both streams, discards what is pending and runs
@@ -266,6 +296,20 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
      - both
      - 4-state TCM 8-PSK with K = 0, per-survivor phase, tail termination by labels
+   * - ``top_tcm_tables_large``
+     - large
+     - code tables of 256 entries, interleaved: 64-state TCM 8-PSK with K = 0, 256-state
+       TCM 8-PSK over three ISI taps (C = 64) and 64-state TCM 16-QAM with four parallel
+       symbols, where a butterfly spans two issue cycles
+   * - ``top_small_tcm_tables``
+     - small
+     - code tables of 64 entries: 16-state TCM 8-PSK with k = 2, one with Z = 3 and one
+       with two parallel symbols, where a source spans two issue cycles. Also the unused
+       end of the SUBSET window
+   * - ``top_small_ring_release``
+     - small
+     - two uncoded contexts of different step lengths, where a traceback job releases ring
+       rows in the cycle that picks the same context's next symbol (``+seed=153`` hits it)
    * - ``top_phase_wrap``
      - large
      - phase wrapping through ±π in both directions
@@ -291,6 +335,32 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_reset_mid_traffic``
      - large
      - block reset with traffic queued, then a register access in the first cycle after it
+   * - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
+     - both
+     - a sample and a write in the first cycle after power-up, a sample and a write after
+       a block reset, and a sample without TLAST and a read after a second one. Each
+       sample is for a disabled context, so it is held until the block leaves reset,
+       then accepted, dropped and counted. The context of the last one is enabled in
+       mid-burst, so its next burst is dropped up to TLAST and the one after decodes.
+   * - ``top_reset_context_first_cycle``
+     - large
+     - CTRL.reset of an idle context and of a context in mid-burst, each followed in the
+       first cycle after the write response by a sample of that context and a read. The
+       idle context loses nothing, and the other drops up to TLAST and decodes its next
+       burst from the saved state.
+   * - ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+     - both
+     - block reset while a beat waits with ``m_axis_tready`` held low and samples of three
+       contexts are queued, then a read in the first cycle, reset values, and new bursts
+       that must decode with no stale beat
+   * - ``top_status_room_large``, ``top_status_room_small``
+     - both
+     - status-record room (finding I3): ten bursts in each of four contexts, six of them
+       short (status beats only) or of one data symbol, with the output held for 20,000
+       cycles, then every data and status beat compared
+   * - ``top_dropped_flag``
+     - small
+     - ERR bit 6 after beats for a disabled context
    * - ``top_frozen_write``
      - small
      - SLVERR on writes to a frozen configuration until INIT takes it
@@ -356,12 +426,104 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_ff_gain_hold``
      - large
      - a 400-symbol burst of the gain-hold run below
+   * - ``top_ff_throughput_large_1ctx``
+     - large
+     - rate of one per-survivor filter context
+   * - ``top_sova_worked_example``
+     - large
+     - the soft-output example of the interface specification, LLRs +17 and +25 on the
+       symbol received as (2, 3)
+   * - ``top_sova_qpsk_uncoded``
+     - large
+     - 16-state QPSK DFSE with LMS and phase, window 24, two bursts at 9 dB
+   * - ``top_sova_qam16_256state``
+     - large
+     - 256-state 16-QAM, four soft bits per symbol, window 12
+   * - ``top_sova_tcm8psk_phase``
+     - large
+     - 4-state TCM 8-PSK with per-survivor phase, window 20, where the key is the label
+   * - ``top_sova_dfse_k_below_l``
+     - large
+     - 16-state QPSK with K = 2 and L = 4, window 16
+   * - ``top_sova_window_1``
+     - large
+     - window 1 on uncoded QPSK, whose digit bits stay at 31, next to TCM 8-PSK, whose bits
+       get soft values from the step itself
+   * - ``top_sova_window_64``
+     - large
+     - window 64, so the traceback starts 63 symbols after each block
+   * - ``top_sova_short_burst``
+     - large
+     - window 32 on bursts of 20 and 9 symbols
+   * - ``top_sova_w64_n40``, ``top_sova_w33_n50``
+     - large
+     - bursts without preamble or tail in which every block starts its traceback at
+       N - 1, so the first block takes its windows from the end of the burst
+   * - ``top_sova_throughput_large_8ctx``
+     - large
+     - the 36 Msym/s workload with window 32
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
-The RLS and front-filter cases are generated by a model that contains those features,
-while the release build check still refuses them with reason 15. They fail until the RTL
-has the feature and are listed in ``dv/known_issues.list`` until then.
+The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
+in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that
+cycle is the one after the write response.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset
+     - alone
+     - in mid-traffic
+     - first cycle after it
+   * - ``rst_n``
+     - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
+       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+     - sample, write and read in ``top_reset_first_cycle_large`` and
+       ``top_reset_first_cycle_small``, a write in ``top_reset_mid_traffic`` and
+       ``top_interleaved_8ctx_reset``, and a read in ``top_reset_output_waiting_large``
+       and ``top_reset_output_waiting_small``
+   * - CTRL.reset
+     - ``top_reset_context_first_cycle`` (idle context)
+     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``
+     - sample and read in ``top_reset_context_first_cycle``
+
+Three cases also run with ``+axil_back_to_back``: ``top_registers_large_back_to_back``,
+``top_config_refused_small_back_to_back`` (SLVERR responses in a run) and
+``top_reconfigure_while_running_back_to_back`` (configuration runs while other contexts
+stream, with 30 % output stalls). They check every response of a run in order with up to
+two accesses outstanding. In these runs the register slave never takes a transfer in the
+cycle after another on the same channel. It lowers awready, wready and arready for at least
+one cycle after each transfer, holds at most two accesses of each direction, and spaces
+its responses by two cycles or more, so the AXI4-Lite ``c_back_to_back`` points stay at
+zero whatever the master does.
+
+The front filter is contained in this release. The RLS and SOVA cases are generated by a
+model that contains those features, while the release build check still refuses them with
+reason 15. They fail until the RTL has the feature and are listed in
+``dv/known_issues.list`` until then.
+
+The unit test ``fm_ffe_tb`` (both builds) drives the front filter's issue and select
+buses directly and checks the rotator input, every filter slot write, the final taps and
+the merged saturation events against a model of the specification written in the
+testbench. It covers the T/2 window with random lengths, copy-on-select of the filter
+taps, the look-ahead output, mode 2 with its best-survivor error, saturation of taps and
+outputs, and a reset in mid-traffic. ``fm_phase_tb`` checks the filter-frame error of
+every select lane.
+
+The SOVA model is checked in ``model_selftest`` in four ways. The worked example must give
++17 and +25. On eight small trellises with random survivor states, the competitors are
+compared with a plain sort of every candidate, and the block update with whole competitor
+paths that are not cut where they merge, for windows 1, 2, 5 and 64. The same trellises
+are run with metrics on a coarse grid so that many differences tie. On 16-state QPSK with
+ISI at 7 dB, bits with |LLR| of 8 or less must be wrong more than five times as often as
+bits with |LLR| of 24 or more (39 % against 1.5 % on its seed).
+
+Note that no check tells the tie order (lower y, then lower p) from the reverse. When the
+branch metric does not depend on the source, the candidates that qualify for a bit form
+a product of digits and parallel indices, so both orders pick the same one, and with ISI
+an exact tie of that kind has not come up on the seeds we ran.
 
 Review findings
 ---------------
@@ -380,7 +542,10 @@ Review findings
    * - R4 disable, reset and enable in mid-burst
      - ``top_disable_mid_burst``, ``top_reset_context_mid_burst``, ``top_enable_mid_burst``
    * - R5 reset in mid-traffic, access right after reset, random initial state
-     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``, and every test
+     - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
+       ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``,
+       ``top_reset_context_first_cycle``, ``top_reset_output_waiting_large``,
+       ``top_reset_output_waiting_small``, and every test
    * - R6 conflict-free columns at the target configuration
      - ``top_throughput_large_8ctx``
    * - R7 butterflies over several issue cycles
@@ -388,13 +553,16 @@ Review findings
    * - R9 traceback rate for one-cycle steps
      - no top-level test yet
    * - R10 code table size
-     - ``top_config_refused_small``
+     - ``top_config_refused_large``, ``top_config_refused_small`` (refusal),
+       ``top_tcm_tables_large``, ``top_small_tcm_tables`` (full-size tables)
    * - S1 coded tail termination
      - ``top_tcm8psk_phase``, ``top_small_tcm8psk_k0``
    * - S4 pool check at enable
      - ``top_config_refused_large``, ``top_config_refused_small``
    * - S5 one full queue must not block the others
      - the room check in every test, ``top_interleaved_8ctx_ignore_room``
+   * - I3 status records wait for room under output backpressure
+     - ``top_status_room_large``, ``top_status_room_small``
    * - R8 filter error in the filter frame
      - ``top_ff_survivor_large``, ``top_ff_survivor_small``, and the model check that the
        large case decodes
@@ -402,10 +570,10 @@ Review findings
      - ``top_ff_gain_hold``, and the model run of 10,000 symbols at 10 dB on a one-tap
        channel with both steps at 0.01 in ``model_selftest``, which requires f_0 to stay at
        1.0 and the gain of filter and channel together to stay within 0.15 of it
-   * - R11 and S2 SOVA (planned with SOVA)
-     - uncoded QPSK with K = 1 and the received value 0.10+0.15j, where bit 1 must get the
-       reliability of label 11 (0.6 of the metric unit) rather than a saturated LLR, and a
-       4-state TCM 8-PSK case with P above 2 for the parallel bits
+   * - R11 and S2 SOVA per-bit competitors
+     - ``top_sova_worked_example``, ``top_sova_tcm8psk_phase``, ``top_sova_window_1``
+   * - SOVA windows of blocks that start at N - 1
+     - ``top_sova_w64_n40``, ``top_sova_w33_n50``
 
 Cover points
 ------------
@@ -431,9 +599,9 @@ build with ``--coverage-user`` counts them in ``coverage.dat``.
    * - ``c_write_slverr``, ``c_read_slverr``
      - AXI4-Lite
      - SLVERR responses
-   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
+   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
      - ``fm_tb``
-     - a register access or a sample offered in the first cycle after reset
+     - a write, a read or a sample offered in the first cycle after reset
    * - ``c_sample_held``
      - ``fm_tb``
      - ``s_axis_tready`` low for an offered sample outside reset
@@ -850,8 +1018,9 @@ fails on an exclusion that no longer matches a point.
    * - arms that only ``return``, in functions
      - 1068
      - Verilator 5.052 never counts such a point, even when the arm runs. This holds the
-       case arms of ``fm_trig_table`` (1,024 points), the record masks of ``fm_regs_pending`` and the
-       early returns of the saturation and compare functions.
+       case arms of ``fm_trig_table`` (1,024 points when measured, 256 since the table holds a
+       quarter wave), the record masks of ``fm_regs_pending`` and the early returns of the
+       saturation and compare functions.
    * - the read-write collision arm of ``fm_ram_1r1w``
      - 2
      - simulation model of the macro. The design never reads an address in the cycle it
@@ -863,12 +1032,19 @@ fails on an exclusion that no longer matches a point.
 
 Note that the ``return`` exclusion hides real holes as well as tool noise. A missed arm of
 the trig table or of a saturation function will not show up here, and a test that needs
-one must check it directly.
+one must check it directly. The trig table has such a test (``fm_trig_table_tb``), which
+compares the cosine and sine of all 1,024 indices with values computed in real arithmetic.
 
 Results
 ~~~~~~~
 
-Measured with ``make coverage``, all 46 Verilator tests passing.
+Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
+machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish
+within the build timeout of ``scripts/run_test.sh``. Every other Verilator test then in
+``dv/tests.list`` passed, apart from ``top_dropped_flag``, a listed known issue whose data
+is not merged. The RLS and front-filter cases were added after that run, and as listed
+known issues they would add no data. The figures below come from those 55 tests, merged and reported with the
+script's own functions, so they leave out what the two register unit tests add.
 
 .. list-table::
    :header-rows: 1
@@ -882,30 +1058,26 @@ Measured with ``make coverage``, all 46 Verilator tests passing.
    * - ``fm_ingress.sv``
      - 29/29
      - 57/58 (98.3 %)
+   * - ``fm_regs.sv``
+     - 53/53
+     - 59/60 (98.3 %)
    * - ``fm_regs_check.sv``
      - 23/23
      - 24/26 (92.3 %)
-   * - the other 22 files with points
-     - 393/393
-     - 488/488
+   * - ``fm_regs_stats.sv``
+     - 14/14
+     - 14/16 (87.5 %)
+   * - the other 20 files with points
+     - 326/326
+     - 412/412
    * - total
      - 475/475 (100 %)
-     - 673/678 (99.3 %)
+     - 670/678 (98.8 %)
 
-No file is below 90 %. Without the exclusions the totals are 31.2 % of line points
-(nearly all of the gap is the trig table) and 97.3 % of branch points. ``fm_control``,
+``fm_regs_stats`` is the only file below 90 %, and ``fm_regs_tb`` covered its missed
+points in the earlier full run, whose total was 673/678 branch points. ``fm_control``,
 ``fm_mlse_large``, ``fm_mlse_small`` and ``fm_pkg`` have no procedural code, and
 ``fm_ram_1p`` is in the file lists but has no instance.
-
-The five missed branch points are:
-
-- ``fm_burst`` line 417, a tail step for a burst that saw no data
-- ``fm_burst`` line 448, an unterminated burst whose last block is partly full at its
-  final step
-- ``fm_ingress`` line 301, a queue that takes the head burst's TLAST in the cycle the
-  previous burst is consumed
-- ``fm_regs_check`` line 139, a configuration with fewer trellis rows than one group
-- ``fm_regs_check`` line 208, a record read that waits for its grant
 
 Cover points
 ~~~~~~~~~~~~
@@ -916,29 +1088,31 @@ Cover points
    * - cover point
      - hits
    * - ``c_held``: input, output, AXI4-Lite address (both), write data, read data, write response
-     - 10070, 23927, 57, 75, 605, 4969
+     - 10088, 65742, 2904, 2850, 911, 5853
    * - ``c_back_to_back``: input, output
-     - 29605, 19139
+     - 35319, 22638
    * - ``c_back_to_back``: every AXI4-Lite channel
      - 0
    * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
-     - 2661, 2661, 1273
+     - 3107, 3107, 2085
    * - ``c_write_slverr``, ``c_read_slverr``
-     - 8, 4
-   * - ``c_write_first_cycle``, ``c_sample_first_cycle``
-     - 17, 0
+     - 10, 6
+   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
+     - 26, 7, 6
    * - ``c_sample_held``, ``c_status_end``, ``c_irq``
-     - 10070, 140, 177
+     - 10070, 240, 441
    * - ``c_reset_with_output_waiting``
-     - 0
+     - 2
    * - ``c_back_to_back`` of ``fm_sched``, top level and ``fm_control_tb``
-     - 15050, 3790
+     - 17315, 3790
 
 Verilator merges the two AXI4-Lite address channels into one point
-(``u_*_address``). Six cover points are never hit, so ``make coverage`` fails. The
-AXI4-Lite driver waits for each response before it starts the next access, so no channel
-can carry two transfers in consecutive cycles. No case offers a sample in the first cycle
-after a reset, and no reset falls on a cycle with an output beat waiting.
+(``u_*_address``). The four AXI4-Lite ``c_back_to_back`` points are never hit, so
+``make coverage`` fails. The back-to-back register tests offer every access of a run
+without a gap, so the missing hits belong to the register slave, which never takes two
+transfers on one channel in consecutive cycles (see Tests). Either the slave gains a
+register stage that accepts a transfer every cycle, or the test plan drops these points
+for AXI4-Lite, and that choice is open.
 
 Statistical figures
 -------------------

@@ -82,10 +82,17 @@ package fm_pkg;
   localparam int unsigned GainW = 16;
   localparam int unsigned LlrW = 6;
   localparam int unsigned BlockLen = 32;  // traceback block B
-  localparam int unsigned TableAll = 32;  // code table entries carried per step
+  localparam int unsigned TableAll = 256;  // code table entries of the large build
+  localparam int unsigned CodeRowLen = 16;  // table entries per code row
+  localparam int unsigned CodeRowsAll = TableAll / CodeRowLen;
   localparam int unsigned TailW = 28;  // seven labels, newest in the low nibble
   localparam int unsigned RingRowW = 7;
   localparam int unsigned StatusBeats = 3;  // beats ahead of the taps
+  localparam int unsigned FfTapsAll = 16;
+  localparam int unsigned FfTapFrac = 14;  // front-filter tap, 1.0 is 16384
+  localparam int unsigned FfHistAll = FfTapsAll + 2;  // samples kept per context
+  localparam int unsigned FfBlock = 16;  // filter slots per pool block
+  localparam int unsigned FfBlockW = 4;
 
   localparam logic [BmW-1:0] BmMax = '1;
   localparam logic [DeltaW-1:0] DeltaMax = '1;
@@ -116,6 +123,17 @@ package fm_pkg;
   } fm_point_t;
 
   typedef fm_tap_t [TapsAll-1:0] fm_taps_t;
+  typedef fm_tap_t [FfTapsAll-1:0] fm_ff_taps_t;
+
+  // One symbol's samples, s(2j + 1) and s(2j)
+  typedef struct packed {
+    fm_sample_t odd;
+    fm_sample_t even;
+  } fm_pair_t;
+
+  // Code table, entry c*U + x, and one row of 16 entries of it
+  typedef logic [TableAll-1:0][LabelW-1:0] fm_table_t;
+  typedef logic [CodeRowLen-1:0][LabelW-1:0] fm_code_row_t;
 
   // Step types
   typedef enum logic [2:0] {
@@ -157,6 +175,7 @@ package fm_pkg;
     fm_ff_e            ff_mode;
     logic [4:0]        ff_len;
     logic [GainW-1:0]  ff_mu;
+    logic              ff_init;     // start from FF_INIT_TAPS, else a unit tap 1
     logic              blind;
     logic              from_saved;
     logic [StateW-1:0] init_state;
@@ -169,6 +188,12 @@ package fm_pkg;
     logic [5:0]        ff_base;
     logic [BmW-1:0]    lock_thr;
   } fm_ctx_cfg_t;
+
+  // Filter pool block of a context, for the build check
+  typedef struct packed {
+    logic       own;    // per-survivor filter, so the block is taken
+    logic [5:0] block;
+  } fm_ff_owner_t;
 
   // Step geometry, derived from the record and the build
   typedef struct packed {
@@ -187,6 +212,8 @@ package fm_pkg;
     fm_taps_t                taps;
     logic [PhaseW-1:0]       phase;
     logic signed [FreqW-1:0] freq;
+    fm_ff_taps_t             ff_taps;   // filter start taps, already chosen
+    logic                    ff_saved;  // saved state holds filter taps
   } fm_init_t;
 
   // One source survivor of an issue cycle, placed in its column
@@ -198,24 +225,25 @@ package fm_pkg;
 
   // Issue bus, one issue cycle
   typedef struct packed {
-    logic                            valid;
-    logic [CtxW-1:0]                 ctx;
-    fm_step_e                        step;
-    logic                            step_first;
-    logic                            step_last;
-    logic                            grp_first;
-    logic                            grp_last;
-    logic [CycleW-1:0]               cycle;
-    logic                            bank;        // bank read by this step
-    logic [RingRowW-1:0]             ring_row;    // decision ring row of the step
-    fm_ctx_cfg_t                     cfg;
-    fm_geom_t                        geom;
+    logic                       valid;
+    logic [CtxW-1:0]            ctx;
+    fm_step_e                   step;
+    logic                       step_first;
+    logic                       step_last;
+    logic                       grp_first;
+    logic                       grp_last;
+    logic [CycleW-1:0]          cycle;
+    logic                       bank;        // bank read by this step
+    logic [RingRowW-1:0]        ring_row;    // decision ring row of the step
+    fm_ctx_cfg_t                cfg;
+    fm_geom_t                   geom;
     fm_sample_t sample;
-    logic [LabelW-1:0]               known;       // TRAIN symbol or TAIL label
-    logic [LabelW-1:0]               x_base;      // first branch label of the cycle
-    logic [TableAll-1:0][LabelW-1:0] code_table;  // SUBSET entries c*U + x
-    fm_init_t                        init;
-    fm_src_t [GMaxAll-1:0]           src;         // indexed by column
+    fm_pair_t                   ahead;       // filter modes: pair of the next symbol
+    logic [LabelW-1:0]          known;       // TRAIN symbol or TAIL label
+    logic [LabelW-1:0]          x_base;      // first branch label of the cycle
+    fm_code_row_t [GMaxAll-1:0] code_row;    // code row of each column's source
+    fm_init_t                   init;
+    fm_src_t [GMaxAll-1:0]      src;         // indexed by column
   } fm_issue_t;
 
   // Source tails from the survivor memory, per column
@@ -287,6 +315,7 @@ package fm_pkg;
     logic [PhaseW-1:0]       phase;
     logic signed [FreqW-1:0] freq;
     logic [MetW-1:0]         metric;
+    fm_ff_taps_t             ff_taps;
   } fm_final_t;
 
   // Traceback job from burst control
@@ -323,6 +352,8 @@ package fm_pkg;
     logic [PhaseW-1:0]       phase;
     logic signed [FreqW-1:0] freq;
     fm_taps_t                taps;
+    logic                    ff_on;        // filter taps follow the channel taps
+    fm_ff_taps_t             ff_taps;
   } fm_status_t;
 
   // Pipeline stages, counted from the issue cycle
@@ -333,6 +364,9 @@ package fm_pkg;
   localparam int unsigned StSel = 14;
   localparam int unsigned StWrite = 19;
   localparam int unsigned StFinal = StFwd;
+  localparam int unsigned StRotIn = 3;  // rotator input, sample or filter output
+  localparam int unsigned StEps = StSel + 3;  // filter-frame error from fm_phase
+  localparam int unsigned StWriteFf = StWrite + 1;
 
   // Register map, byte addresses
   localparam logic [19:0] RegId = 20'h0_0000;
@@ -359,9 +393,27 @@ package fm_pkg;
   localparam logic [9:0] CtxInitFreq = 10'h034;
   localparam logic [9:0] CtxInitTaps = 10'h040;  // 8 words
   localparam logic [9:0] CtxKnown = 10'h080;  // 64 preamble then 16 tail, 8 per word
+  localparam logic [9:0] CtxFfInitTaps = 10'h0C0;  // 16 words
   localparam logic [9:0] CtxSubset = 10'h100;  // 256 entries, 8 per word
   localparam logic [9:0] CtxStats = 10'h200;
   localparam logic [9:0] CtxSaved = 10'h280;
+  localparam logic [9:0] CtxSavedFf = 10'h2A8;
+  localparam logic [9:0] CtxSavedFfTaps = 10'h2C0;  // 16 words
+
+  // Code table entries of a build
+  function automatic int unsigned fm_table_entries(input fm_cfg_t cfg);
+    int unsigned entries;
+    entries = 4 * int'(cfg.states);
+    return (entries < TableAll) ? entries : TableAll;
+  endfunction
+
+  // Code row holding every entry of a source, since U divides the row length
+  function automatic logic [3:0] fm_code_row_index(input logic [StateW-1:0] state,
+                                                   input logic [3:0] nu, input logic [2:0] k);
+    logic [StateW+3:0] first;
+    first = {4'd0, state & ((StateW'(1) << nu) - StateW'(1))} << k;
+    return 4'(first >> 4);
+  endfunction
 
   // Constellation point of a symbol label, Ungerboeck set-partition labels
   function automatic fm_point_t fm_point(input logic [2:0] m_log, input logic [LabelW-1:0] label);
@@ -435,8 +487,11 @@ package fm_pkg;
     int unsigned g_log;
     int unsigned r_log;
     int unsigned m_log;
+    int unsigned g_cap;
     n = int'(cfg.n);
     k = int'(cfg.k);
+    // A per-survivor filter has one datapath, so its contexts take one survivor per cycle
+    g_cap = (cfg.ff_mode == FfSurvivor) ? 0 : gmax_log;
     p_log = int'(cfg.m_log) - int'(cfg.z);
     up_log = k + p_log;
     if (up_log > lanes_log) begin
@@ -445,7 +500,7 @@ package fm_pkg;
     end else begin
       r_log = 0;
       g_log = lanes_log - up_log;
-      if (g_log > gmax_log) g_log = gmax_log;
+      if (g_log > g_cap) g_log = g_cap;
       if (g_log > n) g_log = n;
       // Butterflies only pair when the middle digits leave room
       if (g_log > k && g_log < n && n < 2 * k + (g_log - k)) g_log = k;

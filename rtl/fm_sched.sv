@@ -49,6 +49,8 @@ module fm_sched
     input  fm_init_t                            init_rd_data,
 
     input fm_sample_t pop_sample,
+    input fm_pair_t pop_pair,
+    input logic ahead_zero,
 
     output logic                  short_init_valid,
     output logic     [CtxIdW-1:0] short_init_ctx,
@@ -69,18 +71,20 @@ module fm_sched
   localparam logic [LenW-1:0] PipeLead = LenW'(3);  // arbitration to first sequencer cycle
   localparam logic [LenW-1:0] IssueLead = LenW'(4);  // arbitration to issue, less one
   localparam logic [LenW-1:0] WriteGap = LenW'(StWrite);
+  localparam int unsigned TableRows = fm_table_entries(CFG) / CodeRowLen;
+  localparam int unsigned TableRowW = $clog2(TableRows);
 
   typedef struct packed {
-    logic [CtxIdW-1:0]               ctx;
-    fm_step_e                        step;
-    logic                            bank;
-    logic [RingRowW-1:0]             ring_row;
-    fm_ctx_cfg_t                     cfg;
-    fm_geom_t                        geom;
+    logic [CtxIdW-1:0]   ctx;
+    fm_step_e            step;
+    logic                bank;
+    logic [RingRowW-1:0] ring_row;
+    fm_ctx_cfg_t         cfg;
+    fm_geom_t            geom;
     fm_sample_t sample;
-    logic [LabelW-1:0]               known;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    fm_init_t                        init;
+    fm_pair_t            ahead;
+    logic [LabelW-1:0]   known;
+    fm_init_t            init;
   } step_t;
 
   // Geometry of each context, refreshed after every take
@@ -218,7 +222,9 @@ module fm_sched
       end
       if (arb_valid && !arb_short) begin
         window_q <= window_base + arb_len - 1'b1;
+        // A per-survivor filter writes one cycle after the other units
         timer_q[arb_ctx] <= window_base + arb_len - 1'b1 + WriteGap +
+            LenW'(active_cfg[arb_ctx].ff_mode == FfSurvivor) +
             (arb_final ? LenW'(1) : LenW'(1) << out_log_q[arb_ctx]) - IssueLead;
       end else begin
         if (window_q != '0) begin
@@ -258,6 +264,7 @@ module fm_sched
   logic d_known_en_q;
   logic [StateW-1:0] d_final_state_q;
   fm_ctx_cfg_t d_cfg_q;
+  logic d_ahead_zero_q;
   step_t d_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,6 +286,7 @@ module fm_sched
       d_known_en_q <= act_known_en;
       d_final_state_q <= act_final_state;
       d_cfg_q <= active_cfg[pick_ctx];
+      d_ahead_zero_q <= ahead_zero;
     end
   end
 
@@ -292,8 +300,9 @@ module fm_sched
     d_step.cfg = d_cfg_q;
     d_step.geom = fm_geometry(d_cfg_q, LanesLog, GMaxLog);
     d_step.sample = symbol_step ? pop_sample : '0;
+    d_step.ahead = ((symbol_step || d_step_q == StepInit) && d_cfg_q.ff_mode != FfBypass &&
+                    !d_ahead_zero_q) ? pop_pair : '0;
     d_step.known = d_known_en_q ? known_rd_label : '0;
-    d_step.code_table = table_rd_data;
     d_step.init = d_step_q == StepInit ? init_rd_data : '0;
   end
 
@@ -306,6 +315,7 @@ module fm_sched
   logic [LenW-1:0] seq_cycle_q;
   logic [LenW-1:0] seq_last_q;
   step_t seq_step_q;
+  fm_code_row_t [TableRows-1:0] seq_table_q;
   logic [StateW-1:0] seq_final_state_q;
   logic seq_at_last;
 
@@ -330,6 +340,7 @@ module fm_sched
   always_ff @(posedge clk) begin
     if (d_valid_q) begin
       seq_step_q <= d_step;
+      seq_table_q <= table_rd_data[TableRows*CodeRowLen-1:0];
       seq_final_state_q <= d_final_state_q;
     end
   end
@@ -347,11 +358,13 @@ module fm_sched
   logic [GMaxAll-1:0][StateW-1:0] s1_state_q;
   logic [GMaxAll-1:0][ColW-1:0] s1_col_q;
   logic [GMaxAll-1:0][RowW-1:0] s1_row_q;
+  fm_code_row_t [GMaxAll-1:0] s1_code_row_q;
 
   logic [GMaxAll-1:0] pos_valid;
   logic [GMaxAll-1:0][StateW-1:0] pos_state;
   logic [GMaxAll-1:0][ColW-1:0] pos_col;
   logic [GMaxAll-1:0][RowW-1:0] pos_row;
+  fm_code_row_t [GMaxAll-1:0] pos_code_row;
   logic [LenW-1:0] grp_mask;
   logic [LenW-1:0] rep_mask;
 
@@ -366,6 +379,7 @@ module fm_sched
     pos_state = '0;
     pos_col = '0;
     pos_row = '0;
+    pos_code_row = '0;
     for (int pos = 0; pos < GMax; pos++) begin
       if (seq_step_q.step == StepFinal) begin
         pos_valid[pos] = pos == 0;
@@ -376,6 +390,7 @@ module fm_sched
       end
       pos_col[pos] = fm_column(pos_state[pos], cfg.n, cfg.k, geom.g_log);
       pos_row[pos] = fm_row(pos_state[pos], cfg.slot_base, geom.g_log);
+      pos_code_row[pos] = seq_table_q[TableRowW'(fm_code_row_index(pos_state[pos], cfg.nu, cfg.k))];
     end
   end
 
@@ -400,6 +415,12 @@ module fm_sched
     s1_state_q <= pos_state;
     s1_col_q <= pos_col;
     s1_row_q <= pos_row;
+    s1_code_row_q <= pos_code_row;
+  end
+
+  if (TableRows * CodeRowLen < TableAll) begin : g_table_unused
+    logic unused_rows;
+    assign unused_rows = ^table_rd_data[TableAll-1:TableRows*CodeRowLen];
   end
 
   // Issue register, sources placed in their columns
@@ -423,9 +444,9 @@ module fm_sched
     issue_d.cfg = s1_step_q.cfg;
     issue_d.geom = s1_step_q.geom;
     issue_d.sample = s1_step_q.sample;
+    issue_d.ahead = s1_step_q.ahead;
     issue_d.known = s1_step_q.known;
     issue_d.x_base = s1_x_base_q;
-    issue_d.code_table = s1_step_q.code_table;
     issue_d.init = s1_step_q.init;
     for (int col = 0; col < GMax; col++) begin
       for (int pos = 0; pos < GMax; pos++) begin
@@ -434,6 +455,7 @@ module fm_sched
           issue_d.src[col].valid = 1'b1;
           issue_d.src[col].state = s1_state_q[pos];
           issue_d.src[col].row = s1_row_q[pos];
+          issue_d.code_row[col] = s1_code_row_q[pos];
         end
       end
     end

@@ -43,18 +43,18 @@ module fm_acs_formal
   localparam int unsigned Lanes = int'(CFG.lanes);
 
   typedef struct packed {
-    logic                            start;
-    logic [CtxIdW-1:0]               ctx;
-    logic [2:0]                      step;
-    logic [LabelW-1:0]               known;
-    logic [RingRowW-1:0]             ring_row;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    logic [StateW-1:0]               final_state;
+    logic                              start;
+    logic [CtxIdW-1:0]                 ctx;
+    logic [2:0]                        step;
+    logic [LabelW-1:0]                 known;
+    logic [RingRowW-1:0]               ring_row;
+    logic [CodeRowLen-1:0][LabelW-1:0] code_table;
+    logic [StateW-1:0]                 final_state;
     fm_sample_t sample;
-    fm_init_t                        init;
-    fm_sel_lane_t [GMaxAll-1:0]      lane;
-    fm_bm_t [Lanes-1:0]              bm;
-    logic [Lanes-1:0][1:0]           bm_extreme;
+    fm_init_t                          init;
+    fm_sel_lane_t [GMaxAll-1:0]        lane;
+    fm_bm_t [Lanes-1:0]                bm;
+    logic [Lanes-1:0][1:0]             bm_extreme;
   } choice_t;
 
   choice_t pick;
@@ -132,15 +132,15 @@ module fm_acs_formal
   // otherwise. The extreme choice only steers random runs towards 0 and 4095, a solver
   // reaches every value.
   typedef struct packed {
-    fm_step_e                        step;
-    logic [LabelW-1:0]               known;
-    logic [LabelW-1:0]               x_base;
-    logic [2:0]                      xc_log;
-    logic [2:0]                      k;
-    logic [2:0]                      z;
-    logic [3:0]                      nu;
-    logic [GMaxAll-1:0][StateW-1:0]  source;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
+    fm_step_e                          step;
+    logic [LabelW-1:0]                 known;
+    logic [LabelW-1:0]                 x_base;
+    logic [2:0]                        xc_log;
+    logic [2:0]                        k;
+    logic [2:0]                        z;
+    logic [3:0]                        nu;
+    logic [GMaxAll-1:0][StateW-1:0]    source;
+    logic [CodeRowLen-1:0][LabelW-1:0] code_table;
   } branch_rule_t;
 
   branch_rule_t [StBm-1:0] rule_q;
@@ -157,7 +157,7 @@ module fm_acs_formal
     for (int c = 0; c < GMaxAll; c++) begin
       rule_q[0].source[c] <= issue.src[c].state;
     end
-    rule_q[0].code_table <= Uncoded ? '0 : issue.code_table;
+    rule_q[0].code_table <= Uncoded ? '0 : issue.code_row[0];
     for (int s = 1; s < StBm; s++) begin
       rule_q[s] <= rule_q[s-1];
     end
@@ -178,7 +178,7 @@ module fm_acs_formal
       if (Uncoded || rule.nu == '0) begin
         subset = x;
       end else begin
-        subset = rule.code_table[5'((32'(code_state)<<rule.k)+32'(x))];
+        subset = rule.code_table[4'((32'(code_state)<<rule.k)+32'(x))];
       end
       bm[i] = pick.bm[i];
       if (pick.bm_extreme[i] == 2'd1) bm[i].bm = BmMax;

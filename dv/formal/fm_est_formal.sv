@@ -37,16 +37,16 @@ module fm_est_formal
   localparam int unsigned WriteLag = 3;
 
   typedef struct packed {
-    logic                            start;
-    logic [CtxIdW-1:0]               ctx;
-    logic [2:0]                      step;
-    logic [LabelW-1:0]               known;
-    logic [RingRowW-1:0]             ring_row;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    logic [StateW-1:0]               final_state;
+    logic                              start;
+    logic [CtxIdW-1:0]                 ctx;
+    logic [2:0]                        step;
+    logic [LabelW-1:0]                 known;
+    logic [RingRowW-1:0]               ring_row;
+    logic [CodeRowLen-1:0][LabelW-1:0] code_table;
+    logic [StateW-1:0]                 final_state;
     fm_sample_t sample;
-    fm_init_t                        init;
-    fm_sel_lane_t [GMaxAll-1:0]      lane;
+    fm_init_t                          init;
+    fm_sel_lane_t [GMaxAll-1:0]        lane;
   } choice_t;
 
   choice_t pick;

@@ -20,10 +20,10 @@ module fm_formal_traffic
     input logic rst_n,
 
     // Configurations, taken while reset is low
-    input  fm_ctx_cfg_t                            cfg_in      [Contexts],
-    input  logic        [Contexts-1:0]             enable_in,
-    input  logic        [TableAll-1:0][LabelW-1:0] table_in,
-    output logic                                   config_legal,
+    input  fm_ctx_cfg_t                              cfg_in      [Contexts],
+    input  logic        [  Contexts-1:0]             enable_in,
+    input  logic        [CodeRowLen-1:0][LabelW-1:0] table_in,
+    output logic                                     config_legal,
 
     // Choices of every cycle
     input logic                        start_choice,
@@ -72,7 +72,7 @@ module fm_formal_traffic
     legal &= record.k != '0 && 4'(record.k) <= record.n && record.k <= 3'd4;
     legal &= record.z <= record.m_log && record.z >= record.k && record.nu <= record.n;
     legal &= record.nu != '0 || record.z == record.k;
-    legal &= 32'(record.nu) + 32'(record.k) <= 5;
+    legal &= 32'(record.nu) + 32'(record.k) <= 4;
     legal &= !Uncoded || record.nu == '0;
     legal &= !FullState || record.n == 4'(record.k);
     legal &= 32'(record.l) < TapCount;
@@ -103,8 +103,9 @@ module fm_formal_traffic
     return span;
   endfunction
 
-  // Configurations, taken while reset is low. Both contexts share one code table.
-  logic [TableAll-1:0][LabelW-1:0] table_q;
+  // Configurations, taken while reset is low. Both contexts share one code row, so C·U is at
+  // most 16.
+  logic [CodeRowLen-1:0][LabelW-1:0] table_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -305,8 +306,10 @@ module fm_formal_traffic
     issue.x_base = (run_step_q == StepFinal) ? '0 :
         LabelW'((run_cycle_q & rep_mask) << run_geom.xc_log);
     issue.init = (run_step_q == StepInit) ? init_choice : '0;
-    for (int e = 0; e < TableAll; e++) begin
-      issue.code_table[e] = table_q[e] & ((LabelW'(1) << run_cfg.z) - 1'b1);
+    for (int c = 0; c < GMaxAll; c++) begin
+      for (int e = 0; e < CodeRowLen; e++) begin
+        issue.code_row[c][e] = table_q[e] & ((LabelW'(1) << run_cfg.z) - 1'b1);
+      end
     end
     for (int pos = 0; pos < GMax; pos++) begin
       logic              used;

@@ -37,16 +37,16 @@ module fm_phase_formal
   localparam int unsigned WriteLag = 5;
 
   typedef struct packed {
-    logic                            start;
-    logic [CtxIdW-1:0]               ctx;
-    logic [2:0]                      step;
-    logic [LabelW-1:0]               known;
-    logic [RingRowW-1:0]             ring_row;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    logic [StateW-1:0]               final_state;
+    logic                              start;
+    logic [CtxIdW-1:0]                 ctx;
+    logic [2:0]                        step;
+    logic [LabelW-1:0]                 known;
+    logic [RingRowW-1:0]               ring_row;
+    logic [CodeRowLen-1:0][LabelW-1:0] code_table;
+    logic [StateW-1:0]                 final_state;
     fm_sample_t sample;
-    fm_init_t                        init;
-    fm_sel_lane_t [GMaxAll-1:0]      lane;
+    fm_init_t                          init;
+    fm_sel_lane_t [GMaxAll-1:0]        lane;
   } choice_t;
 
   choice_t pick;
@@ -115,8 +115,19 @@ module fm_phase_formal
       .sel            (sel)
   );
 
+  // Samples at the rotator, as the bypassed front filter hands them over at stage 3
+  fm_sample_t [2:0] sample_q;
+  fm_sample_t [GMaxAll-1:0] rot_in;
+
+  always_ff @(posedge clk) begin
+    sample_q <= {sample_q[1:0], issue.sample};
+  end
+
+  assign rot_in = {GMaxAll{sample_q[2]}};
+
   // Design under proof
   fm_cy_t      [GMaxAll-1:0] fwd_y;
+  fm_cy_t      [GMaxAll-1:0] sel_eps;
   logic        [ PhaseW-1:0] final_phase;
   logic signed [  FreqW-1:0] final_freq;
 
@@ -127,7 +138,9 @@ module fm_phase_formal
       .rst_n      (rst_n),
       .issue      (issue),
       .sel        (sel),
+      .rot_in     (rot_in),
       .fwd_y      (fwd_y),
+      .sel_eps    (sel_eps),
       .final_phase(final_phase),
       .final_freq (final_freq)
   );

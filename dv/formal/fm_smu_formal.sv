@@ -38,16 +38,16 @@ module fm_smu_formal
   localparam int unsigned RingLag = 1;
 
   typedef struct packed {
-    logic                            start;
-    logic [CtxIdW-1:0]               ctx;
-    logic [2:0]                      step;
-    logic [LabelW-1:0]               known;
-    logic [RingRowW-1:0]             ring_row;
-    logic [TableAll-1:0][LabelW-1:0] code_table;
-    logic [StateW-1:0]               final_state;
+    logic                              start;
+    logic [CtxIdW-1:0]                 ctx;
+    logic [2:0]                        step;
+    logic [LabelW-1:0]                 known;
+    logic [RingRowW-1:0]               ring_row;
+    logic [CodeRowLen-1:0][LabelW-1:0] code_table;
+    logic [StateW-1:0]                 final_state;
     fm_sample_t sample;
-    fm_init_t                        init;
-    fm_sel_lane_t [GMaxAll-1:0]      lane;
+    fm_init_t                          init;
+    fm_sel_lane_t [GMaxAll-1:0]        lane;
   } choice_t;
 
   choice_t pick;

@@ -15,7 +15,7 @@ from fm_model import (BUILDS, CTRL, CTRL_COMMIT, CTRL_ENABLE, CTRL_RESET, CTX_BA
                       INIT_TAPS, LAST_FLAGS, LAST_METRIC, MU, OKAY, REG_BUILD0, REG_BUILD1,
                       REG_DROP_COUNT, REG_GLB_ERR, REG_GLB_IRQ_EN, REG_ID, SATURATION, SAVED_FREQ,
                       SAVED_PHASE, SAVED_TAPS, SLVERR, STATUS, SYMBOLS, BURSTS, TRELLIS,
-                      FEATURE_FRONT_FILTER, FEATURE_RLS, FF_BYPASS, FF_INIT_TAPS, RELEASE_FEATURES,
+                      FEATURE_FRONT_FILTER, FEATURE_RLS, FEATURE_SOVA, FF_BYPASS, FF_INIT_TAPS, RELEASE_FEATURES,
                       SAVED_FF, SAVED_FF_TAPS, ContextConfig, FmModel, pool_rows,
                       sample_word)
 
@@ -58,6 +58,23 @@ def g2_word(gain: float) -> int:
 
 # Ungerboeck 4-state 8-PSK code in butterfly form: z0 = u(k-1), z1 = u(k) xor u(k-2)
 TCM4_SUBSET = [((s & 1) | (((x ^ (s >> 1)) & 1) << 1)) for s in range(4) for x in range(2)]
+
+
+def parity_code(nu: int, k: int, z: int, checks) -> list[int]:
+    """SUBSET table of a feedforward code whose parity bits are checks on the code state.
+
+    Each branch label sits above Z - k parity bits. When Z = k, one parity bit flips the
+    low bit of the branch label instead."""
+    table = []
+    for c in range(1 << nu):
+        parities = [bin(c & h).count("1") & 1 for h in checks]
+        for x in range(1 << k):
+            if z == k:
+                table.append(x ^ parities[0])
+            else:
+                low = sum(bit << i for i, bit in enumerate(parities[: z - k]))
+                table.append((x << (z - k)) | low)
+    return table
 
 
 def encode(cfg: ContextConfig, branch_labels, parallel, start_state=None) -> list[int]:
@@ -200,6 +217,23 @@ class Case:
         # Beats produced before the reset are discarded with the expectations
         for ctx in range(self.model.build.contexts):
             self.model.take_outputs(ctx)
+
+    def quick(self):
+        """The next sample and register access start right after the previous command"""
+        self.expect()
+        self.lines.append("QUICK")
+
+    def hold(self):
+        self.expect()
+        self.lines.append("HOLD")
+
+    def release(self):
+        self.expect()
+        self.lines.append("RELEASE")
+
+    def wait_output(self):
+        self.expect()
+        self.lines.append("WAIT_OUTPUT")
 
     def burst(self, ctx: int, words, last: bool = True, data_labels=None):
         self.send(ctx, words, last, data_labels)
@@ -503,6 +537,103 @@ def case_small_tcm8psk_k0() -> Case:
     return case
 
 
+def case_tcm_tables_large() -> Case:
+    case = Case("tcm_tables_large", "large",
+                "code tables of 256 entries: 64-state TCM 8-PSK (K=0), 256-state TCM 8-PSK "
+                "over ISI and 64-state TCM 16-QAM with four parallel symbols, interleaved")
+    rng = np.random.default_rng(ch.SEED_CASES + 21)
+    tcm = ContextConfig(m_log=3, n=6, k=2, z=3, nu=6, l=0, est=EST_FIXED, bm_shift=4,
+                        g1=g1_word(0.2), pre_len=6, tail_len=3, tb_depth=30, lock_thr=40)
+    tcm.subset[:256] = parity_code(6, 2, 3, [0o45])
+    isi = ContextConfig(m_log=3, n=8, k=2, z=3, nu=6, l=2, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.05), pre_len=16, tail_len=4, tb_depth=32,
+                        lock_thr=40)
+    isi.subset[:256] = parity_code(6, 2, 3, [0o63])
+    channel_isi = [0.9 + 0.1j, 0.35 - 0.15j, 0.1j]
+    set_taps(isi, channel_isi)
+    qam = ContextConfig(m_log=4, n=6, k=2, z=2, nu=6, l=1, est=EST_LMS, bm_shift=5,
+                        mu=mu_word(0.005), g1=g1_word(0.03), pre_len=12, tail_len=3, tb_depth=24,
+                        lock_thr=60)
+    qam.subset[:256] = parity_code(6, 2, 2, [0o51])
+    channel_qam = [0.95, 0.2 - 0.1j]
+    set_taps(qam, channel_qam)
+    assign_rows([tcm, isi, qam], "large", start=100)
+    path, first = make_labels(tcm, 200, rng)
+    _, second = make_labels(tcm, 160, rng, preamble=path)
+    _, lab_isi = make_labels(isi, 150, rng)
+    _, lab_qam = make_labels(qam, 150, rng)
+    case.configure({2: tcm, 7: isi, 11: qam})
+    for lab in (first, second):
+        phase = ch.wiener_phase(len(lab), rng, start=0.1)
+        case.send(2, channel_words(3, lab, [1.0], 15, rng, phase=phase),
+                  data_labels=data_part(tcm, lab))
+    case.send(7, channel_words(3, lab_isi, channel_isi, 20, rng,
+                               phase=ch.frequency_offset(150, 0.0003, 0.1)),
+              data_labels=data_part(isi, lab_isi))
+    case.send(11, channel_words(4, lab_qam, channel_qam, 26, rng,
+                                phase=ch.frequency_offset(150, 0.0002, -0.1)),
+              data_labels=data_part(qam, lab_qam))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (2, 7, 11):
+        case.counters(ctx)
+    return case
+
+
+def case_small_tcm_tables() -> Case:
+    case = Case("small_tcm_tables", "small",
+                "code tables of 64 entries on the small build: 16-state TCM 8-PSK with k=2, one "
+                "with Z=3 and one with two parallel symbols over two issue cycles per source")
+    rng = np.random.default_rng(ch.SEED_CASES + 22)
+    case.comment("SUBSET words past entry 63 are unused in the small build")
+    case.write(case.ctx_addr(1, 0x120), 0x12345678)
+    case.read(case.ctx_addr(1, 0x120))
+    case.read(case.ctx_addr(1, 0x17C))
+    tcm = ContextConfig(m_log=3, n=4, k=2, z=3, nu=4, l=0, est=EST_FIXED, bm_shift=4,
+                        g1=g1_word(0.2), pre_len=6, tail_len=2, tb_depth=24, lock_thr=40)
+    tcm.subset[:64] = parity_code(4, 2, 3, [0o13])
+    par = ContextConfig(m_log=3, n=4, k=2, z=2, nu=4, l=1, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.1), pre_len=10, tail_len=2, tb_depth=20,
+                        lock_thr=40)
+    par.subset[:64] = parity_code(4, 2, 2, [0o15])
+    channel_par = [0.95 + 0.1j, 0.25 - 0.1j]
+    set_taps(par, channel_par)
+    assign_rows([tcm, par], "small", start=40)
+    _, lab_tcm = make_labels(tcm, 200, rng)
+    _, lab_par = make_labels(par, 150, rng)
+    case.configure({1: tcm, 6: par})
+    phase = ch.wiener_phase(200, rng, start=-0.1)
+    case.send(1, channel_words(3, lab_tcm, [1.0], 15, rng, phase=phase),
+              data_labels=data_part(tcm, lab_tcm))
+    case.send(6, channel_words(3, lab_par, channel_par, 18, rng,
+                               phase=ch.frequency_offset(150, 0.0003, 0.2)),
+              data_labels=data_part(par, lab_par))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (1, 6):
+        case.counters(ctx)
+    return case
+
+
+def case_small_ring_release() -> Case:
+    case = Case("small_ring_release", "small",
+                "two uncoded contexts of different step lengths, where a finished traceback job "
+                "releases ring rows in the cycle that picks the same context's next symbol")
+    rng = np.random.default_rng(ch.SEED_CASES + 23)
+    rsse = ContextConfig(m_log=3, n=4, k=2, z=2, l=0, est=EST_FIXED, bm_shift=4,
+                         g1=g1_word(0.1), pre_len=10, tail_len=2, tb_depth=20, lock_thr=40)
+    dfse = ContextConfig(m_log=3, n=3, k=3, z=3, l=0, est=EST_FIXED, bm_shift=4,
+                         g1=g1_word(0.1), pre_len=10, tail_len=1, tb_depth=20, lock_thr=40)
+    assign_rows([rsse, dfse], "small", start=40)
+    _, lab_r = make_labels(rsse, 150, rng)
+    _, lab_d = make_labels(dfse, 150, rng)
+    case.configure({1: rsse, 6: dfse})
+    case.send(1, channel_words(3, lab_r, [1.0], 18, rng), data_labels=data_part(rsse, lab_r))
+    case.send(6, channel_words(3, lab_d, [1.0], 18, rng), data_labels=data_part(dfse, lab_d))
+    case.sync()
+    return case
+
+
 def case_dfse_k_equals_l() -> Case:
     case = Case("dfse_k_equals_l", "large",
                 "K=L corner: full-state 16-state QPSK (K=L=2) and 8-state BPSK (K=L=3)")
@@ -627,9 +758,9 @@ REFUSED_LARGE = [
     ("log2 M above the build", dict(m_log=5), None),
     ("k above n", dict(n=1, k=2), None),
     ("uncoded with Z different from k", dict(z=1), None),
-    ("code table of 512 entries, above the build and the release",
-     dict(m_log=3, n=8, k=2, z=2, nu=7), None),
-    ("code table of 64 entries, above the release", dict(m_log=3, n=4, k=2, z=2, nu=4), None),
+    ("code table of 512 entries, above the build", dict(m_log=3, n=8, k=2, z=2, nu=7), None),
+    ("code table of 256 entries passes, estimator 3 does not",
+     dict(m_log=3, n=6, k=2, z=2, nu=6, est=3), None),
     ("code table of 32 entries passes, estimator 3 does not",
      dict(m_log=3, n=4, k=1, z=2, nu=4, est=3), None),
     ("Z below k in a coded trellis", dict(m_log=3, n=4, k=2, z=1, nu=2), None),
@@ -637,7 +768,7 @@ REFUSED_LARGE = [
     ("RLS is not in this release", dict(est=EST_RLS, forget=0xF800), None),
     ("RLS with 128 states", dict(est=EST_RLS, n=7, k=1, z=1, m_log=1), None),
     ("front filter mode 3", dict(ff_mode=3), None),
-    ("per-survivor front filter", dict(ff_mode=FF_SURVIVOR, ff_taps=8), None),
+    ("per-survivor front filter with 32 states", dict(ff_mode=FF_SURVIVOR, ff_taps=8, n=5), None),
     ("shared front filter with 17 taps", dict(ff_mode=FF_SHARED, ff_taps=17), None),
     ("tail_len 17 and tb_depth 0", dict(tail_len=17, tb_depth=0), None),
     ("tail_len 16 passes, estimator 3 does not", dict(tail_len=16, est=3), None),
@@ -651,9 +782,9 @@ REFUSED_SMALL = [
     ("L + 1 above four taps", dict(l=4), None),
     ("RLS is not in the build", dict(est=EST_RLS), None),
     ("per-survivor front filter with 9 taps", dict(ff_mode=FF_SURVIVOR, ff_taps=9), None),
-    ("code table of 128 entries, above the build and the release",
-     dict(m_log=3, n=4, k=3, z=3, nu=4), None),
-    ("code table of 64 entries, above the release", dict(m_log=3, n=4, k=2, z=2, nu=4), None),
+    ("code table of 128 entries, above the build", dict(m_log=3, n=4, k=3, z=3, nu=4), None),
+    ("code table of 64 entries passes, estimator 3 does not",
+     dict(m_log=3, n=4, k=2, z=2, nu=4, est=3), None),
     ("pre_len 65", dict(pre_len=65), None),
     ("tail_len 16, beyond the lookahead the queue holds", dict(tail_len=16), None),
     ("tail_len 15 passes, estimator 3 does not", dict(tail_len=15, est=3), None),
@@ -1461,6 +1592,20 @@ def ff_gain_hold_cfg() -> ContextConfig:
     return cfg
 
 
+def case_ff_throughput() -> Case:
+    case = Case("ff_throughput_large_1ctx", "large",
+                "throughput workload, one 16-state QPSK context with a per-survivor 16-tap filter, "
+                "300 symbols", FF_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 48)
+    cfg = ff_qpsk16(pre_len=12, slot_base=0, ff_base=0)
+    _, labels = make_labels(cfg, 300, rng)
+    case.configure({0: cfg})
+    case.send(0, half_words(2, labels, FF_PATHS, FF_TIMING, 20, rng),
+              data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
 def case_ff_gain_hold() -> Case:
     case = Case("ff_gain_hold", "large",
                 "a sampled burst of the long gain-hold run: one-tap channel at 10 dB, 8-tap "
@@ -1476,6 +1621,435 @@ def case_ff_gain_hold() -> Case:
     ff_counters(case, 22)
     return case
 
+
+# Resets with accesses in their first cycle, and output backpressure
+def case_reset_first_cycle(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"reset_first_cycle_{build}", build,
+                "samples and register accesses offered in the first cycle after power-up and "
+                "after two block resets, then bursts decoded on the reset engine")
+    rng = np.random.default_rng(ch.SEED_CASES + (21 if large else 22))
+    first, second = (3, 9) if large else (3, 6)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, mu=mu_word(0.01),
+                        g1=g1_word(0.05), g2=g2_word(0.001), pre_len=8, tail_len=2,
+                        tb_depth=16, lock_thr=40, slot_base=0)
+    channel = [0.95 + 0.1j, 0.35 - 0.1j, 0.1j]
+    set_taps(cfg, channel)
+    path, labels = make_labels(cfg, 120, rng)
+    other = cfg.copy()
+    other.slot_base = 16
+
+    case.comment("power-up: a sample for a disabled context and a write, both in the first cycle")
+    case.burst(first, [sample_word(37, -12)], last=True)
+    case.write(REG_GLB_IRQ_EN, 0x02)
+    case.sync()
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(first, DROPPED))
+    case.read(REG_GLB_ERR)
+    case.write(REG_GLB_ERR, 0x02)
+    case.write(REG_GLB_IRQ_EN, 0)
+    case.configure({first: cfg})
+    case.burst(first, channel_words(2, labels, channel, 20, rng),
+               data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.counters(first)
+
+    case.comment("block reset, then a sample and a write in its first cycle")
+    case.reset(10)
+    case.burst(second, [sample_word(-5, 80)], last=True)
+    case.write(REG_GLB_IRQ_EN, 0x3F)
+    case.sync()
+    case.read(REG_GLB_IRQ_EN)
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(second, DROPPED))
+    case.read(case.ctx_addr(first, BURSTS))
+    case.read(case.ctx_addr(first, STATUS))
+    case.write(REG_GLB_IRQ_EN, 0)
+
+    # The sample in the first cycle has no TLAST, so the context's input is in mid-burst
+    # when it is enabled, and its next burst is dropped up to TLAST.
+    case.comment("block reset, then a sample without TLAST and a read in its first cycle")
+    case.reset(3)
+    case.burst(second, [sample_word(11, 22)], last=False)
+    case.read(REG_GLB_IRQ_EN)
+    case.sync()
+    case.read(REG_DROP_COUNT)
+    case.read(REG_GLB_ERR)
+    case.configure({second: other})
+    _, dropped = make_labels(other, 40, rng, preamble=path)
+    case.burst(second, channel_words(2, dropped, channel, 20, rng))
+    _, labels = make_labels(other, 100, rng, preamble=path)
+    case.burst(second, channel_words(2, labels, channel, 20, rng),
+               data_labels=data_part(other, labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(second, DROPPED))
+    case.read(REG_DROP_COUNT)
+    case.counters(second)
+    return case
+
+
+def case_dropped_flag() -> Case:
+    case = Case("dropped_flag", "small",
+                "beats for a disabled context set the context's dropped-samples flag, as the "
+                "samples dropped in mid-burst do")
+    case.idle(10)
+    case.send(2, [sample_word(7, 7)] * 3, last=False)
+    case.send(2, [sample_word(-7, 7)], last=True)
+    case.sync()
+    case.idle(SETTLE)
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(2, DROPPED))
+    case.read(REG_GLB_ERR)
+    case.read(case.ctx_addr(2, ERR))
+    return case
+
+
+def case_reset_context_first_cycle() -> Case:
+    case = Case("reset_context_first_cycle", "large",
+                "CTRL.reset of an idle context and of a context in mid-burst, each followed in "
+                "the first cycle after its write response by a sample and a read")
+    rng = np.random.default_rng(ch.SEED_CASES + 23)
+    cfg = dfse_qpsk64(slot_base=0)
+    set_taps(cfg, MULTIPATH5)
+    cfg.from_saved = True
+    other = throughput_cfg(8)
+    path, first_labels = make_labels(cfg, 120, rng)
+    bursts = [make_labels(cfg, n, rng, preamble=path)[1] for n in (110, 200, 130)]
+    _, other_labels = make_labels(other, 260, rng)
+    case.configure({6: cfg, 7: other})
+    case.burst(6, channel_words(2, first_labels, MULTIPATH5, 20, rng),
+               data_labels=data_part(cfg, first_labels))
+    case.sync()
+    case.idle(SETTLE)
+
+    case.comment("reset of an idle context: nothing is dropped and the next burst decodes")
+    case.write(case.ctx_addr(6, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.quick()
+    case.burst(6, channel_words(2, bursts[0], MULTIPATH5, 20, rng),
+               data_labels=data_part(cfg, bursts[0]))
+    case.read(case.ctx_addr(6, CTRL))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(6, DROPPED))
+    case.read(case.ctx_addr(6, ERR), 0x50)
+    case.saved_state(6)
+
+    # The input must be free when the reset write is answered, so context 7 runs next to
+    # the first part of the burst and has finished by then.
+    case.comment("reset in mid-burst: the rest is dropped up to TLAST")
+    words = channel_words(2, bursts[1], MULTIPATH5, 20, rng)
+    case.send(7, channel_words(2, other_labels, MULTIPATH5, 20, rng),
+              data_labels=data_part(other, other_labels))
+    stalled_send(case, 6, cfg, words, 100)
+    case.write(case.ctx_addr(6, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.quick()
+    case.send(6, words[200:], last=True)
+    case.read(case.ctx_addr(6, STATUS), STATUS_CHECK_MASK)
+    case.send(6, channel_words(2, bursts[2], MULTIPATH5, 20, rng),
+              data_labels=data_part(cfg, bursts[2]))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(6, DROPPED))
+    case.read(case.ctx_addr(6, ERR), 0x50)
+    case.read(case.ctx_addr(6, CTRL))
+    case.counters(6)
+    case.counters(7)
+    return case
+
+
+def case_reset_output_waiting(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"reset_output_waiting_{build}", build,
+                "block reset while an output beat waits under backpressure and samples are "
+                "queued, then a read in the first cycle and traffic on the reset engine")
+    rng = np.random.default_rng(ch.SEED_CASES + (24 if large else 25))
+    channel = [0.9 + 0.1j, 0.3 - 0.1j, 0.1j, 0.05]
+    contexts = (0, 13, 40) if large else (0, 5, 7)
+    configs, labels = {}, {}
+    for ctx in contexts:
+        cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_LMS, mu=mu_word(0.01),
+                            g1=g1_word(0.05), pre_len=8, tail_len=2, tb_depth=24, lock_thr=40)
+        set_taps(cfg, channel)
+        configs[ctx] = cfg
+        labels[ctx] = make_labels(cfg, 300, rng)[1]
+    assign_rows(configs.values(), build)
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        case.send(ctx, channel_words(2, labels[ctx], channel, 20, rng),
+                  data_labels=data_part(cfg, labels[ctx]))
+    # Output has been under way for a while when m_axis_tready is taken away. The reset
+    # comes once a beat has waited, with samples of every context still queued.
+    case.idle(1500)
+    case.hold()
+    case.wait_output()
+    case.idle(200)
+    case.reset(8)
+    case.release()
+    case.read(REG_GLB_ERR)
+    for ctx in contexts:
+        case.read(case.ctx_addr(ctx, STATUS))
+        case.read(case.ctx_addr(ctx, SYMBOLS))
+    case.read(REG_DROP_COUNT)
+
+    fresh = {}
+    for ctx in contexts[:2]:
+        cfg = configs[ctx].copy()
+        fresh[ctx] = cfg
+    assign_rows(fresh.values(), build, start=40)
+    sent = {ctx: make_labels(cfg, 200, rng)[1] for ctx, cfg in fresh.items()}
+    case.configure(fresh)
+    for ctx, cfg in fresh.items():
+        case.send(ctx, channel_words(2, sent[ctx], channel, 20, rng),
+                  data_labels=data_part(cfg, sent[ctx]))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in fresh:
+        case.counters(ctx)
+    return case
+
+
+def case_status_room(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"status_room_{build}", build,
+                "many short bursts mixed with normal ones in several contexts while the output "
+                "is held for a long time, so status records wait for room")
+    rng = np.random.default_rng(ch.SEED_CASES + (26 if large else 27))
+    contexts = (2, 11, 30, 63) if large else (1, 2, 4, 7)
+    channel = [0.95, 0.25 + 0.05j]
+    configs, bursts = {}, {}
+    for i, ctx in enumerate(contexts):
+        cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01),
+                            g1=g1_word(0.05), pre_len=4 + i, tail_len=2, tb_depth=12,
+                            lock_thr=40, init_phase=phase_word(0.05 * i))
+        set_taps(cfg, [1.0, 0.25])
+        configs[ctx] = cfg
+
+        # Short bursts (status only), bursts of one data symbol and normal bursts. A short
+        # burst is cut from a burst of the shortest legal length.
+        minimum = cfg.pre_len + cfg.tail_len + 1
+        path, _ = make_labels(cfg, minimum, rng)
+        bursts[ctx] = []
+        for j in range(10):
+            kind = (j * 7 + ctx) % 5
+            if kind < 3:
+                n = int(rng.integers(1, minimum))
+            elif kind == 3:
+                n = minimum
+            else:
+                n = int(rng.integers(40, 80))
+            _, lab = make_labels(cfg, max(n, minimum), rng, preamble=path)
+            words = channel_words(2, lab, channel, 22, rng)[: 2 * n]
+            bursts[ctx].append((words, data_part(cfg, lab) if n >= minimum else None))
+    assign_rows(configs.values(), build)
+    case.configure(configs)
+
+    case.hold()
+    for j in range(10):
+        for ctx in configs:
+            words, data = bursts[ctx][j]
+            case.send(ctx, words, data_labels=data)
+    case.idle(20000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in contexts:
+        case.read(case.ctx_addr(ctx, BURSTS))
+        case.read(case.ctx_addr(ctx, SYMBOLS))
+        case.read(case.ctx_addr(ctx, LAST_FLAGS))
+        case.read(case.ctx_addr(ctx, ERR))
+    return case
+
+
+# SOVA cases. They run with SOVA among the model's features, so the block must accept
+# what the release build check still refuses.
+SOVA_FEATURES = frozenset({FEATURE_SOVA})
+
+
+def sova_note(case: Case, cfg: ContextConfig):
+    case.comment(f"soft output: window {cfg.sova_win}, llr_shift {cfg.llr_shift}, traceback "
+                 f"start j_last + {max(cfg.tb_depth, cfg.sova_win - 1)}")
+
+
+def sova_single(case: Case, ctx: int, cfg: ContextConfig, bursts):
+    """Configure one context and send its bursts of (labels, words)"""
+    sova_note(case, cfg)
+    case.configure({ctx: cfg})
+    for labels, words in bursts:
+        case.burst(ctx, words, data_labels=data_part(cfg, labels))
+        case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+
+
+def case_sova_qpsk_uncoded() -> Case:
+    case = Case("sova_qpsk_uncoded", "large",
+                "SOVA on uncoded 16-state QPSK DFSE (K=2, L=2) with LMS and phase, two bursts "
+                "at moderate noise", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 50)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, est=EST_LMS, bm_shift=4, mu=mu_word(0.01),
+                        g1=g1_word(0.05), pre_len=8, tail_len=2, tb_depth=20, sova_win=24,
+                        llr_shift=6, lock_thr=40, slot_base=4)
+    channel = [0.85 + 0.1j, 0.4 - 0.2j, 0.15j]
+    set_taps(cfg, channel)
+    path, first = make_labels(cfg, 220, rng)
+    _, second = make_labels(cfg, 140, rng, preamble=path)
+    bursts = [(lab, channel_words(2, lab, channel, 9, rng,
+                                  phase=ch.frequency_offset(len(lab), 0.0003, 0.1)))
+              for lab in (first, second)]
+    sova_single(case, 2, cfg, bursts)
+    return case
+
+
+def case_sova_qam16_256state() -> Case:
+    case = Case("sova_qam16_256state", "large",
+                "SOVA on 256-state 16-QAM DFSE (K=2, L=2), four label bits per symbol",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 51)
+    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, l=2, est=EST_LMS, mu=mu_word(0.005), bm_shift=5,
+                        g1=g1_word(0.03), pre_len=16, tail_len=2, tb_depth=20, sova_win=12,
+                        llr_shift=2, slot_base=300)
+    channel = [0.9 + 0.1j, 0.3 - 0.1j, 0.1]
+    set_taps(cfg, channel)
+    _, labels = make_labels(cfg, 110, rng)
+    sova_single(case, 40, cfg, [(labels, channel_words(4, labels, channel, 17, rng))])
+    return case
+
+
+def case_sova_tcm8psk_phase() -> Case:
+    case = Case("sova_tcm8psk_phase", "large",
+                "SOVA on 4-state TCM 8-PSK (k=1, Z=2, K=0) with per-survivor phase, where the "
+                "parallel bit takes its own competitor", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 52)
+    cfg = tcm4_cfg(sova_win=20, llr_shift=6)
+    _, labels = make_labels(cfg, 260, rng)
+    phase = ch.wiener_phase(260, rng, start=0.1)
+    sova_single(case, 9, cfg, [(labels, channel_words(3, labels, [1.0], 9, rng, phase=phase))])
+    return case
+
+
+def case_sova_dfse_k_below_l() -> Case:
+    case = Case("sova_dfse_k_below_l", "large",
+                "SOVA on 16-state QPSK DFSE with K=2 below L=4, so part of the ISI comes from "
+                "survivor history", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 53)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=4, est=EST_LMS, bm_shift=4, mu=mu_word(0.01),
+                        g1=g1_word(0.05), pre_len=10, tail_len=2, tb_depth=24, sova_win=16,
+                        llr_shift=6, lock_thr=40, slot_base=20)
+    set_taps(cfg, MULTIPATH5)
+    _, labels = make_labels(cfg, 200, rng)
+    sova_single(case, 6, cfg, [(labels, channel_words(2, labels, MULTIPATH5, 11, rng))])
+    return case
+
+
+def sova_window_cfg(window: int, **fields) -> ContextConfig:
+    base = dict(m_log=2, n=4, k=2, z=2, l=2, est=EST_FIXED, bm_shift=4, pre_len=6, tail_len=2,
+                tb_depth=16, sova_win=window, llr_shift=6, slot_base=0)
+    base.update(fields)
+    cfg = ContextConfig(**base)
+    set_taps(cfg, SOVA_CHANNEL)
+    return cfg
+
+
+SOVA_CHANNEL = [0.85, 0.4 - 0.15j, 0.2j]
+
+
+def case_sova_window_1() -> Case:
+    case = Case("sova_window_1", "large",
+                "SOVA window 1: uncoded QPSK keeps its digit bits at 31, while 4-state TCM "
+                "8-PSK gets soft values from the competitors of the symbol's own step",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 54)
+    uncoded = sova_window_cfg(1)
+    coded = tcm4_cfg(sova_win=1, llr_shift=6, slot_base=16)
+    _, uncoded_labels = make_labels(uncoded, 180, rng)
+    _, coded_labels = make_labels(coded, 180, rng)
+    for cfg in (uncoded, coded):
+        sova_note(case, cfg)
+    case.configure({1: uncoded, 9: coded})
+    case.send(1, channel_words(2, uncoded_labels, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(uncoded, uncoded_labels))
+    case.send(9, channel_words(3, coded_labels, [1.0], 9, rng),
+              data_labels=data_part(coded, coded_labels))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (1, 9):
+        case.counters(ctx)
+    return case
+
+
+def case_sova_window_64() -> Case:
+    case = Case("sova_window_64", "large",
+                "SOVA window 64: every competitor followed over 64 steps, traceback start 63 "
+                "symbols after the block", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 55)
+    cfg = sova_window_cfg(64)
+    _, labels = make_labels(cfg, 180, rng)
+    sova_single(case, 1, cfg, [(labels, channel_words(2, labels, SOVA_CHANNEL, 9, rng))])
+    return case
+
+
+def case_sova_short_burst() -> Case:
+    case = Case("sova_short_burst", "large",
+                "SOVA window 32 on bursts shorter than the window, where every window is cut "
+                "at the first DATA symbol and at N - 1", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 56)
+    cfg = sova_window_cfg(32, pre_len=4, tail_len=1)
+    path, first = make_labels(cfg, 20, rng)
+    _, second = make_labels(cfg, 9, rng, preamble=path)
+    bursts = [(lab, channel_words(2, lab, SOVA_CHANNEL, 8, rng)) for lab in (first, second)]
+    sova_single(case, 1, cfg, bursts)
+    return case
+
+
+def case_sova_end_blocks(window: int, n_symbols: int) -> Case:
+    case = Case(f"sova_w{window}_n{n_symbols}", "large",
+                f"SOVA window {window}, N = {n_symbols} with no preamble or tail, so more than "
+                "one block starts its traceback at N - 1 and takes its windows from there",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 57 + (window == 33))
+    cfg = sova_window_cfg(window, pre_len=0, tail_len=0, tb_depth=32 if window == 64 else 16)
+    _, labels = make_labels(cfg, n_symbols, rng)
+    sova_single(case, 1, cfg, [(labels, channel_words(2, labels, SOVA_CHANNEL, 8, rng))])
+    return case
+
+
+def case_sova_worked_example() -> Case:
+    case = Case("sova_worked_example", "large",
+                "the soft-output example of the specification: uncoded QPSK, every symbol "
+                "label 0, symbol 5 received as (2, 3), LLRs +17 and +25 there", SOVA_FEATURES)
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, est=EST_FIXED, bm_shift=4, llr_shift=3,
+                        sova_win=8, tb_depth=8, slot_base=0)
+    words = []
+    for j in range(20):
+        words += [sample_word(2, 3) if j == 5 else sample_word(17, 17), 0]
+    sova_single(case, 0, cfg, [([0] * 20, words)])
+    return case
+
+
+def case_sova_throughput_large_8ctx() -> Case:
+    case = Case("sova_throughput_large_8ctx", "large",
+                "throughput workload with SOVA window 32, 8 contexts of 64-state QPSK with five "
+                "taps, 300 symbols each", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 59)
+    configs = {}
+    for ctx in range(8):
+        cfg = throughput_cfg(8 * ctx)
+        cfg.sova_win, cfg.llr_shift = 32, 7
+        configs[ctx] = cfg
+    sent = {ctx: make_labels(cfg, 300, rng)[1] for ctx, cfg in configs.items()}
+    sova_note(case, configs[0])
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        labels = sent[ctx]
+        case.send(ctx, channel_words(2, labels, MULTIPATH5, 22, rng,
+                                     phase=ch.frequency_offset(300, 0.0003, 0.1)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -1485,6 +2059,9 @@ CASES = {
     "throughput_small_16state": case_throughput_small,
     "tcm8psk_phase": case_tcm8psk_phase,
     "small_tcm8psk_k0": case_small_tcm8psk_k0,
+    "tcm_tables_large": case_tcm_tables_large,
+    "small_tcm_tables": case_small_tcm_tables,
+    "small_ring_release": case_small_ring_release,
     "dfse_k_equals_l": case_dfse_k_equals_l,
     "phase_wrap": case_phase_wrap,
     "metric_ties": case_metric_ties,
@@ -1503,6 +2080,14 @@ CASES = {
     "qam16_256state": case_qam16_256state,
     "registers_large": lambda: case_registers("large"),
     "registers_small": lambda: case_registers("small"),
+    "reset_first_cycle_large": lambda: case_reset_first_cycle("large"),
+    "reset_first_cycle_small": lambda: case_reset_first_cycle("small"),
+    "reset_context_first_cycle": case_reset_context_first_cycle,
+    "dropped_flag": case_dropped_flag,
+    "reset_output_waiting_large": lambda: case_reset_output_waiting("large"),
+    "reset_output_waiting_small": lambda: case_reset_output_waiting("small"),
+    "status_room_large": lambda: case_status_room("large"),
+    "status_room_small": lambda: case_status_room("small"),
 }
 CASES.update({
     "rls_qpsk64_trained": lambda: case_rls_qpsk64(blind=False),
@@ -1519,6 +2104,18 @@ CASES.update({
     "ff_saved_state": case_ff_saved_state,
     "ff_pool_refused": case_ff_pool_refused,
     "ff_gain_hold": case_ff_gain_hold,
+    "ff_throughput_large_1ctx": case_ff_throughput,
+    "sova_qpsk_uncoded": case_sova_qpsk_uncoded,
+    "sova_qam16_256state": case_sova_qam16_256state,
+    "sova_tcm8psk_phase": case_sova_tcm8psk_phase,
+    "sova_dfse_k_below_l": case_sova_dfse_k_below_l,
+    "sova_window_1": case_sova_window_1,
+    "sova_window_64": case_sova_window_64,
+    "sova_short_burst": case_sova_short_burst,
+    "sova_w64_n40": lambda: case_sova_end_blocks(64, 40),
+    "sova_w33_n50": lambda: case_sova_end_blocks(33, 50),
+    "sova_worked_example": case_sova_worked_example,
+    "sova_throughput_large_8ctx": case_sova_throughput_large_8ctx,
 })
 
 
