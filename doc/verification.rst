@@ -751,9 +751,11 @@ test below, which runs trellises up to D = 3.
 Results
 ~~~~~~~
 
-The table gives the result of ``make formal FORMAL_JOBS=2`` on this revision, on a machine
-whose load stayed near 30. The run did not complete before this revision was written, so
-some rows show the earlier runs listed below it instead. Every configuration is the small
+The table gives the result of one run of ``make formal FORMAL_JOBS=2``, on a machine whose
+load stayed near 30, made before the last merge of main. That merge put code rows on the
+issue bus and a rotator input on ``fm_phase``, and the harnesses were adapted to both. The
+run was stopped at the ``fm_acs`` ownership tasks, so those rows show the earlier runs
+listed below the table. Every configuration is the small
 build's, with the pool shortened as stated.
 
 .. list-table::
@@ -812,7 +814,7 @@ build's, with the pool shortened as stated.
      - one context, 2-state full-state uncoded trellises, free start
      - bounded
      - 21
-     - not finished, earlier run A passed
+     - pass
    * - ``a_write_owner``, metric memory
      - ``fm_acs``
      - 2 contexts, 16-row pool
@@ -850,7 +852,7 @@ None of these changes touches the written addresses or the spread rule.
 
 - Run A: the free-start spread task on trellises of up to 4 states (n = k up to 2), a
   superset of the task's configurations, passed ``abc bmc3`` through frame 21, which is
-  depth 22.
+  depth 22. The 4-state part needs depth 28 to hold a whole step.
 - Run B: ``abc bmc3`` passed at depth 40.
 
 The two ownership tasks of ``fm_acs`` run 40 cycles, which holds every select cycle of
