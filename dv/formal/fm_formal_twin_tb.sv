@@ -3,7 +3,7 @@ module fm_formal_twin_tb;
   import fm_pkg::*;
 
   localparam int unsigned Contexts = 2;
-  localparam int unsigned ChoiceW = 2048;
+  localparam int unsigned ChoiceW = 4096;
   localparam int unsigned Epochs = 60;
   localparam int unsigned EpochCycles = 4000;
   localparam int unsigned ResetCycles = 3;
