@@ -187,6 +187,63 @@ U, a butterfly over U/G cycles, one survivor over R cycles), back-to-back one-cy
 of different contexts, a take that meets a row read of another context, and the small
 build's SUBSET window. No fault was shown.
 
+Front-filter review
+-------------------
+
+The front filter (the Front filter sections of the architecture and interface documents,
+the filter pool and the status beats) was reviewed in the same way. The look-ahead
+output, the scales of every product, the size of c_j, the step size example, the history
+depth and its write timing, and the mode-1 step length were recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - F1
+     - Context X runs in mode 1 on filter block 0 and commits a mode-2 record, which owns
+       no block and freezes while the burst continues. Y then commits and enables mode 1
+       on block 0. A check that used only X's frozen record would pass both, and Y's INIT
+       would overwrite X's filters.
+     - high
+     - A context owns the blocks of its active record while it is enabled or has work in
+       flight, and of its frozen record. ``fm_regs_check`` already compared both owner
+       copies of every other context, and the specification now states the union rule
+       for every pool.
+     - ``fm_regs_check`` owner copies, ``top_ff_pool_refused`` for the overlap at commit
+       and enable
+     - no directed test of this order yet
+   * - F2
+     - The f_0 rule of the filter text and the RLS active set disagreed for mode 2 with a
+       filter step of 0.
+     - medium
+     - Both texts hold f_0 only in mode 1 or 2 with a filter step above 0 (L2 of the RLS
+       review).
+     - ``fm_est_tb``, ``top_ff_with_rls``
+     - passes
+   * - F3
+     - The estimator's saturation events were merged with the filter events of the same
+       select cycle after a fixed delay. RLS events leave the estimator 21 cycles later and
+       would have met another context's events there.
+     - medium
+     - RLS events reach burst control and the registers on their own port with their own
+       context, so no event is merged across contexts.
+     - ``fm_est_tb`` (RLS saturation events), ``top_rls_with_lms``
+     - fixed, no top-level case with a saturating RLS context next to a mode-1 context
+   * - F4
+     - The interface bounded the last survivor write by 22 cycles after the last issue
+       cycle, which is wrong for mode 1 with U above 4 (16-state 16-QAM writes last at 35).
+     - low
+     - The Scheduling section gives the gap as 19 + 2^out cycles, plus one in mode 1 and
+       21 for RLS, with the 16-QAM example.
+     - ``top_ff_throughput_large_1ctx`` (step spacing of mode 1)
+     - passes
+
 Found during integration
 ------------------------
 
