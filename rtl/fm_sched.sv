@@ -72,7 +72,7 @@ module fm_sched
   localparam logic [LenW-1:0] IssueLead = LenW'(4);  // arbitration to issue, less one
   localparam logic [LenW-1:0] WriteGap = LenW'(StWrite);
   localparam int unsigned TableRows = fm_table_entries(CFG) / CodeRowLen;
-  localparam int unsigned TableRowW = $clog2(TableRows);
+  localparam int unsigned TableRowW = (TableRows > 1) ? $clog2(TableRows) : 1;
   localparam logic [LenW-1:0] RlsGap = LenW'(StWriteRls - StWrite);
 
   typedef struct packed {
