@@ -142,7 +142,9 @@ module fm_smu_formal
       .sym          (sym)
   );
 
-  // Tail and ring writes as the memories see them. A ring address is {row, ring row}.
+  // Tail writes as the memory sees them, and the ring's logical write address {row, ring row}.
+  // The ring's group registers follow that address one cycle later and only split it by step
+  // parity and group, so the check is made on the logical address.
   logic [Columns-1:0]               tail_wr_en;
   logic [Columns-1:0][ RowBits-1:0] tail_wr_row;
   logic [Columns-1:0]               tail_wr_bank;
@@ -155,9 +157,9 @@ module fm_smu_formal
     assign tail_wr_en[c]   = dut.g_col[c].u_tail.wr_en;
     assign tail_wr_row[c]  = dut.g_col[c].u_tail.wr_addr[RowBits-1:0];
     assign tail_wr_bank[c] = dut.g_col[c].u_tail.wr_addr[RowBits];
-    assign ring_wr_en[c]   = dut.g_col[c].u_ring.wr_en;
-    assign ring_wr_row[c]  = dut.g_col[c].u_ring.wr_addr[RingRowW+:RowBits];
-    assign ring_wr_step[c] = dut.g_col[c].u_ring.wr_addr[RingRowW-1:0];
+    assign ring_wr_en[c]   = dut.ring_wr_en[c];
+    assign ring_wr_row[c]  = dut.ring_wr_addr[c][RingRowW+:RowBits];
+    assign ring_wr_step[c] = dut.ring_wr_addr[c][RingRowW-1:0];
   end
 
   assign owner_decides = owner_step == StepTrain || owner_step == StepData ||

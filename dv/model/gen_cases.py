@@ -1333,6 +1333,32 @@ def case_rls_saved_state() -> Case:
     return case
 
 
+def case_rls_coded_rsse() -> Case:
+    case = Case("rls_coded_rsse", "large",
+                "RLS with a code trellis (4-state TCM 8-PSK, L = 1) and with RSSE (16-state "
+                "16-QAM, J = 2, K = 2 below L = 3), phase loop on, two contexts at once",
+                RLS_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 60)
+    coded = tcm4_cfg(est=EST_RLS, l=1, mu=RLS_DELTA, forget=0xFC00, slot_base=300, rls_base=180)
+    set_taps(coded, [1.0, 0.0])
+    rsse = ContextConfig(m_log=4, n=4, k=2, z=2, l=3, est=EST_RLS, bm_shift=5, mu=RLS_DELTA,
+                         forget=0xFC00, g1=g1_word(0.05), g2=g2_word(0.0005), pre_len=16,
+                         tail_len=2, tb_depth=24, lock_thr=40, slot_base=320, rls_base=200)
+    set_taps(rsse, [1.0, 0.0, 0.0, 0.0])
+    runs = {3: (coded, [0.9, 0.35j], 20), 5: (rsse, RLS_CHANNEL, 26)}
+    case.configure({ctx: cfg for ctx, (cfg, _, _) in runs.items()})
+    for ctx, (cfg, taps, snr) in runs.items():
+        _, labels = make_labels(cfg, 240, rng)
+        phase = ch.frequency_offset(len(labels), 0.0003, 0.15)
+        case.burst(ctx, channel_words(cfg.m_log, labels, taps, snr, rng, phase=phase),
+                   data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in runs:
+        case.counters(ctx)
+    return case
+
+
 def case_rls_pool_refused() -> Case:
     case = Case("rls_pool_refused", "large",
                 "RLS pool ranges: overlap refused at commit and at enable, the pool end, and a "
@@ -2126,6 +2152,7 @@ CASES = {
 }
 CASES.update({
     "rls_qpsk64_trained": lambda: case_rls_qpsk64(blind=False),
+    "rls_coded_rsse": case_rls_coded_rsse,
     "rls_qpsk64_blind": lambda: case_rls_qpsk64(blind=True),
     "rls_with_lms": case_rls_with_lms,
     "rls_lms_switch": case_rls_lms_switch,

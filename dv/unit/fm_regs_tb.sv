@@ -1197,7 +1197,8 @@ module fm_regs_tb;
     reg_write(a, WFf, survivor_block2);
     commit(a, passed);
     check(passed, "per-survivor filter on a free block refused");
-    write_legal(b, 130);
+    // The small build's slot pool has 128 rows
+    write_legal(b, (Contexts == 64) ? 130 : 104);
     reg_write(b, WFf, survivor_block2);
     commit(b, passed);
     check(!passed && reasons_m[b][6], "filter block of a frozen context not refused");
@@ -1212,7 +1213,7 @@ module fm_regs_tb;
     take(b);
 
     // Two disabled contexts on one block, then both enabled
-    write_legal(d, 160);
+    write_legal(d, (Contexts == 64) ? 160 : 108);
     reg_write(d, WFf, survivor_block3);
     commit(d, passed);
     check(passed, "filter block of an idle disabled context refused");

@@ -2,41 +2,44 @@
 
 Fennimore-MLSE is a multi-context per-survivor-processing sequence detector in
 SystemVerilog. Every survivor of the Viterbi recursion carries its own channel estimate
-and phase loop, each new state copies its winning predecessor's state and updates it with
-the winning branch's error, and up to 64 carriers share one fixed-latency pipeline step by
-step. The algorithm follows "Per-Survivor Processing: A General Approach to MLSE in
-Uncertain Environments" (Raheli, Polydoros and Tzou).
+(LMS or RLS), phase loop and, for small trellises, T/2 front filter. Each new state copies
+its winning predecessor's state and updates it with the winning branch's error, and up to
+64 carriers share one fixed-latency pipeline step by step. The algorithm follows
+"Per-Survivor Processing: A General Approach to MLSE in Uncertain Environments" (Raheli,
+Polydoros and Tzou).
 
 ```
- s_axis: T/2 samples, context in tuser                      m_axis: symbols, LLRs, status
-        |                                                                  ^
-   +---------+    +---------+    issue bus     +-------+ +-------+ +-------------+
-   | ingress |--->|  sched  |----------------->| phase | |  est  | |     smu     |
-   | queues  |    |  burst  |<-- done --+      +-------+ +-------+ | tails, ring |
-   +---------+    +---------+           |          y' \   / isi    | traceback   |
-        ^              ^   traceback jobs ------------------------>+-------------+
-        |              |                |       +-------------+           |
-   +---------+         |                |       | branch lanes|      +---------+
-   |  regs   |<--------+                |       +-------------+      | egress  |
-   | AXI-Lite|                          |              | bm          +---------+
+ s_axis: T/2 samples, context in tuser                         m_axis: symbols, LLRs, status
+        |                                                                     ^
+   +---------+    +---------+   issue bus   +-------+ +-------+ +--------------------+
+   | ingress |--->|  sched  |-------------->|  ffe  |>| phase | |        smu         |
+   | queues  |    |  burst  |<-- done --+   +-------+ +-------+ | tails, banked ring |
+   +---------+    +---------+           |   +-----------------+ | four walkers       |
+        ^              ^  traceback jobs ---| est (LMS, RLS)  |>+--------------------+
+        |              |                |   +-----------------+            |
+   +---------+         |                |   +-------------+           +---------+
+   |  regs   |<--------+                |   | branch lanes|           | egress  |
+   | AXI-Lite|                          |   +-------------+           +---------+
    +---------+                          +------+-------------+
-                                               |     ACS     |-- select bus --> phase, est, smu
-                                               +-------------+
+                                               |     ACS     |-- select bus --> ffe, phase,
+                                               +-------------+                  est, smu
 ```
 
 ## Features
 
 | feature | state |
 |---|---|
-| two builds: `fm_mlse_large` (256 states, M up to 16, 8 taps, 64 contexts, 32 lanes) and `fm_mlse_small` (16 states, M up to 8, 4 taps, 8 contexts, 4 lanes) | in place |
-| uncoded DFSE and RSSE, coded contexts with up to 32 table entries | in place |
+| two builds: `fm_mlse_large` (256 states, M up to 16, 8 taps, 16-tap front filter, 64 contexts, 32 lanes) and `fm_mlse_small` (16 states, M up to 8, 4 taps, 8-tap front filter, 8 contexts, 4 lanes, no RLS) | in place |
+| uncoded DFSE and RSSE, coded contexts with code tables up to the build's size (256 entries large, 64 small) | in place |
 | per-survivor LMS channel estimator with copy-on-select | in place |
+| per-survivor RLS estimator (large build, up to 4 taps and 64 survivors, own pool) | in place |
+| T/2 front filter: per survivor up to 16 survivors, shared and decision-directed above, or bypass | in place |
 | per-survivor phase rotator and second-order loop | in place |
 | trained and blind start, preamble, tail termination by branch label, saved state | in place |
-| block traceback with hard LLRs | in place |
+| block traceback with four walkers reading two ring steps per cycle, hard LLRs | in place |
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
 | per-context input room signal, mid-burst drop rules, output backpressure | in place |
-| RLS estimator, T/2 front filter, SOVA soft output | not built, refused by the build check |
+| SOVA soft output | specified and in the model, two RTL blocks unit-tested but not connected, so the build check refuses `sova_win` above 0 |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
 `doc/interface.rst`. `doc/architecture.rst` describes the units and the pipeline,
@@ -47,16 +50,20 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| large build, 64 states, M = 4, 5 taps, 8 contexts | at least 36 Msym/s | 36.35 Msym/s | `make test` (`top_throughput_large_8ctx`) |
-| large build, same configuration, one context | at least 10 Msym/s | 11.01 Msym/s | `make test` (`top_throughput_large_1ctx`) |
+| large build, 64 states, M = 4, 5 taps, 8 contexts | at least 36 Msym/s | 36.54 Msym/s | `make test` (`top_throughput_large_8ctx`) |
+| large build, same configuration, one context | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_throughput_large_1ctx`) |
 | small build, 16 states, M = 4 | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_throughput_small_16state`) |
+| large build, 4-state TCM 8-PSK, 16 contexts at full input rate | above the one-step traceback limit of 107 Msym/s | 132.39 Msym/s | `make test` (`top_throughput_large_tcm4`) |
+| large build, 64 states, M = 4, 4 taps with RLS, one and 8 contexts | none set | 5.37 and 18.74 Msym/s | `make test` (`top_throughput_rls_1ctx`, `top_throughput_rls_8ctx`) |
+| large build, 16-state QPSK with a 16-tap per-survivor filter, one context | none set | 7.50 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
-at a 320 MHz clock in simulation. The clock itself is not yet shown: `make synth` stops at
-the flow's 4,096-bit memory limit on two arrays, and with that limit raised by hand the
-small build synthesized with a setup slack of -2,851 ps at the WC corner before placement,
-all on one unbuffered high-fanout net of the survivor ring (`syn/README.rst`). Placement
-and routing have not been run.
+at a 320 MHz clock in simulation. The clock itself is not shown. `make synth` now passes the
+flow's 4,096-bit memory check on the small build, but neither build finished synthesis at
+the sign-off settings on a shared machine, and placement and routing have not been run.
+The best timing figure is still an earlier small-build run with the memory limit raised by
+hand (−2,851 ps at the WC corner before placement, on the survivor ring's read address,
+which has since been registered per group of tiles). `syn/README.rst` has the details.
 
 ## Running the checks
 
@@ -67,25 +74,24 @@ Everything runs from the repository root. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
 | `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` | yes |
-| `make formal` | bounded SymbiYosys checks of copy-on-select, scheduler fairness and select spacing, and ingress accounting and order | yes |
+| `make formal` | SymbiYosys checks: copy-on-select, scheduler fairness and spacing, ingress accounting and order (bounded), the metric spread (bounded, 2-state trellises), and slot ownership of the metric, tap, phase, tail and ring memories (unbounded for taps, phase, tails and ring, bounded for metrics) | yes |
 | `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy | yes |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the test plan's cover points | no, six cover points are never hit |
-| `make synth`, `make pnr` | OpenROAD flow from `syn/` | not run in CI |
+| `make coverage` | Verilator line and branch coverage of `rtl/` and the test plan's cover points | no, it did not finish on the shared machine this round |
+| `make stats` | statistical figures on the bit-exact and floating-point models | no |
+| `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
 
-`make coverage` measured 100% of line points and 99.3% of branch points of `rtl/` after
-the exclusions listed with their reasons in `dv/coverage_exclusions.list`. The statistical
-targets are measured on the bit-exact and floating-point models by
-`python3 dv/model/stats.py --quick` (not in CI), whose last run gave:
+The statistical targets are measured on the models by `make stats`. The last runs gave:
 
 | figure | target | measured |
 |---|---|---|
-| SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB |
-| SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | 0.14 dB |
-| blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts | at most 20% above floating point | 304 against 310 symbols |
-| LMS acquisition to MSE 0.0015, center-tap start, step 0.01 | at most 20% above floating point | 2944 against 2974 symbols, only 10% of bursts acquire (listed as a known issue) |
+| SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB (`--quick`) |
+| SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | 0.14 dB (`--quick`) |
+| blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts | at most 20% above floating point | not measured, see `dv/known_issues.list` |
+| LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`--only lms_acquisition`) |
 
-The full mode of `stats.py` has not been run.
+`doc/verification.rst` also gives RLS against LMS acquisition and the front filter against
+bypass. The full mode of the SER and phase figures has not been run.
 
 CI runs `.ci/run`, which installs the Python packages it needs and then runs the targets
-marked above. Tests that fail for a known reason are listed with the reason in
-`dv/known_issues.list` and do not fail CI.
+marked above. Tests that fail for a known reason, missed targets and features not yet
+built are listed with the reason in `dv/known_issues.list`, and those tests do not fail CI.
