@@ -1189,11 +1189,34 @@ Blind phase acquisition
 
 The setup is the second example of the same section: 4-state TCM 8-PSK on the Wiener
 phase of section V-B, a phase offset of 60 degrees at the start, Es/N0 15 dB, step 0.1
-and threshold π/8, over 100 bursts of 1,500 symbols. The 4-state code is invariant to a
-half turn, so a blind loop can lock half a turn away from the channel phase, where it
-decodes the rotated code sequence and never comes within π/8 of the true phase. In our
-run 13 of the 100 floating-point bursts lock there, so the figure is not measured. The
-earlier figure counted those bursts at the burst length.
+and threshold π/8, over 100 bursts of 1,500 symbols. The error is the phase of the best
+survivor minus the channel phase, taken after every step.
+
+A blind receiver can only find the carrier phase up to the rotations that take every
+code sequence onto another code sequence, because the samples look the same under them.
+For this code that is the half turn and nothing smaller. A half turn adds 4 to every
+8-PSK label, which flips only the uncoded bit, so the rotated sequence is the same code
+path with the other parallel branches. A quarter turn, for example, would have to flip
+z1 = u(k) xor u(k-2) on every symbol while z0 = u(k-1) stays the same, and no input
+sequence does that. We therefore measure the phase error modulo a half turn. It is
+brought into the range from -π/2 to π/2 before it is compared with π/8, and a burst that
+locks half a turn away counts as acquired. The modulus is not typed in.
+``invariant_rotations`` in ``dv/model/gen_cases.py`` searches the code trellis for the
+invariant rotations, and ``test_tcm_code_is_invariant_to_a_half_turn_only`` checks that
+it returns exactly the half turn for this code. The threshold, Es/N0, step, burst count
+and 20 % margin of the requirements are unchanged, and so is the rule that every
+floating-point burst must acquire.
+
+In our run 13 of the 100 bursts lock half a turn away in each model. Before the phase
+error was taken modulo the half turn, those bursts never came within π/8, so the figure
+was not measured.
+
+The error traces of the same run show a long tail of acquisition times. A loop can track
+the channel at a false lock 60 to 80 degrees away for hundreds of symbols before it
+moves on. The slowest floating-point burst acquires after 1,491 of its 1,500 symbols.
+One bit-exact burst stays at such a false lock for the whole burst, while the
+floating-point model leaves the same place after 1,284 symbols, and that burst makes the
+figure a miss.
 
 Comparisons
 ~~~~~~~~~~~
@@ -1210,10 +1233,12 @@ once in bypass, where only the even samples are used.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The SER and phase rows were measured with ``make stats STATS_ARGS=--quick``. The LMS row
-is the full run of ``make stats STATS_ARGS="--only lms_acquisition"``, and the two
-comparisons are the full run of ``make stats STATS_ARGS="--only rls_against_lms --only
-filter_against_bypass"``. The full mode of the SER and phase figures has not been run.
+The SER rows were measured with ``make stats STATS_ARGS=--quick``. The phase row is
+``make stats STATS_ARGS="--only phase_acquisition"``, which runs the same 100 bursts in
+both modes and takes a few seconds. The LMS row is the full run of ``make stats
+STATS_ARGS="--only lms_acquisition"``, and the two comparisons are the full run of
+``make stats STATS_ARGS="--only rls_against_lms --only filter_against_bypass"``. The full
+mode of the SER figures has not been run.
 The quick run took 3 minutes, and 15 minutes when the shared machine was heavily loaded,
 most of it in the LMS figure. The full LMS run took 24 minutes under that load.
 
@@ -1229,9 +1254,10 @@ most of it in the LMS figure. The full LMS run took 24 minutes under that load.
    * - SER 1e-3, 4-state DFSE QPSK, Rayleigh multipath
      - bit-exact within 0.3 dB of floating point
      - 28.69 dB against 28.55 dB
-   * - blind phase acquisition to π/8, 100 bursts
+   * - blind phase acquisition to π/8 modulo a half turn, 100 bursts
      - bit-exact mean at most 20 % above floating point
-     - not measured, 87 of 100 floating-point bursts acquire
+     - miss. 356.3 against 379.3 symbols, but only 99 of 100 bit-exact bursts acquire
+       (every floating-point burst does)
    * - LMS acquisition to 0.0015, 100 bursts
      - bit-exact mean at most 20 % above floating point
      - 6,154.9 against 6,196.9 symbols, every burst acquired in both models

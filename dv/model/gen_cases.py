@@ -93,6 +93,51 @@ def encode(cfg: ContextConfig, branch_labels, parallel, start_state=None) -> lis
     return labels
 
 
+def invariant_rotations(cfg: ContextConfig) -> list[int]:
+    """Rotations, in steps of 2 pi / M, that take every code sequence onto another one.
+
+    A blind receiver cannot tell these rotations of the carrier apart. The search runs
+    over pairs of the sending state and the set of states that could have sent the
+    rotated labels so far, and a rotation fails if some path empties that set."""
+    m = 1 << cfg.m_log
+    # The 8-PSK points are rounded to integers, so a rotation only needs to land near a point
+    points = ch.symbols(cfg.m_log, range(m))
+    n_states = 1 << cfg.n
+    mask_s = n_states - 1
+
+    def branches(state):
+        for x in range(1 << cfg.k):
+            code = state & ((1 << cfg.nu) - 1)
+            subset = cfg.subset[code * (1 << cfg.k) + x] if cfg.nu else x
+            for p in range(1 << (cfg.m_log - cfg.z)):
+                yield (subset & ((1 << cfg.z) - 1)) | (p << cfg.z), ((state << cfg.k) | x) & mask_s
+
+    out = []
+    for r in range(m):
+        turned = points * np.exp(2j * np.pi * r / m)
+        nearest = np.abs(turned[:, None] - points[None, :]).argmin(axis=1)
+        if not np.allclose(points[nearest], turned, atol=0.05 * np.abs(points).max()):
+            continue
+        start = frozenset(range(n_states))
+        seen = {(s, start) for s in range(n_states)}
+        todo = list(seen)
+        closed = True
+        while todo and closed:
+            state, candidates = todo.pop()
+            for label, nxt in branches(state):
+                follow = frozenset(n for c in candidates for lab, n in branches(c)
+                                   if lab == nearest[label])
+                if not follow:
+                    closed = False
+                    break
+                if (nxt, follow) not in seen:
+                    seen.add((nxt, follow))
+                    todo.append((nxt, follow))
+        if closed:
+            out.append(r)
+    return out
+
+
 def make_labels(cfg: ContextConfig, n_symbols: int, rng: np.random.Generator,
                 tail_labels=None, preamble=None) -> tuple[list[int], list[int]]:
     """Random branch labels ending in the tail labels and the symbol labels they send.

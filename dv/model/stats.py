@@ -21,7 +21,7 @@ from fm_float import FLOAT_ARITH, decode_batch, float_engine, half_regressor
 from fm_model import (EST_FIXED, EST_LMS, EST_RLS, INT_ARITH, LARGE, STEP_DATA, STEP_TRAIN,
                       ContextConfig, Engine)
 from gen_cases import (FF_PATHS, FF_TIMING, RLS_DELTA, TCM4_SUBSET, encode, ff_qpsk16, g1_word,
-                       make_labels, mu_word, phase_word, q13)
+                       invariant_rotations, make_labels, mu_word, phase_word, q13)
 
 SER_TARGET = 1e-3
 SER_GAP_DB = 0.3
@@ -141,7 +141,13 @@ def phase_acquisition(n_bursts, n_symbols, seed) -> Figure:
     clean = ch.symbols(3, labels.reshape(-1)).reshape(labels.shape) * np.exp(1j * true_phase)
     samples = batch_samples(clean, ch.noise_std(3, 15), rng)
     taps = np.tile(np.array([(8192, 0)] + [(0, 0)] * 7), (n_bursts, 1, 1))
-    times = {}
+
+    # Phase error modulo the smallest rotation the code cannot see
+    m = 1 << cfg.m_log
+    turns = [r for r in invariant_rotations(cfg) if r]
+    ambiguity = 2 * np.pi * (min(turns) if turns else m) / m
+
+    times, rotated = {}, {}
     for name, arith in (("exact", INT_ARITH), ("float", FLOAT_ARITH)):
         error = np.zeros((n_bursts, n_symbols))
 
@@ -151,10 +157,18 @@ def phase_acquisition(n_bursts, n_symbols, seed) -> Figure:
             error[:, j] = np.angle(np.exp(1j * (theta - true_phase[:, j])))
 
         run_engine(arith, cfg, samples, taps, np.zeros(n_bursts, dtype=np.int64), trace)
-        inside = np.abs(error) < ch.PHASE_ACQUISITION_THRESHOLD
+        reduced = np.mod(error + ambiguity / 2, ambiguity) - ambiguity / 2
+        inside = np.abs(reduced) < ch.PHASE_ACQUISITION_THRESHOLD
         times[name] = np.where(inside.any(axis=1), np.argmax(inside, axis=1) + 1, 0)
-    return acquisition_figure("blind phase acquisition, 4-state TCM 8-PSK, 15 dB, step 0.1",
-                              times, n_symbols)
+        at_lock = error[np.arange(n_bursts), np.maximum(times[name] - 1, 0)]
+        rotated[name] = int(np.sum((times[name] > 0) & (np.abs(at_lock) > ambiguity / 2)))
+
+    title = (f"blind phase acquisition modulo {np.rad2deg(ambiguity):g} degrees, 4-state TCM "
+             "8-PSK, 15 dB, step 0.1")
+    figure = acquisition_figure(title, times, n_symbols)
+    figure.value += (f", locked a rotation away: float {rotated['float']}, bit-exact "
+                     f"{rotated['exact']}")
+    return figure
 
 
 def acquisition_times(arith, cfg, samples, init_taps, error, threshold, kinds=None):

@@ -512,6 +512,31 @@ def test_tcm_code_is_the_four_state_ungerboeck_code():
         assert labels[0] & 1 == labels[1] & 1 and labels[0] != labels[1]
 
 
+def test_tcm_code_is_invariant_to_a_half_turn_only():
+    cfg = ContextConfig(m_log=3, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    assert gen_cases.invariant_rotations(cfg) == [0, 4]
+
+    # A half turn flips only the uncoded bit, so the turned labels are a code path
+    rng = np.random.default_rng(ch.SEED_DATA)
+    x = [int(v) for v in rng.integers(0, 2, 50)]
+    p = [int(v) for v in rng.integers(0, 2, 50)]
+    labels = gen_cases.encode(cfg, x, p, start_state=2)
+    assert gen_cases.encode(cfg, x, [1 - v for v in p], start_state=2) == [(v + 4) % 8 for v in labels]
+
+    # Without the uncoded bit the same code sees every turn of QPSK
+    qpsk = ContextConfig(m_log=2, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED)
+    qpsk.subset[:8] = gen_cases.TCM4_SUBSET
+    assert gen_cases.invariant_rotations(qpsk) == [0]
+
+
+@pytest.mark.parametrize("m_log, rotations", [(1, [0, 1]), (2, [0, 1, 2, 3]), (3, list(range(8))),
+                                              (4, [0, 4, 8, 12])])
+def test_uncoded_constellations_are_invariant_to_their_symmetry(m_log, rotations):
+    cfg = ContextConfig(m_log=m_log, n=2, k=m_log, z=m_log, nu=0, l=0, est=EST_FIXED)
+    assert gen_cases.invariant_rotations(cfg) == rotations
+
+
 def test_trained_start_recovers_the_preamble():
     """Trained steps allow only the known symbols, even when the samples say otherwise"""
     cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_FIXED, pre_len=10, tail_len=2, tb_depth=16)
