@@ -998,6 +998,24 @@ The spread twin missed the bug that adds the metric difference. That sum stays w
 the bound unless the spread is already near it, and random branch metrics seldom take it
 there, so the twin is a weak check of the spread and the bound rests on the formal task.
 
+Mutants
+-------
+
+``dv/mutants.tsv`` holds the deliberate test bugs. Each row is one line of RTL with its
+old and new text and the test that must catch it, and ``make mutants`` applies every row
+to a copy of the tree under ``build/mutants`` and runs that test there. The product is
+never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
+own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
+``fm_sova`` and ``fm_est_rls``, 42 in all. When an edit moves a line, its row follows it.
+
+Two rows are waived as equivalent with a written reason (M009 and M012, both in the
+phase detector's saturation). Two rows of ``fm_sova_update`` (M036 and M038) are marked
+equivalent, proved with the Yosys passes equiv_make, equiv_simple and equiv_induct on the
+whole module, because eqy did not finish on the shared machine. M033 widens a register
+of ``fm_ffe_shared`` by two entries that nothing reads, so no simulation can see it. It
+is caught by ``unit_lint_ffe``, which runs Verilator ``-Wall`` and slang on ``fm_ffe``
+and fails on the width warning. The runner counts the waivers and fails on more than two.
+
 Coverage
 --------
 

@@ -241,7 +241,8 @@ def test_entry(root, name):
     for line in (root / "dv" / "tests.list").read_text().splitlines():
         fields = line.split()
         if fields and not fields[0].startswith("#") and fields[0] == name:
-            return [f for f in fields if f != "-"]
+            # Only a trailing "-" (no plusargs) is dropped, since "-" also stands for no top
+            return fields[:-1] if fields[-1] == "-" else fields
     return None
 
 
