@@ -142,14 +142,12 @@ module fm_survivor_buf
   end
 
   // Butterfly buffers
-  logic                              fill_buf_q;
-  logic                              read_buf_q;
-  logic   [Entries-1:0]              captured_q [2];
-  logic   [Entries-1:0]              fill_mask;
-  logic                              group_end;
-
-  // Packed so that synthesis keeps the buffers in flops rather than inferring a memory
-  state_t [        1:0][Entries-1:0] buffer_q;
+  logic                 fill_buf_q;
+  logic                 read_buf_q;
+  logic   [Entries-1:0] captured_q [2];
+  logic   [Entries-1:0] fill_mask;
+  logic                 group_end;
+  state_t [Entries-1:0] buffer_q   [2];
 
   assign group_end = fill_meta.grp_last;
 
