@@ -58,9 +58,10 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, 16-state QPSK with a 16-tap per-survivor filter, one context | none set | 7.50 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
-at a 320 MHz clock in simulation. The clock itself is not shown. `make synth` now passes the
-flow's 4,096-bit memory check on the small build, but neither build finished synthesis at
-the sign-off settings on a shared machine, and placement and routing have not been run.
+at a 320 MHz clock in simulation. The clock itself is not shown. Neither build has finished
+`make synth` at the sign-off settings, the butterfly buffers of `fm_survivor_buf` are still
+inferred as a memory above the flow's 4,096-bit limit, and placement and routing have not
+been run.
 The best timing figure is still an earlier small-build run with the memory limit raised by
 hand (−2,851 ps at the WC corner before placement, on the survivor ring's read address,
 which has since been registered per group of tiles). `syn/README.rst` has the details.
