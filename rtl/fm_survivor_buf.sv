@@ -142,12 +142,19 @@ module fm_survivor_buf
   end
 
   // Butterfly buffers
-  logic                 fill_buf_q;
-  logic                 read_buf_q;
-  logic   [Entries-1:0] captured_q [2];
-  logic   [Entries-1:0] fill_mask;
-  logic                 group_end;
-  state_t [Entries-1:0] buffer_q   [2];
+  //
+  // Each entry of each buffer is its own register with its own write enable, so neither
+  // buffer is a memory: the column whose position names the entry writes it (positions are
+  // distinct within a cycle, a_distinct_positions), and the select lanes read through a
+  // multiplexer.
+  logic                              fill_buf_q;
+  logic                              read_buf_q;
+  logic   [Entries-1:0]              captured_q [2];
+  logic   [Entries-1:0]              fill_mask;
+  logic                              group_end;
+  logic   [Entries-1:0]              entry_hit;
+  state_t [Entries-1:0]              entry_data;
+  state_t [        1:0][Entries-1:0] buffer;
 
   assign group_end = fill_meta.grp_last;
 
@@ -160,13 +167,31 @@ module fm_survivor_buf
     end
   end
 
-  always_ff @(posedge clk) begin
+  // AND-OR selection of the column that writes each entry
+  always_comb begin
     for (int e = 0; e < Entries; e++) begin
+      entry_hit[e]  = 1'b0;
+      entry_data[e] = '0;
       for (int c = 0; c < Columns; c++) begin
         if (fill_meta.valid[c] && EntryW'(line_out[c].pos) == EntryW'(e)) begin
-          buffer_q[fill_buf_q][e] <= line_out[c].state;
+          entry_hit[e]  = 1'b1;
+          entry_data[e] = entry_data[e] | line_out[c].state;
         end
       end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      state_t entry_q;
+
+      always_ff @(posedge clk) begin
+        if (entry_hit[e] && fill_buf_q == 1'(b)) begin
+          entry_q <= entry_data[e];
+        end
+      end
+
+      assign buffer[b][e] = entry_q;
     end
   end
 
@@ -187,11 +212,15 @@ module fm_survivor_buf
   end
 
   // Winner per select lane
+  state_t [Entries-1:0] read_entries;
+
+  assign read_entries = buffer[read_buf_q];
+
   for (genvar i = 0; i < GMaxAll; i++) begin : g_win
     if (i < Columns) begin : g_used
       always_ff @(posedge clk) begin
         if (sel.valid && sel.lane[i].valid) begin
-          win_state[i] <= buffer_q[read_buf_q][EntryW'(sel.lane[i].win_pos)];
+          win_state[i] <= read_entries[EntryW'(sel.lane[i].win_pos)];
         end
       end
     end else begin : g_unused
