@@ -328,6 +328,32 @@ package fm_pkg;
     fm_sel_lane_t [GMaxAll-1:0] lane;       // indexed by column
   } fm_sel_t;
 
+  // SOVA competitors of one destination, two cycles after its select cycle
+  typedef struct packed {
+    logic [3:0][LabelW-1:0] pos;    // competitor source's place in the butterfly buffer
+    logic [3:0][LabelW-1:0] label;  // competitor's symbol label at this step
+    logic [3:0][RelW-1:0]   d;      // scaled difference D_b, 31 without a competitor
+  } fm_sova_lane_t;
+
+  typedef struct packed {
+    logic                        valid;
+    fm_sova_lane_t [GMaxAll-1:0] lane;   // indexed by column, as the select bus
+  } fm_sova_sel_t;
+
+  // Final reliabilities of the symbol leaving each destination's window
+  typedef struct packed {
+    logic                              valid;
+    logic [GMaxAll-1:0][3:0][RelW-1:0] rel;    // indexed by column, as the select bus
+  } fm_rel_t;
+
+  // Terminal survivor's window, read by a FINAL step, age 0 newest
+  typedef struct packed {
+    logic                               valid;
+    logic [CtxW-1:0]                    ctx;
+    logic [SovaAges-1:0][LabelW-1:0]    label;
+    logic [SovaAges-1:0][3:0][RelW-1:0] rel;
+  } fm_sova_final_t;
+
   // End of step, from the ACS
   typedef struct packed {
     logic                valid;
@@ -400,6 +426,8 @@ package fm_pkg;
   localparam int unsigned StRotIn = 3;  // rotator input, sample or filter output
   localparam int unsigned StEps = StSel + 3;  // filter-frame error from fm_phase
   localparam int unsigned StWriteFf = StWrite + 1;
+  localparam int unsigned StSova = StSel + 2;  // SOVA competitors from fm_acs
+  localparam int unsigned StRel = StSel + 4;  // leaving reliabilities from fm_sova
 
   // Register map, byte addresses
   localparam logic [19:0] RegId = 20'h0_0000;
