@@ -145,7 +145,7 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
     first = cfg.pre_len
     while first < end:
         last = min(first + BLOCK_LEN - 1, end - 1)
-        start = min(last + cfg.tb_depth, n_symbols - 1)
+        start = min(last + max(cfg.tb_depth, cfg.sova_win - 1), n_symbols - 1)
         out.append(engine.traceback(start, first, engine.best_state[start])[:, : last - first + 1])
         first += BLOCK_LEN
     return np.concatenate(out, axis=1) if out else np.zeros((engine.batch, 0), dtype=np.int64)

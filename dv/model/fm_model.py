@@ -150,6 +150,8 @@ BUILDS = {"large": LARGE, "small": SMALL}
 
 # Features that this release contains. The build check refuses the others with reason 15,
 # and cases of a feature that the RTL does not have yet are generated with it added.
+# Adding FEATURE_SOVA here is the whole switch once the RTL accepts sova_win above 0: the
+# refusal cases and the build-check tests follow this set.
 FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
 FEATURE_SOVA = "sova"

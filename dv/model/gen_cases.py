@@ -834,7 +834,9 @@ REFUSED_LARGE = [
     ("shared front filter with 17 taps", dict(ff_mode=FF_SHARED, ff_taps=17), None),
     ("tail_len 17 and tb_depth 0", dict(tail_len=17, tb_depth=0), None),
     ("tail_len 16 passes, estimator 3 does not", dict(tail_len=16, est=3), None),
-    ("SOVA is not in this release", dict(sova_win=16), None),
+    (("SOVA is not in this release", dict(sova_win=16), None)
+     if FEATURE_SOVA not in RELEASE_FEATURES
+     else ("sova_win 65, above the window of 64", dict(sova_win=65), None)),
     ("pool end passed", dict(slot_base=510), None),
 ]
 
@@ -1969,7 +1971,7 @@ def case_status_room(build: str) -> Case:
 
 # SOVA cases. They run with SOVA among the model's features, so the block must accept
 # what the release build check still refuses.
-SOVA_FEATURES = frozenset({FEATURE_SOVA})
+SOVA_FEATURES = RELEASE_FEATURES | {FEATURE_SOVA}
 
 
 def sova_note(case: Case, cfg: ContextConfig):
@@ -2133,13 +2135,14 @@ def case_sova_worked_example() -> Case:
     return case
 
 
-def case_sova_throughput_large_8ctx() -> Case:
-    case = Case("sova_throughput_large_8ctx", "large",
-                "throughput workload with SOVA window 32, 8 contexts of 64-state QPSK with five "
-                "taps, 300 symbols each", SOVA_FEATURES)
-    rng = np.random.default_rng(ch.SEED_CASES + 59)
+def case_sova_throughput_large(contexts: int, seed: int) -> Case:
+    plural = "s" if contexts > 1 else ""
+    case = Case(f"sova_throughput_large_{contexts}ctx", "large",
+                f"throughput workload with SOVA window 32, {contexts} context{plural} of 64-state "
+                "QPSK with five taps, 300 symbols each", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + seed)
     configs = {}
-    for ctx in range(8):
+    for ctx in range(contexts):
         cfg = throughput_cfg(8 * ctx)
         cfg.sova_win, cfg.llr_shift = 32, 7
         configs[ctx] = cfg
@@ -2154,6 +2157,189 @@ def case_sova_throughput_large_8ctx() -> Case:
     case.sync()
     return case
 
+
+def case_sova_throughput_small() -> Case:
+    case = Case("sova_throughput_small_16state", "small",
+                "throughput workload with SOVA window 32, 16-state QPSK over all eight contexts, "
+                "300 symbols each", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 62)
+    configs = {}
+    for ctx in range(8):
+        cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_LMS, mu=mu_word(0.01),
+                            g1=g1_word(0.05), pre_len=8, tail_len=2, tb_depth=24, sova_win=32,
+                            llr_shift=5, lock_thr=40, slot_base=16 * ctx)
+        set_taps(cfg, [0.9, 0.3, 0.1j, 0.0])
+        configs[ctx] = cfg
+    sent = {ctx: make_labels(cfg, 300, rng)[1] for ctx, cfg in configs.items()}
+    sova_note(case, configs[0])
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        labels = sent[ctx]
+        case.send(ctx, channel_words(2, labels, [0.9 + 0.1j, 0.3 - 0.1j, 0.1j, 0.05], 20, rng,
+                                     phase=ch.frequency_offset(300, 0.0003, 0.1)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
+def case_sova_throughput_large_tcm4() -> Case:
+    case = Case("sova_throughput_large_tcm4", "large",
+                "throughput workload with one-cycle steps and SOVA window 32, 16 contexts of "
+                "4-state TCM 8-PSK at the full input rate, 300 symbols each", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 63)
+    configs = {ctx: tcm4_cfg(slot_base=ctx, tb_depth=64, sova_win=32, llr_shift=6)
+               for ctx in range(16)}
+    sent = {ctx: make_labels(cfg, 300, rng)[1] for ctx, cfg in configs.items()}
+    sova_note(case, configs[0])
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        labels = sent[ctx]
+        case.send(ctx, channel_words(3, labels, [1.0], 16, rng,
+                                     phase=ch.wiener_phase(300, rng, start=0.1)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    return case
+
+
+def case_sova_coded_k2() -> Case:
+    case = Case("sova_coded_k2", "large",
+                "SOVA on coded contexts with two coded bits: 64-state TCM 16-QAM with four "
+                "parallel symbols (llr_shift 4) and 16-state TCM 8-PSK over ISI with a window "
+                "longer than tb_depth (llr_shift 6)", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 64)
+    qam = ContextConfig(m_log=4, n=6, k=2, z=2, nu=6, l=1, est=EST_LMS, bm_shift=5,
+                        mu=mu_word(0.005), g1=g1_word(0.03), pre_len=12, tail_len=3, tb_depth=24,
+                        sova_win=24, llr_shift=4, lock_thr=60)
+    qam.subset[:256] = parity_code(6, 2, 2, [0o51])
+    channel_qam = [0.95, 0.2 - 0.1j]
+    set_taps(qam, channel_qam)
+    psk = ContextConfig(m_log=3, n=4, k=2, z=3, nu=4, l=1, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.1), pre_len=8, tail_len=2, tb_depth=12,
+                        sova_win=40, llr_shift=6, lock_thr=40)
+    psk.subset[:64] = parity_code(4, 2, 3, [0o13])
+    channel_psk = [0.9 + 0.1j, 0.3 - 0.15j]
+    set_taps(psk, channel_psk)
+    assign_rows([qam, psk], "large", start=200)
+    _, lab_qam = make_labels(qam, 160, rng)
+    _, lab_psk = make_labels(psk, 180, rng)
+    for cfg in (qam, psk):
+        sova_note(case, cfg)
+    case.configure({3: qam, 12: psk})
+    case.send(3, channel_words(4, lab_qam, channel_qam, 20, rng,
+                               phase=ch.frequency_offset(160, 0.0002, -0.1)),
+              data_labels=data_part(qam, lab_qam))
+    case.send(12, channel_words(3, lab_psk, channel_psk, 12, rng,
+                                phase=ch.wiener_phase(180, rng, start=0.1)),
+              data_labels=data_part(psk, lab_psk))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (3, 12):
+        case.counters(ctx)
+    return case
+
+
+def case_sova_rsse_bpsk() -> Case:
+    case = Case("sova_rsse_bpsk", "large",
+                "SOVA on uncoded contexts outside QPSK: 16-state 16-QAM RSSE (J=2, K=2 below "
+                "L=3), whose parallel bits are settled at their own step, with llr_shift 1, "
+                "and 32-state BPSK DFSE with llr_shift 6", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 65)
+    rsse = ContextConfig(m_log=4, n=4, k=2, z=2, l=3, est=EST_LMS, bm_shift=5, mu=mu_word(0.005),
+                         g1=g1_word(0.03), pre_len=16, tail_len=2, tb_depth=24, sova_win=20,
+                         llr_shift=1, lock_thr=40)
+    channel_rsse = [0.9 + 0.1j, 0.3 - 0.1j, 0.1, 0.05j]
+    set_taps(rsse, channel_rsse)
+    bpsk = ContextConfig(m_log=1, n=5, k=1, z=1, l=5, est=EST_LMS, bm_shift=4, mu=mu_word(0.01),
+                         g1=g1_word(0.05), pre_len=12, tail_len=2, tb_depth=20, sova_win=16,
+                         llr_shift=6, lock_thr=40)
+    channel_bpsk = [0.8, 0.45 - 0.1j, -0.25 + 0.1j, 0.15j, 0.1, -0.05]
+    set_taps(bpsk, channel_bpsk)
+    assign_rows([rsse, bpsk], "large", start=220)
+    _, lab_rsse = make_labels(rsse, 170, rng)
+    _, lab_bpsk = make_labels(bpsk, 200, rng)
+    for cfg in (rsse, bpsk):
+        sova_note(case, cfg)
+    case.configure({5: rsse, 33: bpsk})
+    case.send(5, channel_words(4, lab_rsse, channel_rsse, 18, rng),
+              data_labels=data_part(rsse, lab_rsse))
+    case.send(33, channel_words(1, lab_bpsk, channel_bpsk, 6, rng,
+                                phase=ch.frequency_offset(200, 0.0003, 0.1)),
+              data_labels=data_part(bpsk, lab_bpsk))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (5, 33):
+        case.counters(ctx)
+    return case
+
+
+def case_sova_small() -> Case:
+    case = Case("sova_small", "small",
+                "SOVA on the small build: 16-state QPSK DFSE (K=2, L=3) with window 24 and "
+                "16-state TCM 8-PSK with two parallel symbols over two issue cycles per source, "
+                "window 64", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 66)
+    dfse = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_LMS, mu=mu_word(0.01),
+                         g1=g1_word(0.05), pre_len=8, tail_len=2, tb_depth=16, sova_win=24,
+                         llr_shift=5, lock_thr=40)
+    channel_dfse = [0.85 + 0.1j, 0.4 - 0.15j, 0.15j, 0.05]
+    set_taps(dfse, channel_dfse)
+    tcm = ContextConfig(m_log=3, n=4, k=2, z=2, nu=4, l=1, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.1), pre_len=10, tail_len=2, tb_depth=20,
+                        sova_win=64, llr_shift=4, lock_thr=40)
+    tcm.subset[:64] = parity_code(4, 2, 2, [0o15])
+    channel_tcm = [0.95 + 0.1j, 0.25 - 0.1j]
+    set_taps(tcm, channel_tcm)
+    assign_rows([dfse, tcm], "small", start=40)
+    path, first = make_labels(dfse, 200, rng)
+    _, second = make_labels(dfse, 90, rng, preamble=path)
+    _, lab_tcm = make_labels(tcm, 170, rng)
+    for cfg in (dfse, tcm):
+        sova_note(case, cfg)
+    case.configure({2: dfse, 7: tcm})
+    for lab in (first, second):
+        case.send(2, channel_words(2, lab, channel_dfse, 9, rng,
+                                   phase=ch.frequency_offset(len(lab), 0.0003, 0.1)),
+                  data_labels=data_part(dfse, lab))
+    case.send(7, channel_words(3, lab_tcm, channel_tcm, 13, rng,
+                               phase=ch.frequency_offset(170, 0.0003, 0.2)),
+              data_labels=data_part(tcm, lab_tcm))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in (2, 7):
+        case.counters(ctx)
+    return case
+
+
+def case_sova_disable_mid_burst() -> Case:
+    case = Case("sova_disable_mid_burst", "large",
+                "SOVA window 40 over tb_depth 8, disabled in mid-burst: only blocks whose "
+                "traceback start (j_last + 39) ran send data beats, then the next burst decodes",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 67)
+    cfg = sova_window_cfg(40, pre_len=12, tail_len=3, tb_depth=8, slot_base=24)
+    path, labels = make_labels(cfg, 200, rng)
+    _, next_labels = make_labels(cfg, 120, rng, preamble=path)
+    sova_note(case, cfg)
+    case.configure({14: cfg})
+    words = channel_words(2, labels, SOVA_CHANNEL, 9, rng)
+    stalled_send(case, 14, cfg, words, 90)
+    # Extra wait in case the SOVA stages lengthen a step
+    case.idle(2000)
+    case.enable(14, False)
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(14, ERR), 0x10)
+    case.read(case.ctx_addr(14, LAST_FLAGS))
+    case.read(case.ctx_addr(14, SYMBOLS))
+    case.enable(14, True)
+    case.send(14, words[180:], last=True)
+    case.send(14, channel_words(2, next_labels, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(cfg, next_labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(14, DROPPED))
+    case.counters(14)
+    return case
 
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
@@ -2224,7 +2410,14 @@ CASES.update({
     "sova_w64_n40": lambda: case_sova_end_blocks(64, 40),
     "sova_w33_n50": lambda: case_sova_end_blocks(33, 50),
     "sova_worked_example": case_sova_worked_example,
-    "sova_throughput_large_8ctx": case_sova_throughput_large_8ctx,
+    "sova_throughput_large_8ctx": lambda: case_sova_throughput_large(8, 59),
+    "sova_throughput_large_1ctx": lambda: case_sova_throughput_large(1, 61),
+    "sova_throughput_small_16state": case_sova_throughput_small,
+    "sova_throughput_large_tcm4": case_sova_throughput_large_tcm4,
+    "sova_coded_k2": case_sova_coded_k2,
+    "sova_rsse_bpsk": case_sova_rsse_bpsk,
+    "sova_small": case_sova_small,
+    "sova_disable_mid_burst": case_sova_disable_mid_burst,
 })
 
 

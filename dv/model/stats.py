@@ -18,10 +18,10 @@ import numpy as np
 
 import channels as ch
 from fm_float import FLOAT_ARITH, decode_batch, float_engine, half_regressor
-from fm_model import (EST_FIXED, EST_LMS, EST_RLS, INT_ARITH, LARGE, STEP_DATA, STEP_TRAIN,
-                      ContextConfig, Engine)
-from gen_cases import (FF_PATHS, FF_TIMING, RLS_DELTA, TCM4_SUBSET, encode, ff_qpsk16, g1_word,
-                       invariant_rotations, make_labels, mu_word, phase_word, q13)
+from fm_model import (BLOCK_LEN, EST_FIXED, EST_LMS, EST_RLS, INT_ARITH, LARGE, LLR_MAX,
+                      STEP_DATA, STEP_TRAIN, ContextConfig, Engine, sova_reliability)
+from gen_cases import (FF_PATHS, FF_TIMING, MULTIPATH5, RLS_DELTA, TCM4_SUBSET, encode, ff_qpsk16,
+                       g1_word, invariant_rotations, make_labels, mu_word, phase_word, q13)
 
 SER_TARGET = 1e-3
 SER_GAP_DB = 0.3
@@ -375,6 +375,110 @@ def filter_against_bypass(snrs, n_bursts, n_symbols, seed) -> Figure:
                   "; ".join(rows), "none, for comparison", True, True)
 
 
+# LLR calibration of the soft output
+LLR_BIN_EDGES = (0, 4, 8, 12, 16, 20, 24, 28, 31, 32)
+
+
+def llr_qam16_setup(window: int = 32):
+    cfg = ContextConfig(m_log=4, n=4, k=4, z=4, l=2, est=EST_FIXED, bm_shift=5, pre_len=8,
+                        tail_len=2, tb_depth=16, sova_win=window, llr_shift=3)
+    return cfg, [0.9 + 0.1j, 0.35 - 0.15j, 0.15j]
+
+
+def llr_qpsk_setup(window: int = 32):
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=4, est=EST_FIXED, bm_shift=4, pre_len=8,
+                        tail_len=2, tb_depth=16, sova_win=window, llr_shift=6)
+    return cfg, MULTIPATH5
+
+
+def soft_samples(cfg, channel, es_n0_db, n_bursts, n_symbols, seed):
+    """Labels (bursts, symbols), quantized symbol-spaced samples and the channel as start
+    taps, for bursts on a static channel known to the receiver"""
+    rng = np.random.default_rng(seed)
+    channel = np.asarray(channel)
+    labels = np.zeros((n_bursts, n_symbols), dtype=np.int64)
+    clean = np.zeros((n_bursts, n_symbols), dtype=complex)
+    path = None
+    for b in range(n_bursts):
+        path, sent = make_labels(cfg, n_symbols, rng, preamble=path)
+        labels[b] = sent
+        clean[b] = ch.channel_output(cfg.m_log, sent, ch.static_taps(n_symbols, channel))
+    std = ch.noise_std(cfg.m_log, es_n0_db, float(np.sum(np.abs(channel) ** 2)))
+    taps = np.zeros((n_bursts, 8, 2), dtype=np.int64)
+    taps[:, : len(channel)] = [q13(tap) for tap in channel]
+    return labels, batch_samples(clean, std, rng), taps
+
+
+def soft_decode(cfg, samples, taps):
+    """Bit-exact decisions (bursts, DATA symbols) and reliabilities R (bursts, DATA symbols,
+    bits), with the block traceback and windows of the interface specification"""
+    n_bursts, n_symbols = samples.shape
+    engine = Engine(LARGE, cfg, n_bursts, taps, np.zeros(n_bursts, dtype=np.int64), 0)
+    decided = decode_batch(engine, samples)
+
+    end = n_symbols - cfg.tail_len
+    depth = max(cfg.tb_depth, cfg.sova_win - 1)
+    reliability = np.zeros((n_bursts, end - cfg.pre_len, cfg.m_log), dtype=np.int64)
+    first = cfg.pre_len
+    while first < end:
+        last = min(first + BLOCK_LEN - 1, end - 1)
+        start = min(last + depth, n_symbols - 1)
+        for b in range(n_bursts):
+            reliability[b, first - cfg.pre_len: last - cfg.pre_len + 1] = sova_reliability(
+                engine, b, first, last, start, int(engine.best_state[start][b]), cfg.sova_win)
+        first += BLOCK_LEN
+    return decided, reliability
+
+
+def soft_bursts(cfg, channel, es_n0_db, n_bursts, n_symbols, seed):
+    """Sent and decided DATA labels and their reliabilities"""
+    labels, samples, taps = soft_samples(cfg, channel, es_n0_db, n_bursts, n_symbols, seed)
+    decided, reliability = soft_decode(cfg, samples, taps)
+    return labels[:, cfg.pre_len: n_symbols - cfg.tail_len], decided, reliability
+
+
+def llr_counts(sent, decided, reliability):
+    """Bit errors and bits per |LLR| value 0 .. 31"""
+    bits = reliability.shape[2]
+    wrong = ((sent ^ decided)[..., None] >> np.arange(bits)) & 1
+    errors = np.bincount(reliability.reshape(-1), weights=wrong.reshape(-1),
+                         minlength=LLR_MAX + 1)
+    totals = np.bincount(reliability.reshape(-1), minlength=LLR_MAX + 1)
+    return errors.astype(np.int64), totals
+
+
+def llr_row(errors, totals) -> str:
+    cells = []
+    for low, high in zip(LLR_BIN_EDGES[:-1], LLR_BIN_EDGES[1:]):
+        count = int(totals[low:high].sum())
+        name = f"{low}" if high == low + 1 else f"{low}-{high - 1}"
+        ber = f"{errors[low:high].sum() / count:.1e}" if count else "-"
+        cells.append(f"{name}: {ber} ({count})")
+    return ", ".join(cells)
+
+
+def llr_calibration(setups, n_bursts, n_symbols, seed) -> Figure:
+    parts = []
+    for i, (title, setup, snrs) in enumerate(setups):
+        cfg, channel = setup()
+        for k, snr in enumerate(snrs):
+            sent, decided, reliability = soft_bursts(cfg, channel, snr, n_bursts, n_symbols,
+                                                     seed + 10 * i + k)
+            errors, totals = llr_counts(sent, decided, reliability)
+            print(f"  {title} {snr:g} dB, BER by |LLR|: {llr_row(errors, totals)}", flush=True)
+            low, high = errors[:8].sum() / max(totals[:8].sum(), 1), errors[24:].sum() / max(
+                totals[24:].sum(), 1)
+            parts.append(f"{title} {snr:g} dB: |LLR| < 8 {low:.1e}, |LLR| >= 24 {high:.1e}")
+    return Figure(f"LLR calibration, bit error rate by |LLR| with SOVA window 32, {n_bursts} "
+                  f"bursts of {n_symbols}", "; ".join(parts), "none, for comparison", True, True)
+
+
+LLR_SETUPS = [
+    ("16-state 16-QAM DFSE (K=1, L=2), llr_shift 3,", llr_qam16_setup, [12.0, 14.0, 16.0]),
+    ("16-state QPSK DFSE (K=2, L=4) on five taps, llr_shift 6,", llr_qpsk_setup, [5.0, 7.0, 9.0]),
+]
+
+
 FIGURES = {
     "tcm_ser": lambda quick: ser_figure(
         "SER, 4-state TCM 8-PSK, Wiener phase 0.00125 rad^2, step 0.2", tcm_setup,
@@ -390,6 +494,8 @@ FIGURES = {
         30 if quick else 100, 2000, 20, ch.SEED_ACQUISITION * 100 + 2),
     "filter_against_bypass": lambda quick: filter_against_bypass(
         [10.0, 13.0, 16.0], 12 if quick else 60, 300, ch.SEED_CHANNEL_A * 100),
+    "llr_calibration": lambda quick: llr_calibration(
+        LLR_SETUPS, 20 if quick else 100, 300, ch.SEED_NOISE * 100),
 }
 
 

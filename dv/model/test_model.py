@@ -16,7 +16,8 @@ import channels as ch  # noqa: E402
 import gen_cases  # noqa: E402
 from fm_float import decode_batch, float_engine, half_regressor  # noqa: E402
 from fm_model import (COS, CTX_BASE, CTX_SPAN, CTRL, DELTA_MAX, DROPPED, ERR, EST_FIXED,  # noqa: E402
-                      EST_LMS, EST_RLS, FF_SHARED, FF_SURVIVOR, LARGE, MET_MOD, SIN, SLVERR, SMALL, STATUS,
+                      EST_LMS, EST_RLS, FEATURE_SOVA, FF_SHARED, FF_SURVIVOR, LARGE, MET_MOD,
+                      REASON_RELEASE, RELEASE_FEATURES, SIN, SLVERR, SMALL, STATUS,
                       STEP_DATA, STEP_TAIL, STEP_TRAIN, TRELLIS, BurstRunner, ContextConfig, Engine,
                       FmModel, build_check, point, rnd, run_burst, sat, signed, sova_reliability)
 
@@ -460,6 +461,41 @@ def test_sova_low_llr_bits_err_more_often():
     assert low[0] / low[1] > 5 * high[0] / high[1]
 
 
+@pytest.mark.parametrize("setup,es_n0_db", [("llr_qam16_setup", 14.0), ("llr_qpsk_setup", 6.0)])
+def test_sova_error_rate_falls_with_llr(setup, es_n0_db):
+    """Window 32 on 16-QAM with ISI and on QPSK over five taps: bits with |LLR| below 4 err
+    more than four times as often as bits from 4 to 11, and those more than four times as
+    often as bits of 12 or more, which still err now and then"""
+    import stats
+    cfg, channel = getattr(stats, setup)()
+    sent, decided, reliability = stats.soft_bursts(cfg, channel, es_n0_db, 12, 300, ch.SEED_NOISE)
+    errors, totals = stats.llr_counts(sent, decided, reliability)
+    groups = [(int(errors[a:b].sum()), int(totals[a:b].sum())) for a, b in ((0, 4), (4, 12), (12, 32))]
+    assert all(count >= 500 for _, count in groups), groups
+    low, mid, high = (wrong / count for wrong, count in groups)
+    assert groups[2][0] > 0 and low > 4 * mid and mid > 4 * high, groups
+
+
+def test_sova_batch_decode_matches_the_burst_runner():
+    """The batch decode behind the LLR calibration gives the labels and LLRs of the data
+    beats, with window 40 over tb_depth 16 so that the window sets the traceback start"""
+    import stats
+    cfg, channel = stats.llr_qam16_setup(window=40)
+    labels, samples, taps = stats.soft_samples(cfg, channel, 14.0, 3, 150, ch.SEED_DATA)
+    decided, reliability = stats.soft_decode(cfg, samples, taps)
+    for b in range(3):
+        pairs = []
+        for value in samples[b]:
+            pairs += [(int(value.real), int(value.imag)), (0, 0)]
+        out, _, beats, _ = run_burst("large", cfg, pairs, init=([tuple(t) for t in taps[b]], 0, 0))
+        data = [word for word, tuser, _ in beats if tuser == 0]
+        assert out == decided[b].tolist()
+        want = [[-r if (label >> bit) & 1 else r for bit, r in enumerate(row)]
+                for label, row in zip(out, reliability[b].tolist())]
+        assert [llr_values(word, cfg.m_log) for word in data] == want
+    assert np.any(reliability < 31) and np.any(decided != labels[:, cfg.pre_len: 150 - cfg.tail_len])
+
+
 # Noiseless decoding
 def noiseless_burst(cfg, n_symbols, channel, seed, build="large", phase=None):
     rng = np.random.default_rng(seed)
@@ -632,6 +668,10 @@ def test_modulo_compare_over_a_long_run():
 
 
 # Build check
+# Reason 15 for sova_win above 0 until SOVA joins the release features
+SOVA_REFUSED = 0 if FEATURE_SOVA in RELEASE_FEATURES else REASON_RELEASE
+
+
 @pytest.mark.parametrize("build,fields,reasons", [
     (LARGE, dict(m_log=0), 1 << 8),
     (LARGE, dict(m_log=5), 1 << 8),
@@ -659,8 +699,11 @@ def test_modulo_compare_over_a_long_run():
     (SMALL, dict(tail_len=15), 0),
     (LARGE, dict(tb_depth=0), 1 << 12),
     (LARGE, dict(tb_depth=65), 1 << 12),
-    (LARGE, dict(sova_win=65), (1 << 12) | (1 << 15)),
-    (LARGE, dict(sova_win=8), 1 << 15),
+    (LARGE, dict(sova_win=65), (1 << 12) | SOVA_REFUSED),
+    (LARGE, dict(sova_win=8), SOVA_REFUSED),
+    (LARGE, dict(sova_win=64, tb_depth=64), SOVA_REFUSED),
+    (SMALL, dict(sova_win=1), SOVA_REFUSED),
+    (SMALL, dict(sova_win=127), (1 << 12) | SOVA_REFUSED),
     (LARGE, dict(m_log=3, n=8, k=2, z=2, nu=7), 1 << 13),
     (SMALL, dict(m_log=3, n=4, k=3, z=3, nu=4), 1 << 13),
     (SMALL, dict(m_log=3, n=4, k=2, z=2, nu=4), 0),
