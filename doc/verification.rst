@@ -573,13 +573,13 @@ The SOVA model is checked in ``model_selftest`` in five ways. The worked example
 compared with a plain sort of every candidate, and the block update with whole competitor
 paths that are not cut where they merge, for windows 1, 2, 5 and 64. The same trellises
 are run with metrics on a coarse grid so that many differences tie. On 16-state QPSK with
-ISI at 7 dB, bits with |LLR| of 8 or less must be wrong more than five times as often as
-bits with |LLR| of 24 or more (39 % against 1.5 % on its seed). With window 32 on the two
-setups of the LLR calibration below (16-QAM at 14 dB and QPSK over five taps at 6 dB, 12
-bursts each), bits with |LLR| below 4 must be wrong more than four times as often as bits
-from 4 to 11, and those more than four times as often as bits of 12 or more, which must
-still have errors. The batch decode of that figure must give exactly the labels and LLRs
-of the data beats that the burst model sends.
+ISI at 7 dB, bits with an LLR magnitude of 8 or less must be wrong more than five times as
+often as bits with a magnitude of 24 or more (39 % against 1.5 % on its seed). With window
+32 on the two setups of the LLR calibration below (16-QAM at 14 dB and QPSK over five taps
+at 6 dB, 12 bursts each), bits with a magnitude below 4 must be wrong more than four times
+as often as bits from 4 to 11, and those more than four times as often as bits of 12 or
+more, which must still have errors. The batch decode of that figure must give exactly the
+labels and LLRs of the data beats that the burst model sends.
 
 Note that no check tells the tie order (lower y, then lower p) from the reverse. When the
 branch metric does not depend on the source, the candidates that qualify for a bit form
@@ -1299,14 +1299,14 @@ QPSK (L = 2) over two raised-cosine paths, (0, 1.0) and (0.7 T, 0.4j), sampled 0
 late, once with the 16-tap per-survivor filter adapting at a normalized step of 0.02 and
 once in bypass, where only the even samples are used.
 
-The LLR calibration prints the bit error rate of the bit-exact model against |LLR| in bins
+The LLR calibration prints the bit error rate of the bit-exact model against the LLR magnitude in bins
 of four, with SOVA window 32 and the channel known to the receiver (fixed taps). It runs
 100 bursts of 300 symbols of 16-state 16-QAM DFSE (K = 1, L = 2, llr_shift 3) over the
 taps (0.9 + 0.1j, 0.35 - 0.15j, 0.15j) at 12, 14 and 16 dB, and of 16-state QPSK DFSE
 (K = 2, L = 4, llr_shift 6) over the five taps of the throughput cases at 5, 7 and 9 dB.
 Decisions and reliabilities come from the block traceback and the windows of the
 interface specification. Note that an LLR is a scaled metric difference with no noise
-estimate in it, so the error rate of one |LLR| falls as the SNR rises, and a decoder
+estimate in it, so the error rate at one magnitude falls as the SNR rises, and a decoder
 downstream must scale the LLRs by its own SNR estimate.
 
 Measured figures
@@ -1352,7 +1352,7 @@ most of it in the LMS figure. The full LMS run took 24 minutes under that load.
      - none
      - filter 6.0e-2, 2.5e-2, 7.3e-3 (floating point 6.0e-2, 2.4e-2, 7.4e-3), bypass
        8.0e-2, 4.3e-2, 2.2e-2
-   * - LLR calibration, 16-QAM at 12, 14 and 16 dB, bit error rate for |LLR| 0 to 3, 12
+   * - LLR calibration, 16-QAM at 12, 14 and 16 dB, bit error rate for magnitudes 0 to 3, 12
        to 15 and 31
      - none
      - 3.5e-1, 2.1e-2, 0 at 12 dB; 2.4e-1, 2.2e-3, 0 at 14 dB; 1.3e-1, 2.1e-4, 0 at
