@@ -514,6 +514,14 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_sova_qpsk_uncoded_bp50``
      - large
      - ``sova_qpsk_uncoded`` with 50 % output stalls
+   * - ``top_sova_window_changes``
+     - large
+     - one context reconfigured between bursts from window 8 to window 64 and then to hard
+       output, next to two contexts with window 24
+   * - ``top_sova_filter_rls``
+     - large
+     - windows 24, 16 and 32 on a per-survivor filter context, a shared filter context and
+       an RLS context, two bursts each
 
 The register cases expect no output at all, so any beat that comes out fails them.
 

@@ -2341,6 +2341,76 @@ def case_sova_disable_mid_burst() -> Case:
     case.counters(14)
     return case
 
+
+def case_sova_window_changes() -> Case:
+    case = Case("sova_window_changes", "large",
+                "one context reconfigured between bursts from window 8 (llr_shift 3) to window "
+                "64 (llr_shift 6) and back to hard output, while two others run", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 68)
+    windows = [(8, 3), (64, 6), (0, 0)]
+    neighbours = {ctx: sova_window_cfg(24, llr_shift=5, slot_base=8 * ctx) for ctx in (5, 6)}
+    neighbour_bursts = {ctx: make_labels(cfg, 400, rng)[1] for ctx, cfg in neighbours.items()}
+    path = None
+    for index, (window, shift) in enumerate(windows):
+        cfg = sova_window_cfg(window, llr_shift=shift, slot_base=64)
+        path, labels = make_labels(cfg, 140, rng, preamble=path)
+        sova_note(case, cfg)
+        case.configure({4: cfg} if index else {4: cfg, **neighbours})
+        if index == 0:
+            for ctx, lab in neighbour_bursts.items():
+                case.send(ctx, channel_words(2, lab, SOVA_CHANNEL, 9, rng),
+                          data_labels=data_part(neighbours[ctx], lab))
+        case.burst(4, channel_words(2, labels, SOVA_CHANNEL, 9, rng),
+                   data_labels=data_part(cfg, labels))
+        case.sync()
+    case.idle(SETTLE)
+    for ctx in (4, 5, 6):
+        case.counters(ctx)
+    return case
+
+
+def case_sova_filter_rls() -> Case:
+    case = Case("sova_filter_rls", "large",
+                "SOVA next to the other per-survivor state: a per-survivor front filter on "
+                "16-state QPSK (window 24), a shared filter on 64-state QPSK (window 16) and "
+                "the RLS estimator on 64-state QPSK (window 32), two bursts each",
+                SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 69)
+    survivor = ff_qpsk16(slot_base=0, ff_base=3, sova_win=24, llr_shift=5)
+    shared = ContextConfig(m_log=2, n=6, k=2, z=2, l=3, est=EST_LMS, bm_shift=4, mu=mu_word(0.01),
+                           g1=g1_word(0.05), pre_len=24, tail_len=3, tb_depth=24, lock_thr=40,
+                           ff_mode=FF_SHARED, ff_taps=16, ff_mu=ff_alpha(0.02, 16), slot_base=16,
+                           sova_win=16, llr_shift=6)
+    set_taps(shared, [1.0, 0.0, 0.0, 0.0])
+    rls = rls_qpsk64(slot_base=48, rls_base=0, sova_win=32, llr_shift=6)
+    filtered = {8: survivor, 10: shared}
+    bursts = {}
+    for ctx, cfg in filtered.items():
+        path, labels = make_labels(cfg, 220, rng)
+        _, second = make_labels(cfg, 160, rng, preamble=path)
+        bursts[ctx] = [(half_words(2, lab, FF_PATHS, FF_TIMING, 14, rng,
+                                   phase=ch.frequency_offset(len(lab), 0.0003, 0.2)),
+                        data_part(cfg, lab)) for lab in (labels, second)]
+    path, labels = make_labels(rls, 220, rng)
+    _, second = make_labels(rls, 160, rng, preamble=path)
+    bursts[20] = [(channel_words(2, lab, RLS_CHANNEL, 14, rng,
+                                 phase=ch.frequency_offset(len(lab), 0.0004, 0.2)),
+                   data_part(rls, lab)) for lab in (labels, second)]
+    configs = {**filtered, 20: rls}
+    for cfg in configs.values():
+        sova_note(case, cfg)
+    case.configure(configs)
+    for index in range(2):
+        for ctx in configs:
+            words, data = bursts[ctx][index]
+            case.send(ctx, words, data_labels=data)
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in filtered:
+        ff_counters(case, ctx)
+    case.counters(20)
+    return case
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -2418,6 +2488,8 @@ CASES.update({
     "sova_rsse_bpsk": case_sova_rsse_bpsk,
     "sova_small": case_sova_small,
     "sova_disable_mid_burst": case_sova_disable_mid_burst,
+    "sova_window_changes": case_sova_window_changes,
+    "sova_filter_rls": case_sova_filter_rls,
 })
 
 
