@@ -279,7 +279,7 @@ module fm_est_rls
 
   logic      [FinalDelay-1:0] final_valid_q;
   logic      [FinalDelay-1:0] final_rls_q;
-  fm_rls_p_t                  final_p_q     [FinalDelay];
+  fm_rls_p_t [FinalDelay-1:0] final_p_q;
   fm_rls_p_t                  final_pick;
   logic                       final_is_rls;
 

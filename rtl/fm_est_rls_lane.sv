@@ -206,8 +206,8 @@ module fm_est_rls_lane
   // Stage 4: û = rnd(u, 8) and the terms of aᴴPa
   localparam int unsigned UShift = PFrac - GainFrac;
 
-  fm_pcx_t [RlsTaps-1:0] u_round_q[     19:5];
-  sterm_t                s_term_q [2*RlsTaps];
+  fm_pcx_t [19:5][RlsTaps-1:0] u_round_q;
+  sterm_t                      s_term_q  [2*RlsTaps];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RlsTaps; i++) begin

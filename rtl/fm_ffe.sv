@@ -283,7 +283,7 @@ module fm_ffe
 
   // Filter of a FINAL cycle
   fm_ff_taps_t final_pick;
-  fm_ff_taps_t final_q[StFinal-1];
+  fm_ff_taps_t [StFinal-2:0] final_q;
 
   always_comb begin
     final_pick = '0;
