@@ -181,17 +181,20 @@ module fm_est
     end
   end
 
+  survivor_t [GMaxAll-1:0][0:0] unused_buf_reads;
+
   fm_survivor_buf #(
       .CFG    (CFG),
       .state_t(survivor_t),
       .InStage(TailStage)
   ) u_buf (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .issue    (issue),
-      .src_state(src_survivor),
-      .sel      (sel),
-      .win_state(win_survivor)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .issue     (issue),
+      .src_state (src_survivor),
+      .sel       (sel),
+      .win_state (win_survivor),
+      .read_state(unused_buf_reads)
   );
 
   // Update and write back

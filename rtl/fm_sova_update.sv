@@ -1,6 +1,6 @@
 // Register-exchange reliability update of one SOVA window at the select stage.
-// A destination takes its winner's window of labels and reliabilities, shifts in its new symbol,
-// and lowers every bit of every older symbol in which a competitor's window differs by that
+// A destination takes its winner's window of labels and reliabilities, shifts in its new symbol
+// with the reliabilities its own step's competitors give it, and lowers every bit of every older symbol in which a competitor's window differs by that
 // competitor's scaled difference. The competitors are first sorted by difference, so each bit
 // takes the first differing competitor instead of a minimum over all of them. The symbol at age
 // W - 1 leaves the window with its final reliabilities.
@@ -18,7 +18,7 @@ module fm_sova_update
     input  logic [Ages-1:0][Bits-1:0][RelW-1:0] win_rel,
     input  logic [Bits-1:0][Ages-1:0][Bits-1:0] competitor_label,
     input  logic [Bits-1:0][RelW-1:0]           competitor_d,
-    input  logic [Bits-1:0]                     own_bit,
+    input  logic [Bits-1:0][RelW-1:0]           new_rel,
     input  logic [Bits-1:0]                     new_label,
     input  logic [     6:0]                     sova_win,
     output logic                                out_valid,
@@ -79,12 +79,12 @@ module fm_sova_update
       rel_s1       <= win_rel;
       order_s1     <= order;
       new_label_s1 <= new_label;
+      new_rel_s1   <= new_rel;
       sova_win_s1  <= sova_win;
       for (int r = 0; r < Bits; r++) begin
         sorted_d_s1[r] <= competitor_d[order[r]];
       end
       for (int b = 0; b < Bits; b++) begin
-        new_rel_s1[b] <= own_bit[b] ? competitor_d[b] : RelMax;
         for (int a = 0; a < Ages; a++) begin
           diff_s1[b][a] <= win_label[a] ^ competitor_label[b][a];
         end
@@ -140,7 +140,7 @@ module fm_sova_update
 
   a_inputs_known :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> !$isunknown(
-      {competitor_d, own_bit, new_label, sova_win}
+      {competitor_d, new_rel, new_label, sova_win}
   ));
 `endif
 

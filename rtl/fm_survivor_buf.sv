@@ -5,19 +5,32 @@
 // winner position (the column when a group is one issue cycle, otherwise the predecessor
 // digit y). A group's buffer is read by its select cycles while the next group fills the
 // other one, and each select lane returns its winner's state one cycle later.
+//
+// Options for SOVA: the winner can be read WinDelay cycles after the select cycle, and each
+// lane can make Reads further reads ReadDelay cycles after it (the competitor sources). A read
+// d cycles late needs more than d buffers in rotation, so a buffer is never refilled while a
+// late read of its group is still owed.
 module fm_survivor_buf
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     parameter type state_t = logic [31:0],
-    parameter int unsigned InStage = StRead
+    parameter int unsigned InStage = StRead,
+    parameter int unsigned Buffers = 2,
+    parameter int unsigned WinDelay = 0,
+    parameter int unsigned Reads = 0,
+    parameter int unsigned ReadDelay = StSova - StSel,
+    localparam int unsigned ReadPorts = (Reads > 0) ? Reads : 1
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  fm_issue_t               issue,
-    input  state_t    [GMaxAll-1:0] src_state,
-    input  fm_sel_t                 sel,
-    output state_t    [GMaxAll-1:0] win_state
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  fm_issue_t                                          issue,
+    input  state_t    [GMaxAll-1:0]                            src_state,
+    input  fm_sel_t                                            sel,
+    output state_t    [GMaxAll-1:0]                            win_state,
+    input  logic      [GMaxAll-1:0][ReadPorts-1:0]             read_en = '0,
+    input  logic      [GMaxAll-1:0][ReadPorts-1:0][LabelW-1:0] read_pos = '0,
+    output state_t    [GMaxAll-1:0][ReadPorts-1:0]             read_state
 );
 
   localparam int unsigned Columns = int'(CFG.g_max);
@@ -27,8 +40,15 @@ module fm_survivor_buf
   localparam int unsigned PtrW = $clog2(LineDepth);
   localparam int unsigned Entries = (Columns > UAll) ? Columns : UAll;
   localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned BufW = $clog2(Buffers);
+  localparam int unsigned LateMax = (Reads > 0 && ReadDelay > WinDelay) ? ReadDelay : WinDelay;
 
   typedef logic [LabelW-1:0] pos_t;
+  typedef logic [BufW-1:0] buf_t;
+
+  function automatic buf_t next_buf(input buf_t index);
+    return (32'(index) == Buffers - 1) ? '0 : index + 1'b1;
+  endfunction
 
   typedef struct packed {
     pos_t   pos;
@@ -143,18 +163,17 @@ module fm_survivor_buf
 
   // Butterfly buffers
   //
-  // Each entry of each buffer is its own register with its own write enable, so neither
-  // buffer is a memory: the column whose position names the entry writes it (positions are
-  // distinct within a cycle, a_distinct_positions), and the select lanes read through a
-  // multiplexer.
-  logic                              fill_buf_q;
-  logic                              read_buf_q;
-  logic   [Entries-1:0]              captured_q [2];
+  // Each entry of each buffer is its own register with its own write enable, so no buffer is
+  // a memory: the column whose position names the entry writes it (positions are distinct
+  // within a cycle, a_distinct_positions), and the reads go through multiplexers.
+  buf_t                              fill_buf_q;
+  buf_t                              read_buf_q;
+  logic   [Entries-1:0]              captured_q [Buffers];
   logic   [Entries-1:0]              fill_mask;
   logic                              group_end;
   logic   [Entries-1:0]              entry_hit;
   state_t [Entries-1:0]              entry_data;
-  state_t [        1:0][Entries-1:0] buffer;
+  state_t [Buffers-1:0][Entries-1:0] buffer;
 
   assign group_end = fill_meta.grp_last;
 
@@ -181,12 +200,12 @@ module fm_survivor_buf
     end
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_buf
+  for (genvar b = 0; b < Buffers; b++) begin : g_buf
     for (genvar e = 0; e < Entries; e++) begin : g_entry
       state_t entry_q;
 
       always_ff @(posedge clk) begin
-        if (entry_hit[e] && fill_buf_q == 1'(b)) begin
+        if (entry_hit[e] && fill_buf_q == BufW'(b)) begin
           entry_q <= entry_data[e];
         end
       end
@@ -197,30 +216,96 @@ module fm_survivor_buf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_buf_q <= 1'b0;
-      read_buf_q <= 1'b0;
-      captured_q[0] <= '0;
-      captured_q[1] <= '0;
+      fill_buf_q <= '0;
+      read_buf_q <= '0;
+      for (int b = 0; b < Buffers; b++) begin
+        captured_q[b] <= '0;
+      end
     end else begin
       captured_q[fill_buf_q] <= captured_q[fill_buf_q] | fill_mask;
       if (group_end) begin
         read_buf_q <= fill_buf_q;
-        fill_buf_q <= !fill_buf_q;
-        captured_q[!fill_buf_q] <= '0;
+        fill_buf_q <= next_buf(fill_buf_q);
+        captured_q[next_buf(fill_buf_q)] <= '0;
       end
     end
   end
 
-  // Winner per select lane
-  state_t [Entries-1:0] read_entries;
+  // Buffer read by the select cycle some cycles back
+  buf_t late_buf[LateMax+1];
 
-  assign read_entries = buffer[read_buf_q];
+  if (LateMax > 0) begin : g_late
+    buf_t late_q[LateMax];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int d = 0; d < LateMax; d++) begin
+          late_q[d] <= '0;
+        end
+      end else begin
+        late_q[0] <= read_buf_q;
+        for (int d = 1; d < LateMax; d++) begin
+          late_q[d] <= late_q[d-1];
+        end
+      end
+    end
+
+    always_comb begin
+      late_buf[0] = read_buf_q;
+      for (int d = 1; d <= LateMax; d++) begin
+        late_buf[d] = late_q[d-1];
+      end
+    end
+  end else begin : g_now
+    assign late_buf[0] = read_buf_q;
+  end
+
+  // Winner per select lane
+  typedef struct packed {
+    logic [GMaxAll-1:0] valid;
+    pos_t [GMaxAll-1:0] pos;
+  } win_req_t;
+
+  win_req_t               sel_req;
+  win_req_t               win_req;
+  state_t   [Entries-1:0] win_entries;
+
+  always_comb begin
+    sel_req = '0;
+    for (int i = 0; i < GMaxAll; i++) begin
+      sel_req.valid[i] = sel.valid && sel.lane[i].valid;
+      sel_req.pos[i]   = sel.lane[i].win_pos;
+    end
+  end
+
+  if (WinDelay > 0) begin : g_win_delay
+    win_req_t win_req_q[WinDelay];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int d = 0; d < WinDelay; d++) begin
+          win_req_q[d] <= '0;
+        end
+      end else begin
+        win_req_q[0] <= sel_req;
+        for (int d = 1; d < WinDelay; d++) begin
+          win_req_q[d] <= win_req_q[d-1];
+        end
+      end
+    end
+
+    assign win_req = win_req_q[WinDelay-1];
+  end else begin : g_win_now
+    assign win_req = sel_req;
+  end
+
+  assign win_entries = buffer[late_buf[WinDelay]];
 
   for (genvar i = 0; i < GMaxAll; i++) begin : g_win
     if (i < Columns) begin : g_used
       always_ff @(posedge clk) begin
-        if (sel.valid && sel.lane[i].valid) begin
-          win_state[i] <= read_entries[EntryW'(sel.lane[i].win_pos)];
+        if (win_req.valid[i]) begin
+          win_state[i] <= win_entries[EntryW'(win_req.pos[i])];
         end
       end
     end else begin : g_unused
@@ -228,19 +313,42 @@ module fm_survivor_buf
     end
   end
 
+  // Further reads, answered in the same cycle
+  if (Reads > 0) begin : g_reads
+    state_t [Entries-1:0] read_entries;
+
+    assign read_entries = buffer[late_buf[ReadDelay]];
+
+    for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
+      for (genvar r = 0; r < ReadPorts; r++) begin : g_read
+        if (i < Columns) begin : g_used
+          assign read_state[i][r] = read_entries[EntryW'(read_pos[i][r])];
+        end else begin : g_unused
+          assign read_state[i][r] = '0;
+        end
+      end
+    end
+  end else begin : g_no_reads
+    for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
+      assign read_state[i] = '0;
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{issue, sel, src_state, in_valid, before_fill_valid};
+  assign unused_inputs = ^{issue, sel, src_state, in_valid, before_fill_valid, read_en, read_pos};
 
   // Assertions
 `ifndef SYNTHESIS
   initial begin
     assert (InStage >= 1 && Delay >= 2)
     else $fatal(1, "fm_survivor_buf: InStage must lie between 1 and StSel - 3");
+    assert (Buffers >= 2 && Buffers <= 4 && LateMax < Buffers)
+    else $fatal(1, "fm_survivor_buf: a read d cycles late needs more than d buffers");
   end
 
   // Group bookkeeping for the checks: selects still owed to the group being read
   logic [5:0] owed_q;
-  logic [CtxW-1:0] group_ctx_q[2];
+  logic [CtxW-1:0] group_ctx_q[Buffers];
   logic [CtxW-1:0] read_ctx;
   logic select_cycle;
 
@@ -338,7 +446,7 @@ module fm_survivor_buf
       issue.src[track_column_q].valid;
   assign track_window = track_ended_q && track_age_q >= TrackAgeW'(StSel) &&
       track_age_q < TrackAgeW'(StSel) + (TrackAgeW'(1) << track_out_q);
-  assign track_done = track_ended_q && track_age_q >= TrackAgeW'(StSel) +
+  assign track_done = track_ended_q && track_age_q >= TrackAgeW'(StSel + LateMax) +
       (TrackAgeW'(1) << track_out_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,11 +488,59 @@ module fm_survivor_buf
     end
   end
 
+  // Late winner reads are checked as many cycles later
+  logic [Columns-1:0] track_win_check;
+
+  if (WinDelay > 0) begin : g_track_late
+    logic [Columns-1:0] track_late_q[WinDelay];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int d = 0; d < WinDelay; d++) begin
+          track_late_q[d] <= '0;
+        end
+      end else begin
+        track_late_q[0] <= track_expect_q;
+        for (int d = 1; d < WinDelay; d++) begin
+          track_late_q[d] <= track_late_q[d-1];
+        end
+      end
+    end
+
+    assign track_win_check = track_late_q[WinDelay-1];
+  end else begin : g_track_now
+    assign track_win_check = track_expect_q;
+  end
+
   for (genvar i = 0; i < GMaxAll; i++) begin : g_check_copy
     if (i < Columns) begin : g_used
       a_copy_on_select :
       assert property (@(posedge clk) disable iff (!rst_n)
-          track_expect_q[i] |-> win_state[i] == track_state_q);
+          track_win_check[i] |-> win_state[i] == track_state_q);
+    end
+  end
+
+  // Further reads of the tracked source's position return its state as well
+  if (Reads > 0) begin : g_check_reads
+    logic [ReadDelay-1:0] track_sel_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        track_sel_q <= '0;
+      end else begin
+        track_sel_q <= ReadDelay'({
+          track_sel_q, track_window && select_cycle && sel.step != StepInit
+        });
+      end
+    end
+
+    for (genvar i = 0; i < Columns; i++) begin : g_lane
+      for (genvar r = 0; r < Reads; r++) begin : g_read
+        a_read_copy :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            track_sel_q[ReadDelay-1] && read_en[i][r] && read_pos[i][r] == track_pos_q |->
+            read_state[i][r] == track_state_q);
+      end
     end
   end
 

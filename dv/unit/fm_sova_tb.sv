@@ -26,7 +26,7 @@ module fm_sova_tb;
   logic [Ages-1:0][Bits-1:0][RelW-1:0] win_rel;
   logic [Bits-1:0][Ages-1:0][Bits-1:0] competitor_label;
   logic [Bits-1:0][RelW-1:0] competitor_d;
-  logic [Bits-1:0] own_bit;
+  logic [Bits-1:0][RelW-1:0] new_rel;
   logic [Bits-1:0] new_label;
   logic [6:0] sova_win;
   logic out_valid;
@@ -44,7 +44,7 @@ module fm_sova_tb;
       .win_rel         (win_rel),
       .competitor_label(competitor_label),
       .competitor_d    (competitor_d),
-      .own_bit         (own_bit),
+      .new_rel         (new_rel),
       .new_label       (new_label),
       .sova_win        (sova_win),
       .out_valid       (out_valid),
@@ -89,7 +89,7 @@ module fm_sova_tb;
     result_t r;
     int bound;
     r.label[0] = new_label;
-    for (int b = 0; b < Bits; b++) r.rel[0][b] = own_bit[b] ? competitor_d[b] : RelW'(RelTop);
+    r.rel[0]   = new_rel;
     for (int a = 1; a < Ages; a++) begin
       r.label[a] = win_label[a-1];
       for (int x = 0; x < Bits; x++) begin
@@ -129,7 +129,9 @@ module fm_sova_tb;
         default: competitor_d[b] = RelW'($urandom);
       endcase
     end
-    own_bit   = Bits'($urandom);
+    for (int b = 0; b < Bits; b++) begin
+      new_rel[b] = ($urandom_range(1) == 0) ? RelW'(RelTop) : RelW'($urandom);
+    end
     new_label = Bits'($urandom);
     case ($urandom_range(
         3
@@ -177,7 +179,7 @@ module fm_sova_tb;
     competitor_d = '1;
     competitor_d[0] = RelW'(17);
     competitor_d[1] = RelW'(25);
-    own_bit = '0;
+    new_rel = '1;
     new_label = '0;
     sova_win = 7'd2;
     exp.label = '0;

@@ -1,0 +1,412 @@
+// Per-survivor SOVA window with copy-on-select.
+// Every survivor slot holds the labels and reliabilities of the last 64 symbols on its path in
+// its column memory. Sources are read at issue and wait in two butterfly buffers, one for the
+// labels and one for the reliabilities. A destination takes its winner's window, and two cycles
+// later the label windows of its competitors' sources, runs the register-exchange update and
+// writes the new window to the other bank. The symbol leaving the window goes to the ring.
+module fm_sova
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE
+) (
+    input  logic           clk,
+    input  logic           rst_n,
+    input  fm_issue_t      issue,
+    input  fm_sel_t        sel,
+    input  fm_sova_sel_t   sova,
+    output fm_rel_t        rel,
+    output fm_sova_final_t sova_final
+);
+
+  localparam int unsigned Cols = int'(CFG.g_max);
+  localparam int unsigned Bits = $clog2(int'(CFG.m_max));
+  localparam int unsigned Ages = SovaAges;
+  localparam int unsigned RowsPerBank = int'(CFG.slots) / Cols;
+  localparam int unsigned RowBits = $clog2(RowsPerBank);
+  localparam int unsigned Depth = 2 * RowsPerBank;
+  localparam int unsigned AddrW = RowBits + 1;
+  localparam int unsigned FinalDepth = 8;
+  localparam int unsigned FinalPtrW = $clog2(FinalDepth);
+  localparam int unsigned FinalWait = StFinal - StRead - 1;
+  localparam logic [RelW-1:0] RelMax = '1;
+
+  typedef logic [Ages-1:0][Bits-1:0] labels_t;
+  typedef logic [Ages-1:0][Bits-1:0][RelW-1:0] rels_t;
+
+  typedef struct packed {
+    labels_t label;
+    rels_t   rel;
+  } window_t;
+
+  typedef logic [AddrW-1:0] addr_t;
+
+  // Symbols before the burst: label 0 and no competitor yet
+  localparam window_t InitWindow = '{label: '0, rel: '1};
+
+  // Issue side
+
+  logic    [Cols-1:0] rd_en;
+  addr_t   [Cols-1:0] rd_addr;
+  window_t [Cols-1:0] rd_data;
+  logic    [Cols-1:0] valid_s1;
+  logic               issue_final;
+  logic               final_s1;
+
+  assign issue_final = issue.valid && issue.step == StepFinal;
+
+  // Contexts without a window read nothing.
+  always_comb begin
+    for (int c = 0; c < Cols; c++) begin
+      rd_en[c]   = issue.valid && issue.src[c].valid && issue.cfg.sova_win != '0;
+      rd_addr[c] = {issue.bank, issue.src[c].row[RowBits-1:0]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= '0;
+      final_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= rd_en;
+      final_s1 <= issue_final;
+    end
+  end
+
+  // Column memories
+
+  logic    [Cols-1:0] wr_en;
+  addr_t   [Cols-1:0] wr_addr;
+  window_t [Cols-1:0] wr_data;
+
+  for (genvar c = 0; c < Cols; c++) begin : g_col
+    fm_ram_1r1w #(
+        .Depth (Depth),
+        .data_t(window_t)
+    ) u_mem (
+        .clk    (clk),
+        .rd_en  (rd_en[c]),
+        .rd_addr(rd_addr[c]),
+        .rd_data(rd_data[c]),
+        .wr_en  (wr_en[c]),
+        .wr_addr(wr_addr[c]),
+        .wr_data(wr_data[c])
+    );
+  end
+
+  // Terminal window of a FINAL cycle
+  //
+  // FINAL cycles can follow each other closely, so the window waits for StFinal in a small
+  // line memory instead of a register that the next FINAL cycle would overwrite.
+  window_t                 final_window;
+  window_t                 final_out;
+  logic    [FinalPtrW-1:0] final_ptr_q;
+  logic    [FinalWait-1:0] final_wait_q;
+  logic    [     CtxW-1:0] final_ctx_q   [StFinal];
+  logic                    final_valid_q;
+
+  always_comb begin
+    final_window = '0;
+    for (int c = 0; c < Cols; c++) begin
+      final_window = final_window | (rd_data[c] & {$bits(window_t) {valid_s1[c]}});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      final_ptr_q   <= '0;
+      final_wait_q  <= '0;
+      final_valid_q <= 1'b0;
+    end else begin
+      final_ptr_q   <= final_ptr_q + 1'b1;
+      final_wait_q  <= FinalWait'({final_wait_q, final_s1});
+      final_valid_q <= final_wait_q[FinalWait-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    final_ctx_q[0] <= issue.ctx;
+    for (int s = 1; s < StFinal; s++) begin
+      final_ctx_q[s] <= final_ctx_q[s-1];
+    end
+  end
+
+  fm_ram_1r1w #(
+      .Depth (FinalDepth),
+      .data_t(window_t)
+  ) u_final (
+      .clk    (clk),
+      .rd_en  (final_wait_q[FinalWait-1]),
+      .rd_addr(final_ptr_q - FinalPtrW'(FinalWait)),
+      .rd_data(final_out),
+      .wr_en  (final_s1),
+      .wr_addr(final_ptr_q),
+      .wr_data(final_window)
+  );
+
+  always_comb begin
+    sova_final = '0;
+    sova_final.valid = final_valid_q;
+    sova_final.ctx = final_ctx_q[StFinal-1];
+    sova_final.rel = '1;
+    for (int a = 0; a < Ages; a++) begin
+      sova_final.label[a][Bits-1:0] = final_out.label[a];
+      sova_final.rel[a][Bits-1:0]   = final_out.rel[a];
+    end
+  end
+
+  // Butterfly buffers
+
+  labels_t [GMaxAll-1:0]                       src_label;
+  rels_t   [GMaxAll-1:0]                       src_rel;
+  labels_t [GMaxAll-1:0]                       win_label;
+  rels_t   [GMaxAll-1:0]                       win_rel;
+  logic    [GMaxAll-1:0][Bits-1:0]             comp_en;
+  logic    [GMaxAll-1:0][Bits-1:0][LabelW-1:0] comp_pos;
+  labels_t [GMaxAll-1:0][Bits-1:0]             comp_label;
+  rels_t   [GMaxAll-1:0][     0:0]             unused_rel_reads;
+
+  for (genvar c = 0; c < GMaxAll; c++) begin : g_src
+    if (c < Cols) begin : g_used
+      assign src_label[c] = rd_data[c].label;
+      assign src_rel[c]   = rd_data[c].rel;
+    end else begin : g_unused
+      assign src_label[c] = '0;
+      assign src_rel[c]   = '0;
+    end
+  end
+
+  // Competitor sources are read two cycles after the select cycle, so the label buffers
+  // rotate through three.
+  fm_survivor_buf #(
+      .CFG      (CFG),
+      .state_t  (labels_t),
+      .InStage  (StRead),
+      .Buffers  (3),
+      .WinDelay (StSova - StSel - 1),
+      .Reads    (Bits),
+      .ReadDelay(StSova - StSel)
+  ) u_label_buf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .issue     (issue),
+      .src_state (src_label),
+      .sel       (sel),
+      .win_state (win_label),
+      .read_en   (comp_en),
+      .read_pos  (comp_pos),
+      .read_state(comp_label)
+  );
+
+  fm_survivor_buf #(
+      .CFG     (CFG),
+      .state_t (rels_t),
+      .InStage (StRead),
+      .WinDelay(StSova - StSel - 1)
+  ) u_rel_buf (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .issue     (issue),
+      .src_state (src_rel),
+      .sel       (sel),
+      .win_state (win_rel),
+      .read_state(unused_rel_reads)
+  );
+
+  // Select lanes, carried to the write
+
+  typedef struct packed {
+    logic               write;
+    logic               init;
+    logic               update;
+    logic               bank;
+    logic [RowBits-1:0] row;
+    logic [Bits-1:0]    label;
+  } lane_ctl_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] m_log;
+    logic [6:0] sova_win;
+  } step_ctl_t;
+
+  lane_ctl_t [Cols-1:0] lane_s15;
+  lane_ctl_t [Cols-1:0] lane_s16;
+  lane_ctl_t [Cols-1:0] lane_s17;
+  lane_ctl_t [Cols-1:0] lane_s18;
+  step_ctl_t            step_s15;
+  step_ctl_t            step_s16;
+  step_ctl_t            step_s17;
+  step_ctl_t            step_s18;
+  logic                 sel_write;
+
+  assign sel_write = sel.valid && sel.step != StepFinal && sel.cfg.sova_win != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_s15 <= '0;
+      lane_s16 <= '0;
+      lane_s17 <= '0;
+      lane_s18 <= '0;
+      step_s15 <= '0;
+      step_s16 <= '0;
+      step_s17 <= '0;
+      step_s18 <= '0;
+    end else begin
+      for (int c = 0; c < Cols; c++) begin
+        lane_s15[c].write  <= sel_write && sel.lane[c].valid;
+        lane_s15[c].init   <= sel.step == StepInit;
+        lane_s15[c].update <= sel_write && sel.lane[c].valid && sel.step != StepInit;
+        lane_s15[c].bank   <= sel.bank;
+        lane_s15[c].row    <= sel.lane[c].row[RowBits-1:0];
+        lane_s15[c].label  <= sel.lane[c].label[Bits-1:0];
+      end
+      step_s15.valid    <= sel.valid;
+      step_s15.m_log    <= sel.cfg.m_log;
+      step_s15.sova_win <= sel.cfg.sova_win;
+      lane_s16          <= lane_s15;
+      lane_s17          <= lane_s16;
+      lane_s18          <= lane_s17;
+      step_s16          <= step_s15;
+      step_s17          <= step_s16;
+      step_s18          <= step_s17;
+    end
+  end
+
+  // Window update per lane
+  logic [GMaxAll-1:0][3:0][RelW-1:0] leave;
+
+  for (genvar c = 0; c < GMaxAll; c++) begin : g_lane
+    if (c < Cols) begin : g_used
+      logic    [Bits-1:0][RelW-1:0] comp_d;
+      logic    [Bits-1:0][RelW-1:0] new_rel;
+      logic                         out_valid;
+      labels_t                      out_label;
+      rels_t                        out_rel;
+      logic    [Bits-1:0][RelW-1:0] out_leave;
+
+      // Competitor paths of the own step lower every bit in which their label differs.
+      always_comb begin
+        for (int b = 0; b < Bits; b++) begin
+          comp_d[b]      = sova.lane[c].d[b];
+          comp_pos[c][b] = sova.lane[c].pos[b];
+          comp_en[c][b]  = lane_s16[c].update && sova.lane[c].d[b] != RelMax;
+        end
+        for (int x = 0; x < Bits; x++) begin
+          new_rel[x] = RelMax;
+          for (int b = 0; b < Bits; b++) begin
+            if (sova.lane[c].label[b][x] != lane_s16[c].label[x] && comp_d[b] < new_rel[x]) begin
+              new_rel[x] = comp_d[b];
+            end
+          end
+        end
+      end
+
+      fm_sova_update #(
+          .CFG(CFG)
+      ) u_update (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .in_valid        (lane_s16[c].update),
+          .win_label       (win_label[c]),
+          .win_rel         (win_rel[c]),
+          .competitor_label(comp_label[c]),
+          .competitor_d    (comp_d),
+          .new_rel         (new_rel),
+          .new_label       (lane_s16[c].label),
+          .sova_win        (step_s16.sova_win),
+          .out_valid       (out_valid),
+          .out_label       (out_label),
+          .out_rel         (out_rel),
+          .out_leave       (out_leave)
+      );
+
+      // Destination write, one cycle ahead of StWrite
+      assign wr_en[c] = lane_s18[c].write;
+      assign wr_addr[c] = {lane_s18[c].bank, lane_s18[c].row};
+      assign wr_data[c] = lane_s18[c].init ? InitWindow : window_t'{
+              label: out_label,
+              rel: out_rel
+          };
+
+      // Leaving symbol, 31 for bits above the constellation and lanes without an update
+      always_comb begin
+        leave[c] = '1;
+        for (int b = 0; b < Bits; b++) begin
+          if (lane_s18[c].update && b < int'(step_s18.m_log)) leave[c][b] = out_leave[b];
+        end
+      end
+
+      logic unused_lane;
+      assign unused_lane = ^{out_valid, sova.lane[c]};
+    end else begin : g_unused
+      assign comp_en[c]  = '0;
+      assign comp_pos[c] = '0;
+      assign leave[c]    = '1;
+
+      logic unused_lane;
+      assign unused_lane = ^{sova.lane[c], win_label[c], win_rel[c], comp_label[c]};
+    end
+  end
+
+  assign rel = '{valid: step_s18.valid, rel: leave};
+
+  logic unused_inputs;
+  assign unused_inputs = ^{sova.valid, step_s18.sova_win, win_label, win_rel, comp_label, src_label, src_rel};
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [StFinal-1:0] issue_final_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_final_pipe <= '0;
+    end else begin
+      issue_final_pipe <= {issue_final_pipe[StFinal-2:0], issue_final};
+    end
+  end
+
+  initial begin
+    assert (FinalWait + 1 < FinalDepth && Bits <= LabelW)
+    else $fatal(1, "fm_sova: FINAL line too short");
+  end
+
+  a_final_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) final_s1 && valid_s1 != '0 |-> $onehot(
+      valid_s1
+  ));
+
+  a_final_at_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sova_final.valid == issue_final_pipe[StFinal-1]);
+
+  for (genvar c = 0; c < GMaxAll; c++) begin : g_sva_col
+    if (c < Cols) begin : g_used
+      a_issue_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue.valid && issue.src[c].valid |-> 32'(issue.src[c].row) < RowsPerBank);
+
+      a_sel_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sel.valid && sel.lane[c].valid |-> 32'(sel.lane[c].row) < RowsPerBank);
+
+      a_competitors_on_time :
+      assert property (@(posedge clk) disable iff (!rst_n) lane_s16[c].update |-> sova.valid);
+
+      a_competitors_known :
+      assert property (@(posedge clk) disable iff (!rst_n) lane_s16[c].update |-> !$isunknown(
+          sova.lane[c].d
+      ));
+
+      a_write_known :
+      assert property (@(posedge clk) disable iff (!rst_n) wr_en[c] |-> !$isunknown(wr_addr[c]));
+    end else begin : g_unused
+      a_no_issue_beyond_build :
+      assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> !issue.src[c].valid);
+
+      a_no_select_beyond_build :
+      assert property (@(posedge clk) disable iff (!rst_n) sel.valid |-> !sel.lane[c].valid);
+    end
+  end
+`endif
+
+endmodule
