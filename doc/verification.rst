@@ -523,6 +523,16 @@ taps, the look-ahead output, mode 2 with its best-survivor error, saturation of 
 outputs, and a reset in mid-traffic. ``fm_phase_tb`` checks the filter-frame error of
 every select lane.
 
+The unit test ``fm_sova_win_tb`` (both builds) drives ``fm_sova`` with issue, select and
+competitor buses and keeps every survivor's window in a register-exchange model of the
+Soft output rule written in the testbench. Winners, new labels, competitor sources, labels
+and differences are random, and a quarter of the differences are 31 with a random
+position. Every leaving reliability and every terminal window of a FINAL probe after each
+step is compared. The contexts cover every geometry of ``fm_phase_tb`` with windows
+between 1 and 64 (1, 32, 33 and 64 among them), a burst with window 0 next to running
+contexts, and bursts long enough for every window to send symbols that competitors have
+lowered.
+
 The SOVA model is checked in ``model_selftest`` in four ways. The worked example must give
 +17 and +25. On eight small trellises with random survivor states, the competitors are
 compared with a plain sort of every candidate, and the block update with whole competitor
@@ -592,7 +602,8 @@ Review findings
        channel with both steps at 0.01 in ``model_selftest``, which requires f_0 to stay at
        1.0 and the gain of filter and channel together to stay within 0.15 of it
    * - R11 and S2 SOVA per-bit competitors
-     - ``fm_sova_tb`` and ``fm_sova_small_tb`` (units), ``top_sova_worked_example``,
+     - ``fm_sova_tb``, ``fm_sova_small_tb``, ``fm_sova_win_tb`` and ``fm_sova_win_small_tb``
+       (units), ``top_sova_worked_example``,
        ``top_sova_tcm8psk_phase``, ``top_sova_window_1``
    * - SOVA windows of blocks that start at N - 1
      - ``top_sova_w64_n40``, ``top_sova_w33_n50``

@@ -1,9 +1,9 @@
 // Per-survivor SOVA window with copy-on-select.
 // Every survivor slot holds the labels and reliabilities of the last 64 symbols on its path in
-// its column memory. Sources are read at issue and wait in two butterfly buffers, one for the
-// labels and one for the reliabilities. A destination takes its winner's window, and two cycles
-// later the label windows of its competitors' sources, runs the register-exchange update and
-// writes the new window to the other bank. The symbol leaving the window goes to the ring.
+// its column memory, and sources wait for the select stage in butterfly buffers. A destination
+// takes its winner's window and its competitors' label windows at StSova, runs the
+// register-exchange update and writes the new window to the other bank. The symbol that leaves
+// the window goes to the ring at StRel.
 module fm_sova
   import fm_pkg::*;
 #(
@@ -175,8 +175,9 @@ module fm_sova
     end
   end
 
-  // Competitor sources are read two cycles after the select cycle, so the label buffers
-  // rotate through three.
+  // Winners are read one cycle after the select cycle so that they meet the competitors at
+  // StSova. Competitor sources are read two cycles after it, so the label buffers rotate
+  // through three.
   fm_survivor_buf #(
       .CFG      (CFG),
       .state_t  (labels_t),
