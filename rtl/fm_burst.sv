@@ -118,6 +118,21 @@ module fm_burst
     BDrain
   } burst_state_e;
 
+  // Traceback depth d. A soft-output window needs W - 1 steps after a block's last symbol, so
+  // that the ring entry holding that symbol's final reliabilities is on the walk.
+  function automatic logic [6:0] trace_depth(input logic [6:0] tb_depth,
+                                             input logic [6:0] sova_win);
+    return (sova_win > tb_depth + 7'd1) ? sova_win - 7'd1 : tb_depth;
+  endfunction
+
+  logic [Contexts-1:0][6:0] depth_of;
+
+  always_comb begin
+    for (int c = 0; c < Contexts; c++) begin
+      depth_of[c] = trace_depth(active_cfg[c].tb_depth, active_cfg[c].sova_win);
+    end
+  end
+
   // Per-context state, all in flops
   burst_state_e [Contexts-1:0] state_q, state_d;
   logic [Contexts-1:0] bank_q, bank_d;
@@ -195,7 +210,9 @@ module fm_burst
                             (active_cfg[c].ff_mode == FfBypass || q_count[c] >= CountW'(2)));
       short_now = !abort_q[c] && end_here[c] && !data_seen_q[c] && !tail_seen_q[c] &&
           8'(remaining[c]) < 8'(train_left_q[c]) + 8'(tail_len) + 8'd1;
-      final_now = !done_wait_q[c] &&
+      // FINAL overwrites the context's terminal soft-output window, so a burst aborted before
+      // its first symbol step waits until the previous burst's blocks have been sent.
+      final_now = !done_wait_q[c] && (started_q[c] || jobs_q[c] == '0) &&
           (abort_q[c] || consumed_q[c] || (end_here[c] && remaining[c] == '0));
       sym_now = !abort_q[c] && !consumed_q[c] && !(end_here[c] && remaining[c] == '0) &&
           q_count[c] != '0 && fed && !due_q[c] && (started_q[c] || jobs_q[c] == '0) &&
@@ -258,7 +275,7 @@ module fm_burst
   // Per-context next state
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      logic [6:0] tb_depth;
+      logic [6:0] depth;
       logic [4:0] tail_len;
       logic here;
       logic done_here;
@@ -268,7 +285,7 @@ module fm_burst
       logic [RingRowW-1:0] tb_reach;
       logic [RowCountW-1:0] live_base;
 
-      tb_depth = active_cfg[c].tb_depth;
+      depth = depth_of[c];
       tail_len = active_cfg[c].tail_len;
       pend_now = '0;
       tb_reach = '0;
@@ -325,12 +342,12 @@ module fm_burst
         if (done.step != StepTail) begin
           snap_d[c] = done.best_metric;
         end
-        tb_reach = oldest_q[c] + RingRowW'(tb_depth);
+        tb_reach = oldest_q[c] + RingRowW'(depth);
         if (pend_q[c] != '0 && done.ring_row == tb_reach) begin
           due_d[c] = 1'b1;
           due_state_d[c] = done.best_state;
           due_row_d[c] = done.ring_row;
-          due_skip_d[c] = SkipW'(tb_depth);
+          due_skip_d[c] = SkipW'(depth);
           due_count_d[c] = CountFieldW'(BlockLen);
           due_last_d[c] = 1'b0;
           pend_d[c] = pend_q[c] - 1'b1;
@@ -427,11 +444,10 @@ module fm_burst
         if (act_step == StepTail && !tail_seen_q[c]) begin
           tail_seen_d[c] = 1'b1;
           if (data_seen_q[c]) begin
-            fin_known_d[c] = 1'b1;
-            fin_last_d[c] = row_q[c] - 1'b1;
-            fin_count_d[c] = CountFieldW'(data_pos_q[c]);
-            fin_target_d[c] = row_q[c] - 1'b1 +
-                ((tb_depth < 7'(tail_len)) ? tb_depth : 7'(tail_len));
+            fin_known_d[c]  = 1'b1;
+            fin_last_d[c]   = row_q[c] - 1'b1;
+            fin_count_d[c]  = CountFieldW'(data_pos_q[c]);
+            fin_target_d[c] = row_q[c] - 1'b1 + ((depth < 7'(tail_len)) ? depth : 7'(tail_len));
             // A full last block leaves the pending list and goes out as the last job.
             if (data_pos_q[c] == '0) begin
               fin_count_d[c] = CountFieldW'(BlockLen);
@@ -664,6 +680,7 @@ module fm_burst
       tb_req.skip <= due_skip_q[job_pick];
       tb_req.count <= due_count_q[job_pick];
       tb_req.last <= due_last_q[job_pick];
+      tb_req.sova_win <= active_cfg[job_pick].sova_win;
     end
   end
 
@@ -853,9 +870,8 @@ module fm_burst
     a_due_not_lost :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
         done.valid && done.ctx[CtxIdW-1:0] == CtxIdW'(c) && pend_q[c] != '0 &&
-        done.ring_row == RingRowW'(oldest_q[c] + RingRowW'(active_cfg[c].tb_depth)) &&
-        done.step != StepInit && done.step != StepFinal
-        |-> !due_q[c] || (job_load && job_pick == CtxIdW'(c)));
+        done.ring_row == RingRowW'(oldest_q[c] + RingRowW'(depth_of[c])) && done.step != StepInit &&
+        done.step != StepFinal |-> !due_q[c] || (job_load && job_pick == CtxIdW'(c)));
 
     a_ring_credit :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) live_q[c] <= RingRows);

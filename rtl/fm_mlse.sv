@@ -50,88 +50,90 @@ module fm_mlse
     output logic irq
 );
 
-  logic                                            rst_sync_n;
+  logic                                               rst_sync_n;
 
   // Context table
-  logic        [         Contexts-1:0]             ctx_enable;
-  logic        [         Contexts-1:0]             ctx_reset;
-  logic        [         Contexts-1:0]             active_valid;
-  logic        [         Contexts-1:0]             frozen;
-  fm_ctx_cfg_t                                     active_cfg       [Contexts];
-  logic                                            take_valid;
-  logic        [          CtxBits-1:0]             take_ctx;
-  logic                                            take_done;
-  logic        [          CtxBits-1:0]             take_done_ctx;
-  logic                                            known_rd_en;
-  logic        [          CtxBits-1:0]             known_rd_ctx;
-  logic        [                  6:0]             known_rd_index;
-  logic        [           LabelW-1:0]             known_rd_label;
-  logic                                            table_rd_en;
-  logic        [          CtxBits-1:0]             table_rd_ctx;
-  logic        [         TableAll-1:0][LabelW-1:0] table_rd_data;
-  logic                                            init_rd_en;
-  logic        [          CtxBits-1:0]             init_rd_ctx;
-  fm_init_t                                        init_rd_data;
-  logic                                            saved_wr_en;
-  logic        [          CtxBits-1:0]             saved_wr_ctx;
-  fm_init_t                                        saved_wr_data;
-  logic                                            burst_ev_valid;
-  logic        [          CtxBits-1:0]             burst_ev_ctx;
-  fm_status_t                                      burst_ev_status;
-  logic                                            drop_ev_valid;
-  logic        [          CtxBits-1:0]             drop_ev_ctx;
-  logic                                            drop_ev_disabled;
-  logic        [         Contexts-1:0]             busy;
-  logic        [         Contexts-1:0]             in_burst;
+  logic           [         Contexts-1:0]             ctx_enable;
+  logic           [         Contexts-1:0]             ctx_reset;
+  logic           [         Contexts-1:0]             active_valid;
+  logic           [         Contexts-1:0]             frozen;
+  fm_ctx_cfg_t                                        active_cfg       [Contexts];
+  logic                                               take_valid;
+  logic           [          CtxBits-1:0]             take_ctx;
+  logic                                               take_done;
+  logic           [          CtxBits-1:0]             take_done_ctx;
+  logic                                               known_rd_en;
+  logic           [          CtxBits-1:0]             known_rd_ctx;
+  logic           [                  6:0]             known_rd_index;
+  logic           [           LabelW-1:0]             known_rd_label;
+  logic                                               table_rd_en;
+  logic           [          CtxBits-1:0]             table_rd_ctx;
+  logic           [         TableAll-1:0][LabelW-1:0] table_rd_data;
+  logic                                               init_rd_en;
+  logic           [          CtxBits-1:0]             init_rd_ctx;
+  fm_init_t                                           init_rd_data;
+  logic                                               saved_wr_en;
+  logic           [          CtxBits-1:0]             saved_wr_ctx;
+  fm_init_t                                           saved_wr_data;
+  logic                                               burst_ev_valid;
+  logic           [          CtxBits-1:0]             burst_ev_ctx;
+  fm_status_t                                         burst_ev_status;
+  logic                                               drop_ev_valid;
+  logic           [          CtxBits-1:0]             drop_ev_ctx;
+  logic                                               drop_ev_disabled;
+  logic           [         Contexts-1:0]             busy;
+  logic           [         Contexts-1:0]             in_burst;
 
   // Datapath buses
-  fm_issue_t                                       issue;
-  fm_tail_t    [          GMaxAll-1:0]             tail;
-  fm_cy_t      [          GMaxAll-1:0]             fwd_y;
-  fm_isi_t     [          GMaxAll-1:0]             fwd_isi;
-  fm_tap_t     [          GMaxAll-1:0]             fwd_f0;
-  fm_fwd_t     [          GMaxAll-1:0]             fwd;
-  fm_bm_t      [         LanesAll-1:0]             bm;
-  fm_sel_t                                         sel;
-  fm_done_t                                        done;
-  fm_final_t                                       final_bus;
-  fm_taps_t                                        final_taps;
-  logic        [           PhaseW-1:0]             final_phase;
-  logic signed [            FreqW-1:0]             final_freq;
-  logic                                            final_valid;
-  logic        [             CtxW-1:0]             final_ctx;
-  logic        [             MetW-1:0]             final_metric;
-  logic                                            sat_valid;
-  logic                                            est_sat_valid;
-  logic        [             CtxW-1:0]             est_sat_ctx;
-  logic        [$clog2(GMaxAll+1)-1:0]             est_sat_count;
-  fm_sample_t  [          GMaxAll-1:0]             rot_in;
-  fm_cy_t      [          GMaxAll-1:0]             sel_eps;
-  fm_ff_taps_t                                     final_ff_taps;
-  logic        [             CtxW-1:0]             sat_ctx;
-  logic        [$clog2(GMaxAll+1)-1:0]             sat_count;
-  logic                                            rls_sat_valid;
-  logic        [             CtxW-1:0]             rls_sat_ctx;
-  logic        [$clog2(GMaxAll+1)-1:0]             rls_sat_count;
+  fm_issue_t                                          issue;
+  fm_tail_t       [          GMaxAll-1:0]             tail;
+  fm_cy_t         [          GMaxAll-1:0]             fwd_y;
+  fm_isi_t        [          GMaxAll-1:0]             fwd_isi;
+  fm_tap_t        [          GMaxAll-1:0]             fwd_f0;
+  fm_fwd_t        [          GMaxAll-1:0]             fwd;
+  fm_bm_t         [         LanesAll-1:0]             bm;
+  fm_sel_t                                            sel;
+  fm_done_t                                           done;
+  fm_final_t                                          final_bus;
+  fm_rel_t                                            rel;
+  fm_sova_final_t                                     sova_final;
+  fm_taps_t                                           final_taps;
+  logic           [           PhaseW-1:0]             final_phase;
+  logic signed    [            FreqW-1:0]             final_freq;
+  logic                                               final_valid;
+  logic           [             CtxW-1:0]             final_ctx;
+  logic           [             MetW-1:0]             final_metric;
+  logic                                               sat_valid;
+  logic                                               est_sat_valid;
+  logic           [             CtxW-1:0]             est_sat_ctx;
+  logic           [$clog2(GMaxAll+1)-1:0]             est_sat_count;
+  fm_sample_t     [          GMaxAll-1:0]             rot_in;
+  fm_cy_t         [          GMaxAll-1:0]             sel_eps;
+  fm_ff_taps_t                                        final_ff_taps;
+  logic           [             CtxW-1:0]             sat_ctx;
+  logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
+  logic                                               rls_sat_valid;
+  logic           [             CtxW-1:0]             rls_sat_ctx;
+  logic           [$clog2(GMaxAll+1)-1:0]             rls_sat_count;
 
   // Traceback and output
-  logic                                            tb_valid;
-  logic                                            tb_ready;
-  fm_tb_req_t                                      tb_req;
-  logic                                            tb_done_valid;
+  logic                                               tb_valid;
+  logic                                               tb_ready;
+  fm_tb_req_t                                         tb_req;
+  logic                                               tb_done_valid;
   // The survivor memory reports a full-width context, and the small build reads its low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [             CtxW-1:0]             tb_done_ctx;
+  logic           [             CtxW-1:0]             tb_done_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                            sym_valid;
-  logic                                            sym_ready;
-  fm_sym_t                                         sym;
-  logic                                            status_wr_en;
-  logic        [         Contexts-1:0]             status_room;
-  logic        [          CtxBits-1:0]             status_wr_ctx;
-  fm_status_t                                      status_wr_data;
-  logic                                            sym_ev_valid;
-  logic        [          CtxBits-1:0]             sym_ev_ctx;
+  logic                                               sym_valid;
+  logic                                               sym_ready;
+  fm_sym_t                                            sym;
+  logic                                               status_wr_en;
+  logic           [         Contexts-1:0]             status_room;
+  logic           [          CtxBits-1:0]             status_wr_ctx;
+  fm_status_t                                         status_wr_data;
+  logic                                               sym_ev_valid;
+  logic           [          CtxBits-1:0]             sym_ev_ctx;
 
   fm_reset_sync u_reset_sync (
       .clk   (clk),
@@ -359,6 +361,10 @@ module fm_mlse
     final_bus.ff_taps = final_ff_taps;
   end
 
+  // Soft output, until fm_sova drives it
+  assign rel        = '0;
+  assign sova_final = '0;
+
   fm_smu #(
       .CFG(CFG)
   ) u_smu (
@@ -367,6 +373,8 @@ module fm_mlse
       .issue        (issue),
       .tail         (tail),
       .sel          (sel),
+      .rel          (rel),
+      .sova_final   (sova_final),
       .tb_valid     (tb_valid),
       .tb_ready     (tb_ready),
       .tb_req       (tb_req),

@@ -389,6 +389,7 @@ package fm_pkg;
     logic [6:0]          skip;         // steps walked before the first output symbol
     logic [5:0]          count;        // symbols sent, 0 .. 32
     logic                last;         // last block of the burst
+    logic [6:0]          sova_win;     // soft-output window W, 0 for hard LLRs
   } fm_tb_req_t;
 
   // Decoded symbol or end-of-burst marker towards egress

@@ -177,7 +177,8 @@ module fm_regs_check
     reasons[ReasonPool] = range_hi > SpanW'(PoolRows)
         || (cfg_q.ff_mode == FfSurvivor && 32'(cfg_q.ff_base) >= FfBlocks)
         || (cfg_q.est == EstRls && CFG.rls && rls_range_hi > SpanW'(RlsPoolRows));
-    reasons[ReasonFeature] = cfg_q.sova_win != 7'd0;
+    // Every feature of the specification is built, so reason 15 stays clear
+    reasons[ReasonFeature] = 1'b0;
   end
 
   // Overlap of one owner with the candidates

@@ -1,27 +1,31 @@
 // Survivor memory: register-exchange tails, decision ring and block traceback.
 // Every survivor slot holds its last labels as a tail, read at issue for the branch lanes and
 // rebuilt at select from the winner's tail and the winning label. Each select lane of a TRAIN,
-// DATA or TAIL step also stores its decision in the ring of its column, which is banked by step
-// parity and split into groups that each have their own registered ports, and the traceback
-// walkers follow the path back from a start state and hand the block to egress.
+// DATA or TAIL step also stores its decision, together with the final reliabilities of the
+// symbol leaving its soft-output window, in the ring of its column, which is banked by step
+// parity and split into groups that each have their own registered ports. The traceback
+// walkers follow the path back from a start state and hand the block to egress, taking the
+// last symbols of a burst's soft output from the terminal window that FINAL leaves here.
 module fm_smu
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  fm_issue_t                issue,
-    output fm_tail_t   [GMaxAll-1:0] tail,
-    input  fm_sel_t                  sel,
-    input  logic                     tb_valid,
-    output logic                     tb_ready,
-    input  fm_tb_req_t               tb_req,
-    output logic                     tb_done_valid,
-    output logic       [   CtxW-1:0] tb_done_ctx,
-    output logic                     sym_valid,
-    input  logic                     sym_ready,
-    output fm_sym_t                  sym
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  fm_issue_t                    issue,
+    output fm_tail_t       [GMaxAll-1:0] tail,
+    input  fm_sel_t                      sel,
+    input  fm_rel_t                      rel,
+    input  fm_sova_final_t               sova_final,
+    input  logic                         tb_valid,
+    output logic                         tb_ready,
+    input  fm_tb_req_t                   tb_req,
+    output logic                         tb_done_valid,
+    output logic           [   CtxW-1:0] tb_done_ctx,
+    output logic                         sym_valid,
+    input  logic                         sym_ready,
+    output fm_sym_t                      sym
 );
 
   localparam int unsigned Cols = int'(CFG.g_max);
@@ -39,6 +43,10 @@ module fm_smu
   localparam int unsigned GroupSelW = (Groups > 1) ? $clog2(Groups) : 1;
   localparam int unsigned DigitW = $clog2(int'(CFG.m_max));
   localparam int unsigned TailStage = 2;
+  localparam int unsigned RelLag = StRel - StSel;  // ring write waits for the reliabilities
+  localparam int unsigned Contexts = int'(CFG.contexts);
+  localparam int unsigned CtxIdW = $clog2(Contexts);
+  localparam int unsigned TermAges = SovaAges - 1;
 
   typedef logic [TailBits-1:0] tail_t;
   typedef logic [TailAddrW-1:0] tail_addr_t;
@@ -51,7 +59,17 @@ module fm_smu
   typedef struct packed {
     logic [DigitW-1:0] y;
     logic [DigitW-1:0] label;
+  } decision_t;
+
+  typedef logic [DigitW-1:0][RelW-1:0] rel_bits_t;
+
+  typedef struct packed {
+    decision_t decision;
+    rel_bits_t rel;  // symbol W - 1 steps back on this survivor's path
   } ring_entry_t;
+
+  // Terminal window without its oldest age, which the entry of step N - 1 already holds
+  typedef rel_bits_t [TermAges-1:0] term_t;
 
   // Source tails
 
@@ -116,13 +134,10 @@ module fm_smu
     logic [LabelW-1:0]  label;
   } lane_ctl_t;
 
-  logic        [    Cols-1:0] tail_write_s15;
-  logic        [    Cols-1:0] ring_write_s15;
-  lane_ctl_t   [    Cols-1:0] lane_s15;
-  ring_entry_t [    Cols-1:0] entry_s15;
-  logic        [RingRowW-1:0] ring_row_s15;
-  logic                       sel_update;
-  logic                       sel_decide;
+  logic      [Cols-1:0] tail_write_s15;
+  lane_ctl_t [Cols-1:0] lane_s15;
+  logic                 sel_update;
+  logic                 sel_decide;
 
   assign sel_update = sel.valid && sel.step != StepFinal;
   assign sel_decide = sel.valid &&
@@ -131,24 +146,19 @@ module fm_smu
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tail_write_s15 <= '0;
-      ring_write_s15 <= '0;
     end else begin
       for (int c = 0; c < Cols; c++) begin
         tail_write_s15[c] <= sel_update && sel.lane[c].valid;
-        ring_write_s15[c] <= sel_decide && sel.lane[c].valid;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    ring_row_s15 <= sel.ring_row;
     for (int c = 0; c < Cols; c++) begin
-      lane_s15[c].init   <= sel.step == StepInit;
-      lane_s15[c].bank   <= sel.bank;
-      lane_s15[c].row    <= sel.lane[c].row[RowBits-1:0];
-      lane_s15[c].label  <= sel.lane[c].label;
-      entry_s15[c].y     <= DigitW'(sel.lane[c].y);
-      entry_s15[c].label <= DigitW'(sel.lane[c].label);
+      lane_s15[c].init  <= sel.step == StepInit;
+      lane_s15[c].bank  <= sel.bank;
+      lane_s15[c].row   <= sel.lane[c].row[RowBits-1:0];
+      lane_s15[c].label <= sel.lane[c].label;
     end
   end
 
@@ -176,34 +186,78 @@ module fm_smu
     end
   end
 
+  // Decisions wait for the reliabilities of their select cycle
+  typedef struct packed {
+    logic [RingRowW-1:0]          ring_row;
+    logic [Cols-1:0][RowBits-1:0] row;
+    decision_t [Cols-1:0]         decision;
+  } ring_stage_t;
+
+  logic        [RelLag-1:0][Cols-1:0] ring_write_q;
+  ring_stage_t [RelLag-1:0]           ring_stage_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_write_q <= '0;
+    end else begin
+      for (int c = 0; c < Cols; c++) begin
+        ring_write_q[0][c] <= sel_decide && sel.lane[c].valid;
+      end
+      for (int s = 1; s < RelLag; s++) begin
+        ring_write_q[s] <= ring_write_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ring_stage_q[0].ring_row <= sel.ring_row;
+    for (int c = 0; c < Cols; c++) begin
+      ring_stage_q[0].row[c]            <= sel.lane[c].row[RowBits-1:0];
+      ring_stage_q[0].decision[c].y     <= DigitW'(sel.lane[c].y);
+      ring_stage_q[0].decision[c].label <= DigitW'(sel.lane[c].label);
+    end
+    for (int s = 1; s < RelLag; s++) begin
+      ring_stage_q[s] <= ring_stage_q[s-1];
+    end
+  end
+
   // Decision ring, logical write address per column
-  logic       [Cols-1:0] ring_wr_en;
-  ring_addr_t [Cols-1:0] ring_wr_addr;
+  logic        [    Cols-1:0] ring_wr_en;
+  ring_addr_t  [    Cols-1:0] ring_wr_addr;
+  ring_entry_t [    Cols-1:0] ring_wr_entry;
+  logic        [RingRowW-1:0] ring_wr_row;
+
+  assign ring_wr_row = ring_stage_q[RelLag-1].ring_row;
 
   always_comb begin
     for (int c = 0; c < Cols; c++) begin
-      ring_wr_en[c]   = ring_write_s15[c];
-      ring_wr_addr[c] = {lane_s15[c].row, ring_row_s15};
+      ring_wr_en[c] = ring_write_q[RelLag-1][c];
+      ring_wr_addr[c] = {ring_stage_q[RelLag-1].row[c], ring_wr_row};
+      ring_wr_entry[c].decision = ring_stage_q[RelLag-1].decision[c];
+      for (int b = 0; b < DigitW; b++) begin
+        ring_wr_entry[c].rel[b] = rel.rel[c][b];
+      end
     end
   end
 
   // Traceback reads, one per bank
-  logic        [RingBanks-1:0]                            trace_rd_valid;
-  logic        [RingBanks-1:0][     ColW-1:0]             trace_rd_col;
-  logic        [RingBanks-1:0][BankAddrW-1:0]             trace_rd_addr;
-  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_y;
-  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_label;
+  logic        [RingBanks-1:0]                                      trace_rd_valid;
+  logic        [RingBanks-1:0][     ColW-1:0]                       trace_rd_col;
+  logic        [RingBanks-1:0][BankAddrW-1:0]                       trace_rd_addr;
+  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0]           ring_y;
+  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0]           ring_label;
+  logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0][RelW-1:0] ring_rel;
 
   // Every group has its own registered copy of both ports, so that no address, data or enable
   // net drives more than one group's tiles. Writes land one cycle after the logical address.
-  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_rd_en_q;
-  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_rd_addr_q;
-  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_wr_en_q;
-  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_wr_addr_q;
-  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_wr_data_q;
-  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0] group_rd_data;
-  group_sel_t  [RingBanks-1:0]                            read_group_q;
-  group_sel_t  [RingBanks-1:0]                            data_group_q;
+  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_rd_en_q;
+  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_rd_addr_q;
+  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_wr_en_q;
+  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_wr_addr_q;
+  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_wr_data_q;
+  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_rd_data;
+  group_sel_t  [RingBanks-1:0]                                      read_group_q;
+  group_sel_t  [RingBanks-1:0]                                      data_group_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +269,7 @@ module fm_smu
           for (int g = 0; g < Groups; g++) begin
             group_rd_en_q[b][c][g] <= trace_rd_valid[b] && trace_rd_col[b] == ColW'(c) &&
                 (Groups == 1 || GroupSelW'(trace_rd_addr[b] >> GroupAddrW) == GroupSelW'(g));
-            group_wr_en_q[b][c][g] <= ring_wr_en[c] && ring_row_s15[0] == 1'(b) &&
+            group_wr_en_q[b][c][g] <= ring_wr_en[c] && ring_wr_row[0] == 1'(b) &&
                 (Groups == 1 || GroupSelW'(ring_wr_addr[c] >> (GroupAddrW + 1)) == GroupSelW'(g));
           end
         end
@@ -231,7 +285,7 @@ module fm_smu
         for (int g = 0; g < Groups; g++) begin
           group_rd_addr_q[b][c][g] <= GroupAddrW'(trace_rd_addr[b]);
           group_wr_addr_q[b][c][g] <= GroupAddrW'(ring_wr_addr[c] >> 1);
-          group_wr_data_q[b][c][g] <= entry_s15[c];
+          group_wr_data_q[b][c][g] <= ring_wr_entry[c];
         end
       end
     end
@@ -241,17 +295,72 @@ module fm_smu
   always_comb begin
     ring_y     = '0;
     ring_label = '0;
+    ring_rel   = '0;
     for (int b = 0; b < RingBanks; b++) begin
       for (int c = 0; c < Cols; c++) begin
         for (int g = 0; g < Groups; g++) begin
           if (Groups == 1 || data_group_q[b] == GroupSelW'(g)) begin
-            ring_y[b][c]     = LabelW'(group_rd_data[b][c][g].y);
-            ring_label[b][c] = LabelW'(group_rd_data[b][c][g].label);
+            ring_y[b][c]     = LabelW'(group_rd_data[b][c][g].decision.y);
+            ring_label[b][c] = LabelW'(group_rd_data[b][c][g].decision.label);
+            for (int r = 0; r < DigitW; r++) begin
+              ring_rel[b][c][r] = group_rd_data[b][c][g].rel[r];
+            end
           end
         end
       end
     end
   end
+
+  // Terminal windows, one per context, written by FINAL and read by the output side
+  logic                                       term_wr_en;
+  logic  [  CtxIdW-1:0]                       term_wr_ctx;
+  term_t                                      term_wr_data;
+  logic                                       term_rd_en;
+  logic  [    CtxW-1:0]                       term_rd_ctx;
+  term_t                                      term_rd_data;
+  logic  [TermAges-1:0][LabelW-1:0][RelW-1:0] term_rel;
+
+  assign term_wr_en  = sova_final.valid;
+  assign term_wr_ctx = sova_final.ctx[CtxIdW-1:0];
+
+  always_comb begin
+    for (int a = 0; a < TermAges; a++) begin
+      for (int b = 0; b < DigitW; b++) begin
+        term_wr_data[a][b] = sova_final.rel[a][b];
+      end
+    end
+  end
+
+  fm_ram_1r1w #(
+      .Depth (Contexts),
+      .data_t(term_t)
+  ) u_term (
+      .clk    (clk),
+      .rd_en  (term_rd_en),
+      .rd_addr(CtxIdW'(term_rd_ctx)),
+      .rd_data(term_rd_data),
+      .wr_en  (term_wr_en),
+      .wr_addr(term_wr_ctx),
+      .wr_data(term_wr_data)
+  );
+
+  always_comb begin
+    term_rel = '0;
+    for (int a = 0; a < TermAges; a++) begin
+      for (int b = 0; b < DigitW; b++) begin
+        term_rel[a][b] = term_rd_data[a][b];
+      end
+    end
+  end
+
+  if (CtxIdW < CtxW) begin : g_term_ctx_high
+    logic unused_term_ctx;
+    assign unused_term_ctx = ^term_rd_ctx[CtxW-1:CtxIdW];
+  end
+
+  // The window's labels repeat the walked path, and the ages above those read are never used
+  logic unused_final;
+  assign unused_final = ^{sova_final.label, rel.valid};
 
   // Column memories
   for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -300,6 +409,10 @@ module fm_smu
       .rd_addr      (trace_rd_addr),
       .ring_y       (ring_y),
       .ring_label   (ring_label),
+      .ring_rel     (ring_rel),
+      .term_rd_en   (term_rd_en),
+      .term_rd_ctx  (term_rd_ctx),
+      .term_rel     (term_rel),
       .tb_done_valid(tb_done_valid),
       .tb_done_ctx  (tb_done_ctx),
       .sym_valid    (sym_valid),
@@ -309,18 +422,154 @@ module fm_smu
 
   // Assertions
 `ifndef SYNTHESIS
-  fm_step_e step_s15;
+  fm_step_e [RelLag-1:0] step_q;
+  logic     [RelLag-1:0] sel_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_valid_q <= '0;
+    end else begin
+      sel_valid_q <= {sel_valid_q[RelLag-2:0], sel.valid};
+    end
+  end
 
   always_ff @(posedge clk) begin
-    step_s15 <= sel.step;
+    step_q <= {step_q[RelLag-2:0], sel.step};
   end
+
+  // Reliabilities belong to the select cycle that the ring stage holds
+  a_rel_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rel.valid |-> sel_valid_q[RelLag-1]);
+
+  // A walker never reads an entry whose write is still on its way, from the select bus to the
+  // group registers at the RAM pins. Every traceback job starts at a step whose end-of-step
+  // record has been seen, which comes after all of that step's select cycles.
+  logic       [RingBanks-1:0]                rd_pins_valid_q;
+  logic       [RingBanks-1:0][     ColW-1:0] rd_pins_col_q;
+  logic       [RingBanks-1:0][BankAddrW-1:0] rd_pins_addr_q;
+  logic       [     Cols-1:0]                wr_pins_en_q;
+  ring_addr_t [     Cols-1:0]                wr_pins_addr_q;
+  logic       [RingBanks-1:0]                read_meets_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pins_valid_q <= '0;
+      wr_pins_en_q    <= '0;
+    end else begin
+      rd_pins_valid_q <= trace_rd_valid;
+      wr_pins_en_q    <= ring_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_pins_col_q  <= trace_rd_col;
+    rd_pins_addr_q <= trace_rd_addr;
+    wr_pins_addr_q <= ring_wr_addr;
+  end
+
+  function automatic logic pending_at(input logic bank, input logic [ColW-1:0] rd_col,
+                                      input logic [BankAddrW-1:0] rd_addr,
+                                      input logic [ColW-1:0] col, input logic [RowBits-1:0] row,
+                                      input logic [RingRowW-1:0] ring_row);
+    return ring_row[0] == bank && rd_col == col && rd_addr == {row, ring_row[RingRowW-1:1]};
+  endfunction
+
+  always_comb begin
+    read_meets_write = '0;
+    for (int b = 0; b < RingBanks; b++) begin
+      for (int c = 0; c < Cols; c++) begin
+        if (sel_decide && sel.lane[c].valid && pending_at(
+                1'(b),
+                rd_pins_col_q[b],
+                rd_pins_addr_q[b],
+                ColW'(c),
+                sel.lane[c].row[RowBits-1:0],
+                sel.ring_row
+            )) begin
+          read_meets_write[b] = 1'b1;
+        end
+        for (int s = 0; s < RelLag; s++) begin
+          if (ring_write_q[s][c] && pending_at(
+                  1'(b),
+                  rd_pins_col_q[b],
+                  rd_pins_addr_q[b],
+                  ColW'(c),
+                  ring_stage_q[s].row[c],
+                  ring_stage_q[s].ring_row
+              )) begin
+            read_meets_write[b] = 1'b1;
+          end
+        end
+        if (wr_pins_en_q[c] && pending_at(
+                1'(b),
+                rd_pins_col_q[b],
+                rd_pins_addr_q[b],
+                ColW'(c),
+                wr_pins_addr_q[c][RingAddrW-1:RingRowW],
+                wr_pins_addr_q[c][RingRowW-1:0]
+            )) begin
+          read_meets_write[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < RingBanks; b++) begin : g_sva_read_order
+    a_read_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_pins_valid_q[b] |-> !read_meets_write[b]);
+  end
+
+  // The terminal window of a context stays until every block that reads it has been sent.
+  // Such a block has a window reaching past its first step walked, and done pulses come in job
+  // order, so a small ring of flags follows the open jobs.
+  localparam int unsigned OpenJobs = 16;
+  localparam int unsigned OpenW = $clog2(OpenJobs);
+
+  logic [OpenJobs-1:0] job_reads_q;
+  logic [OpenW-1:0] open_wr_q;
+  logic [OpenW-1:0] open_rd_q;
+  logic [Contexts-1:0][OpenW:0] term_readers_q;
+  logic job_in;
+  logic job_in_reads;
+  logic job_out_reads;
+
+  assign job_in = tb_valid && tb_ready;
+  assign job_in_reads = tb_req.count != '0 && 32'(tb_req.sova_win) > 32'(tb_req.skip) + 1;
+  assign job_out_reads = tb_done_valid && job_reads_q[open_rd_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_reads_q <= '0;
+      open_wr_q <= '0;
+      open_rd_q <= '0;
+      term_readers_q <= '0;
+    end else begin
+      if (job_in) begin
+        job_reads_q[open_wr_q] <= job_in_reads;
+        open_wr_q <= open_wr_q + OpenW'(1);
+      end
+      if (tb_done_valid) begin
+        open_rd_q <= open_rd_q + OpenW'(1);
+      end
+      for (int x = 0; x < Contexts; x++) begin
+        term_readers_q[x] <= term_readers_q[x] +
+            (OpenW + 1)'(job_in && job_in_reads && tb_req.ctx[CtxIdW-1:0] == CtxIdW'(x)) -
+            (OpenW + 1)'(job_out_reads && tb_done_ctx[CtxIdW-1:0] == CtxIdW'(x));
+      end
+    end
+  end
+
+  a_terminal_window_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sova_final.valid |-> term_readers_q[sova_final.ctx[CtxIdW-1:0]] == '0);
 
   for (genvar c = 0; c < GMaxAll; c++) begin : g_sva_col
     if (c < Cols) begin : g_used
       a_ring_decision_steps :
       assert property (@(posedge clk) disable iff (!rst_n)
-          ring_wr_en[c] |->
-          step_s15 == StepTrain || step_s15 == StepData || step_s15 == StepTail);
+          ring_wr_en[c] |-> step_q[RelLag-1] == StepTrain || step_q[RelLag-1] == StepData ||
+          step_q[RelLag-1] == StepTail);
 
       a_issue_row_range :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,7 +4,10 @@
 // cycle. Two pairs of walkers take turns on the ring, and the walkers of a pair always read
 // opposite step-parity banks, which gives two steps per cycle. Jobs go to the walkers round
 // robin, each walker fills its own two-block buffer newest first, and the output side reads
-// the blocks oldest first in the same order, so blocks leave in job order.
+// the blocks oldest first in the same order, so blocks leave in job order. With a soft-output
+// window W the entry of step j also carries the final reliabilities of symbol j - W + 1, which
+// go to that symbol's place in a second buffer, and the symbols of the last W - 1 steps of a
+// burst take theirs from the terminal window as they leave.
 module fm_smu_trace
   import fm_pkg::*;
 #(
@@ -13,21 +16,25 @@ module fm_smu_trace
     localparam int unsigned RowBits = $clog2(int'(CFG.slots) / Cols),
     localparam int unsigned BankAddrW = RowBits + RingRowW - 1
 ) (
-    input  logic                                                  clk,
-    input  logic                                                  rst_n,
-    input  logic                                                  tb_valid,
-    output logic                                                  tb_ready,
-    input  fm_tb_req_t                                            tb_req,
-    output logic       [RingBanks-1:0]                            rd_valid,
-    output logic       [RingBanks-1:0][     ColW-1:0]             rd_col,
-    output logic       [RingBanks-1:0][BankAddrW-1:0]             rd_addr,
-    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_y,
-    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0] ring_label,
-    output logic                                                  tb_done_valid,
-    output logic       [     CtxW-1:0]                            tb_done_ctx,
-    output logic                                                  sym_valid,
-    input  logic                                                  sym_ready,
-    output fm_sym_t                                               sym
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            tb_valid,
+    output logic                                                            tb_ready,
+    input  fm_tb_req_t                                                      tb_req,
+    output logic       [RingBanks-1:0]                                      rd_valid,
+    output logic       [RingBanks-1:0][     ColW-1:0]                       rd_col,
+    output logic       [RingBanks-1:0][BankAddrW-1:0]                       rd_addr,
+    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0]           ring_y,
+    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0]           ring_label,
+    input  logic       [RingBanks-1:0][     Cols-1:0][LabelW-1:0][RelW-1:0] ring_rel,
+    output logic                                                            term_rd_en,
+    output logic       [     CtxW-1:0]                                      term_rd_ctx,
+    input  logic       [ SovaAges-2:0][   LabelW-1:0][  RelW-1:0]           term_rel,
+    output logic                                                            tb_done_valid,
+    output logic       [     CtxW-1:0]                                      tb_done_ctx,
+    output logic                                                            sym_valid,
+    input  logic                                                            sym_ready,
+    output fm_sym_t                                                         sym
 );
 
   localparam int unsigned JobDepth = 4;
@@ -40,10 +47,14 @@ module fm_smu_trace
   localparam int unsigned PairSize = 2;  // walkers per pair
   localparam int unsigned Halves = 2;
   localparam int unsigned BlockAddrW = IndexW + 1;
+  localparam int unsigned WinW = 7;
+  localparam int unsigned SpanW = StepW + 1;
+  localparam int unsigned AgeW = $clog2(SovaAges - 1);
   localparam logic signed [LlrW-1:0] LlrZero = LlrW'(31);
   localparam logic signed [LlrW-1:0] LlrOne = -LlrW'(31);
 
   typedef logic [BlockAddrW-1:0] block_addr_t;
+  typedef logic [LabelW-1:0][RelW-1:0] rel_bits_t;
 
   // Job queue
 
@@ -108,6 +119,7 @@ module fm_smu_trace
     logic [RowW-1:0]     slot_base;
     logic [StepW-1:0]    skip;
     logic [StepW-1:0]    total;
+    logic [WinW-1:0]     win;
     logic [StepW-1:0]    step;
     logic [StateW-1:0]   state;
     logic [RingRowW-1:0] ring;
@@ -127,6 +139,8 @@ module fm_smu_trace
   logic [Walkers-1:0][Halves-1:0] half_last_q;
   logic [CtxW-1:0] half_ctx_q[Walkers][Halves];
   logic [2:0] half_m_log_q[Walkers][Halves];
+  logic [StepW-1:0] half_total_q[Walkers][Halves];
+  logic [WinW-1:0] half_win_q[Walkers][Halves];
 
   // The two walkers of the pair in turn
   walk_t pair_walk[PairSize];
@@ -138,6 +152,9 @@ module fm_smu_trace
   logic [LabelW-1:0] pair_y[PairSize];
   logic [LabelW-1:0] pair_label[PairSize];
   logic [IndexW-1:0] pair_index[PairSize];
+  rel_bits_t pair_rel[PairSize];
+  logic [PairSize-1:0] pair_rel_emit;
+  logic [IndexW-1:0] pair_rel_index[PairSize];
 
   logic [PairSize-1:0] start_member;
   logic start_read;
@@ -158,16 +175,25 @@ module fm_smu_trace
       pair_busy[s]  = busy_q[{turn_q, 1'(s)}];
       pair_y[s]     = '0;
       pair_label[s] = '0;
+      pair_rel[s]   = '0;
       for (int c = 0; c < Cols; c++) begin
         if (pair_walk[s].col == ColW'(c)) begin
           pair_y[s]     = ring_y[pair_walk[s].ring[0]][c];
           pair_label[s] = ring_label[pair_walk[s].ring[0]][c];
+          pair_rel[s]   = ring_rel[pair_walk[s].ring[0]][c];
         end
       end
-      pair_last[s]  = pair_busy[s] && pair_walk[s].step == pair_walk[s].total - StepW'(1);
-      pair_emit[s]  = pair_busy[s] && pair_walk[s].step >= pair_walk[s].skip;
-      pair_next[s]  = pair_busy[s] && !pair_last[s];
+      pair_last[s] = pair_busy[s] && pair_walk[s].step == pair_walk[s].total - StepW'(1);
+      pair_emit[s] = pair_busy[s] && pair_walk[s].step >= pair_walk[s].skip;
+      pair_next[s] = pair_busy[s] && !pair_last[s];
       pair_index[s] = IndexW'(pair_walk[s].total - StepW'(1) - pair_walk[s].step);
+
+      // Reliabilities of symbol j - W + 1, when that symbol is in the block
+      pair_rel_emit[s] = pair_busy[s] && pair_walk[s].win != '0 &&
+          SpanW'(pair_walk[s].step) + SpanW'(pair_walk[s].win) > SpanW'(pair_walk[s].skip) &&
+          SpanW'(pair_walk[s].step) + SpanW'(pair_walk[s].win) <= SpanW'(pair_walk[s].total);
+      pair_rel_index[s] = IndexW'(pair_walk[s].total - StepW'(pair_walk[s].win) -
+                                  pair_walk[s].step);
     end
   end
 
@@ -254,6 +280,7 @@ module fm_smu_trace
         walk_q[{turn_q, 1'(s)}].slot_base <= head.slot_base;
         walk_q[{turn_q, 1'(s)}].skip      <= StepW'(head.skip);
         walk_q[{turn_q, 1'(s)}].total     <= start_total;
+        walk_q[{turn_q, 1'(s)}].win       <= head.sova_win;
         walk_q[{turn_q, 1'(s)}].step      <= '0;
       end else if (pair_next[s]) begin
         walk_q[{turn_q, 1'(s)}].step <= pair_walk[s].step + StepW'(1);
@@ -283,6 +310,19 @@ module fm_smu_trace
     end
   end
 
+  logic        [Walkers-1:0] rel_wr_en;
+  block_addr_t               rel_wr_addr [Walkers];
+  rel_bits_t                 rel_wr_data [Walkers];
+  rel_bits_t   [Walkers-1:0] rel_rd_data;
+
+  always_comb begin
+    for (int w = 0; w < Walkers; w++) begin
+      rel_wr_en[w]   = turn_q == 1'(w >> 1) && pair_rel_emit[w%PairSize];
+      rel_wr_addr[w] = {walk_half_q[w], pair_rel_index[w%PairSize]};
+      rel_wr_data[w] = pair_rel[w%PairSize];
+    end
+  end
+
   for (genvar w = 0; w < Walkers; w++) begin : g_block
     fm_ram_1r1w #(
         .Depth (Halves * BlockLen),
@@ -295,6 +335,19 @@ module fm_smu_trace
         .wr_en  (buf_wr_en[w]),
         .wr_addr(buf_wr_addr[w]),
         .wr_data(buf_wr_data[w])
+    );
+
+    fm_ram_1r1w #(
+        .Depth (Halves * BlockLen),
+        .data_t(rel_bits_t)
+    ) u_block_rel (
+        .clk    (clk),
+        .rd_en  (buf_rd_en[w]),
+        .rd_addr(buf_rd_addr),
+        .rd_data(rel_rd_data[w]),
+        .wr_en  (rel_wr_en[w]),
+        .wr_addr(rel_wr_addr[w]),
+        .wr_data(rel_wr_data[w])
     );
   end
 
@@ -309,6 +362,9 @@ module fm_smu_trace
   logic [   CtxW-1:0] out_ctx_q;
   logic [        2:0] out_m_log_q;
   logic [WalkerW-1:0] out_buf_q;
+  logic               out_soft_q;
+  logic               out_term_q;
+  logic [   AgeW-1:0] out_age_q;
 
   logic               out_free;
   logic               out_accept;
@@ -322,6 +378,10 @@ module fm_smu_trace
   logic               load_marker;
   logic               retire_empty;
   logic               release_half;
+  logic [  StepW-1:0] half_total;
+  logic [   WinW-1:0] half_win;
+  logic               term_now;
+  logic [   AgeW-1:0] term_age;
 
   assign out_accept   = out_valid_q && sym_ready;
   assign out_free     = !out_valid_q || sym_ready;
@@ -333,6 +393,18 @@ module fm_smu_trace
   assign last_symbol  = out_index_q == half_count - CountW'(1);
   assign load_symbol  = half_ready && out_free && more_symbols;
   assign load_marker  = half_ready && out_free && !more_symbols && half_last;
+
+  // A symbol whose window reaches past the first step walked leaves with the terminal
+  // window's reliabilities. Only the blocks that end a burst at its last step have such symbols.
+  logic [SpanW-1:0] reach;
+
+  assign reach        = SpanW'(out_index_q) + SpanW'(half_win);
+  assign half_total   = half_total_q[out_walker_q][rd_half];
+  assign half_win     = half_win_q[out_walker_q][rd_half];
+  assign term_now     = half_win != '0 && reach > SpanW'(half_total);
+  assign term_age     = AgeW'(half_total - StepW'(1) - StepW'(out_index_q));
+  assign term_rd_en   = load_symbol && term_now;
+  assign term_rd_ctx  = half_ctx_q[out_walker_q][rd_half];
 
   // A block with neither symbols nor marker waits for an empty output register, so done
   // pulses stay in job order.
@@ -386,6 +458,8 @@ module fm_smu_trace
       half_last_q[next_walker_q][fill_half_q[next_walker_q]]  <= head.last;
       half_ctx_q[next_walker_q][fill_half_q[next_walker_q]]   <= head.ctx;
       half_m_log_q[next_walker_q][fill_half_q[next_walker_q]] <= head.m_log;
+      half_total_q[next_walker_q][fill_half_q[next_walker_q]] <= start_total;
+      half_win_q[next_walker_q][fill_half_q[next_walker_q]]   <= head.sova_win;
     end
     if (load_symbol || load_marker) begin
       out_marker_q <= load_marker;
@@ -393,10 +467,17 @@ module fm_smu_trace
       out_ctx_q    <= half_ctx_q[out_walker_q][rd_half];
       out_m_log_q  <= half_m_log_q[out_walker_q][rd_half];
       out_buf_q    <= out_walker_q;
+      out_soft_q   <= half_win != '0;
+      out_term_q   <= term_now;
+      out_age_q    <= term_age;
     end
   end
 
-  // Symbol with hard LLRs
+  rel_bits_t out_rel;
+
+  assign out_rel = out_term_q ? term_rel[out_age_q] : rel_rd_data[out_buf_q];
+
+  // Symbol with its LLRs, +R for a decided 0 and -R for a 1, or hard without a window
   always_comb begin
     sym        = '0;
     sym.marker = out_marker_q;
@@ -405,7 +486,13 @@ module fm_smu_trace
       for (int b = 0; b < LabelW; b++) begin
         if (b < int'(out_m_log_q)) begin
           sym.label[b] = buf_rd_data[out_buf_q][b];
-          sym.llr[b]   = buf_rd_data[out_buf_q][b] ? LlrOne : LlrZero;
+          if (!out_soft_q) begin
+            sym.llr[b] = buf_rd_data[out_buf_q][b] ? LlrOne : LlrZero;
+          end else if (buf_rd_data[out_buf_q][b]) begin
+            sym.llr[b] = -LlrW'(out_rel[b]);
+          end else begin
+            sym.llr[b] = LlrW'(out_rel[b]);
+          end
         end
       end
     end
@@ -471,6 +558,13 @@ module fm_smu_trace
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_wr_en[w] && buf_rd_en[w] |-> buf_wr_addr[w][IndexW] != buf_rd_addr[IndexW]);
   end
+
+  a_term_age_range :
+  assert property (@(posedge clk) disable iff (!rst_n) term_rd_en |-> 32'(term_age) < SovaAges - 1);
+
+  a_job_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_push |-> 32'(tb_req.sova_win) <= SovaAges);
 
   a_done_pulse_source :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -35,7 +35,7 @@ module fm_smu_formal
   localparam int unsigned Columns = int'(CFG.g_max);
   localparam int unsigned RowBits = $clog2(Slots / Columns);
   localparam int unsigned TailLag = 2;
-  localparam int unsigned RingLag = 1;
+  localparam int unsigned RingLag = StRel - StSel;  // decisions wait for the reliabilities
 
   typedef struct packed {
     logic                              start;
@@ -132,6 +132,8 @@ module fm_smu_formal
       .issue        (issue),
       .tail         (tail),
       .sel          (sel),
+      .rel          ('0),
+      .sova_final   ('0),
       .tb_valid     (1'b0),
       .tb_ready     (tb_ready),
       .tb_req       ('0),

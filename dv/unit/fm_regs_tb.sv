@@ -18,6 +18,7 @@ module fm_regs_tb;
   localparam bit BuildRls = Contexts == 64;
   localparam int unsigned RlsPoolRows = BuildRls ? 256 : 0;
   localparam logic [31:0] RlsForgetLimits[2] = '{32'hE000_0002, 32'hFFC0_0002};
+  localparam int unsigned SovaWindows[4] = '{1, 2, 33, 64};
   localparam int unsigned Watchdog = 400_000;
   localparam int unsigned ReportLimit = 30;
   localparam int unsigned Words = 256;
@@ -365,7 +366,7 @@ module fm_regs_tb;
     bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
         (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks) ||
         (r.est == EstRls && BuildRls && int'(r.rls_base) + rows_of(r) > RlsPoolRows);
-    bits[7] = r.sova_win != 0;
+    bits[7] = 1'b0;
     return bits;
   endfunction
 
@@ -862,7 +863,7 @@ module fm_regs_tb;
     @(negedge clk);
     drop_ev_valid = 1'b0;
     dropped_m[c]  = sat_add(dropped_m[c], 1);
-    err_m[c][6] = 1'b1;
+    err_m[c][6]   = 1'b1;
     if (disabled) begin
       drop_count_m = sat_add(drop_count_m, 1);
       glb_m[1] = 1'b1;
@@ -1117,8 +1118,16 @@ module fm_regs_tb;
       reg_write(c, WPool, pool);
     end
 
-    // Reason 15: features this release does not contain
-    try_reason(c, WBurst, 32'd1 << 24, ~32'h7F00_0000, 15);
+    // Soft output is contained, so every window up to 64 passes
+    foreach (SovaWindows[i]) begin
+      logic [31:0] burst;
+      burst = pend[c][WBurst];
+      reg_write(c, WBurst, (burst & ~32'h7F00_0000) | (32'(SovaWindows[i]) << 24));
+      commit(c, passed);
+      check(passed, $sformatf("sova_win %0d refused", SovaWindows[i]));
+      if (passed) take(c);
+      reg_write(c, WBurst, burst);
+    end
 
     // The legal base still passes and is taken
     commit(c, passed);

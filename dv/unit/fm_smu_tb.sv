@@ -1,4 +1,5 @@
-// Tails, decision ring and traceback of fm_smu against a trellis model with random winners
+// Tails, decision ring, soft output and traceback of fm_smu against a trellis model with random
+// winners, reliabilities and terminal windows
 module fm_smu_tb;
   import fm_pkg::*;
 
@@ -26,6 +27,7 @@ module fm_smu_tb;
   localparam int unsigned RateJobs = 16;
   localparam int unsigned RateSkip = 64;
   localparam int unsigned Walkers = 4;
+  localparam int unsigned RelLag = StRel - StSel;
   // Four walkers at two cycles per step plus start and parity wait per job. The walkers finish
   // their last jobs together, so the output of their last blocks drains after them.
   localparam int unsigned RateBound =
@@ -36,6 +38,8 @@ module fm_smu_tb;
   fm_issue_t issue;
   fm_tail_t [GMaxAll-1:0] tail;
   fm_sel_t sel;
+  fm_rel_t rel;
+  fm_sova_final_t sova_final;
   logic tb_valid;
   logic tb_ready;
   fm_tb_req_t tb_req;
@@ -53,6 +57,8 @@ module fm_smu_tb;
       .issue        (issue),
       .tail         (tail),
       .sel          (sel),
+      .rel          (rel),
+      .sova_final   (sova_final),
       .tb_valid     (tb_valid),
       .tb_ready     (tb_ready),
       .tb_req       (tb_req),
@@ -91,6 +97,9 @@ module fm_smu_tb;
   longint tail_model[MaxContexts][MaxStates];
   int ring_y_model[MaxContexts][RingRows][MaxStates];
   int ring_label_model[MaxContexts][RingRows][MaxStates];
+  // Reliabilities stored with each decision, and the terminal window of each context
+  int ring_rel_model[MaxContexts][RingRows][MaxStates][LabelW];
+  int term_model[MaxContexts][SovaAges][LabelW];
 
   typedef struct {
     fm_ctx_cfg_t cfg;
@@ -111,15 +120,19 @@ module fm_smu_tb;
     int          probes_left;
     int          decisions;     // decision steps so far, sets the ring row
     int          burst_first;   // first decision step of the current burst
+    int          win;           // soft-output window W, 0 for hard LLRs
+    int          depth;         // block rule d = max(tb_depth, W - 1)
+    int          term_time;     // first cycle at which the terminal window has landed
   } context_t;
 
   context_t contexts[$];
 
   // Traceback jobs and their expected output
   typedef struct packed {
-    logic              marker;
-    logic [CtxW-1:0]   ctx;
-    logic [LabelW-1:0] label;
+    logic                 marker;
+    logic [CtxW-1:0]      ctx;
+    logic [LabelW-1:0]    label;
+    logic [3:0][LlrW-1:0] llr;
   } beat_t;
 
   typedef struct {
@@ -128,6 +141,7 @@ module fm_smu_tb;
     int         lowest_step;
     int         beats;
     int         id;
+    bit         reads_term;
   } job_t;
 
   job_t        jobs_waiting     [$];  // not yet handed to the unit
@@ -146,6 +160,13 @@ module fm_smu_tb;
   int unsigned stalls_seen;
   int unsigned parity_waits;
   int unsigned walkers_together;
+  int unsigned symbols_hard;
+  int unsigned symbols_ring_rel;
+  int unsigned symbols_term_rel;
+  int unsigned jobs_depth_rule;
+  int unsigned jobs_mixed;
+  int unsigned windows_written;
+  int unsigned llr_zero_seen;
 
   // Schedule by cycle
   typedef struct packed {
@@ -155,6 +176,8 @@ module fm_smu_tb;
 
   fm_issue_t issue_at[int];
   fm_sel_t sel_at[int];
+  fm_rel_t rel_at[int];
+  fm_sova_final_t final_at[int];
   tail_expect_t tail_at[int];
 
   function automatic fm_issue_t idle_issue();
@@ -177,6 +200,48 @@ module fm_smu_tb;
     return value;
   endfunction
 
+  function automatic fm_rel_t idle_rel();
+    logic [$bits(fm_rel_t)-1:0] bits;
+    fm_rel_t value;
+    for (int i = 0; i < $bits(fm_rel_t); i++) bits[i] = 1'($urandom);
+    value = bits;
+    value.valid = 1'b0;
+    return value;
+  endfunction
+
+  function automatic fm_sova_final_t idle_final();
+    logic [$bits(fm_sova_final_t)-1:0] bits;
+    fm_sova_final_t value;
+    for (int i = 0; i < $bits(fm_sova_final_t); i++) bits[i] = 1'($urandom);
+    value = bits;
+    value.valid = 1'b0;
+    return value;
+  endfunction
+
+  // A terminal window for a context, landing at cycle at
+  function automatic void schedule_window(inout context_t cx, input int at);
+    fm_sova_final_t window;
+    window = idle_final();
+    window.valid = 1'b1;
+    window.ctx = CtxW'(cx.ctx);
+    for (int a = 0; a < SovaAges; a++) begin
+      for (int b = 0; b < LabelW; b++) begin
+        term_model[cx.ctx][a][b] = int'(window.rel[a][b]);
+      end
+    end
+    final_at[at] = window;
+    cx.term_time = at + 1;
+    windows_written++;
+  endfunction
+
+  function automatic bit term_in_use(context_t cx);
+    foreach (jobs_waiting[i])
+    if (int'(jobs_waiting[i].req.ctx) == cx.ctx && jobs_waiting[i].reads_term) return 1;
+    foreach (jobs_open[i])
+    if (int'(jobs_open[i].req.ctx) == cx.ctx && jobs_open[i].reads_term) return 1;
+    return 0;
+  endfunction
+
   function automatic fm_tb_req_t random_req();
     logic [$bits(fm_tb_req_t)-1:0] bits;
     for (int i = 0; i < $bits(fm_tb_req_t); i++) bits[i] = 1'($urandom);
@@ -191,33 +256,67 @@ module fm_smu_tb;
     return int'(fm_row(StateW'(state), cx.cfg.slot_base, cx.geom.g_log));
   endfunction
 
-  // Walk the model ring back from a start state
+  // Walk the model ring back from a start state. The entry of step j holds the final
+  // reliabilities of symbol j - W + 1, and a symbol whose window reaches past the first step
+  // walked takes them from the context's terminal window at age e - i.
   function automatic void expect_job(context_t cx, inout job_t job);
     int state;
     int row;
     int y;
-    int labels[$];
+    int skip;
+    int count;
+    int total;
+    int index;
+    int labels[BlockLen];
+    int rels[BlockLen][LabelW];
+    int from_ring;
+    int from_term;
     beat_t beat;
+    skip  = int'(job.req.skip);
+    count = int'(job.req.count);
+    total = skip + count;
     state = int'(job.req.start_state);
-    for (int i = 0; i < int'(job.req.skip) + int'(job.req.count); i++) begin
+    for (int i = 0; i < total; i++) begin
       row = (int'(job.req.start_row) - i + RingRows) % RingRows;
       y   = ring_y_model[cx.ctx][row][state];
-      if (i >= int'(job.req.skip)) labels.push_back(ring_label_model[cx.ctx][row][state]);
+      if (i >= skip) labels[total-1-i] = ring_label_model[cx.ctx][row][state];
+      index = total - cx.win - i;
+      if (cx.win > 0 && index >= 0 && index < count) begin
+        for (int b = 0; b < LabelW; b++) rels[index][b] = ring_rel_model[cx.ctx][row][state][b];
+      end
       state = ((state >> cx.k) | (y << (cx.n - cx.k))) % cx.states;
     end
     job.beats = 0;
-    for (int i = labels.size() - 1; i >= 0; i--) begin
-      beat.marker = 1'b0;
+    job.reads_term = 0;
+    from_ring = 0;
+    from_term = 0;
+    for (int i = 0; i < count; i++) begin
+      beat = '0;
       beat.ctx = CtxW'(cx.ctx);
       beat.label = LabelW'(labels[i]);
+      if (cx.win > 0 && i + cx.win > total) begin
+        for (int b = 0; b < LabelW; b++) rels[i][b] = term_model[cx.ctx][total-1-i][b];
+        job.reads_term = 1;
+        from_term++;
+      end else if (cx.win > 0) begin
+        from_ring++;
+      end
+      for (int b = 0; b < int'(cx.cfg.m_log); b++) begin
+        if (cx.win == 0) beat.llr[b] = labels[i][b] ? -6'sd31 : 6'sd31;
+        else beat.llr[b] = labels[i][b] ? -LlrW'(rels[i][b]) : LlrW'(rels[i][b]);
+      end
       beats_expected.push_back(beat);
       beat_job.push_back(job.id);
       job.beats++;
     end
+    if (cx.win == 0) symbols_hard += count;
+    symbols_ring_rel += from_ring;
+    symbols_term_rel += from_term;
+    if (from_ring > 0 && from_term > 0) jobs_mixed++;
     if (job.req.last) begin
+      beat = '0;
       beat.marker = 1'b1;
       beat.ctx = CtxW'(cx.ctx);
-      beat.label = '0;
       beats_expected.push_back(beat);
       beat_job.push_back(job.id);
       job.beats++;
@@ -245,6 +344,7 @@ module fm_smu_tb;
     if (count > avail) count = avail;
     skip = $urandom_range(MaxSkip);
     if ($urandom_range(4) == 0) skip = 0;
+    if ($urandom_range(2) == 0) skip = cx.depth;
     if (skip > avail - count) skip = avail - count;
     job.req = random_req();
     job.req.ctx = CtxW'(cx.ctx);
@@ -258,6 +358,7 @@ module fm_smu_tb;
     job.req.skip = 7'(skip);
     job.req.count = 6'(count);
     job.req.last = $urandom_range(3) == 0;
+    job.req.sova_win = 7'(cx.win);
     job.not_before = last_sel + 3;
     job.lowest_step = newest - skip - count + 1;
     job.id = job_ids++;
@@ -266,6 +367,13 @@ module fm_smu_tb;
     if (count == BlockLen) jobs_full_block++;
     if (skip == 0 && count > 0) jobs_no_skip++;
     expect_job(cx, job);
+    // A block started d steps after its last symbol has every window whole
+    if (skip == cx.depth && count > 0 && cx.win > 0) begin
+      jobs_depth_rule++;
+      checks++;
+      if (job.reads_term) fail($sformatf("job %0d: depth %0d leaves a window cut", job.id, skip));
+    end
+    if (job.reads_term && job.not_before < cx.term_time) job.not_before = cx.term_time;
     jobs_waiting.push_back(job);
   endfunction
 
@@ -275,6 +383,7 @@ module fm_smu_tb;
     fm_issue_t base;
     fm_issue_t one;
     fm_sel_t sel_one;
+    fm_rel_t rel_one;
     longint tail_next[MaxStates];
     bit group_src[MaxStates];
     bit decide;
@@ -316,6 +425,8 @@ module fm_smu_tb;
       tail_at[t0+2] = '0;
       tail_at[t0+2].mask[col] = 1'b1;
       tail_at[t0+2].tail[col] = TailW'(tail_model[cx.ctx][state]);
+      // A new terminal window only once no block reads the last one
+      if (!term_in_use(cx) && !final_at.exists(t0 + StFinal)) schedule_window(cx, t0 + StFinal);
       cx.next_time = t0 + 1;
       return 1;
     end
@@ -353,6 +464,8 @@ module fm_smu_tb;
       last_issue = t0 + (group + 1) * cx.group_cycles - 1;
       for (int j = 0; j < cx.out_cycles; j++) begin
         sel_one = idle_sel();
+        rel_one = idle_rel();
+        rel_one.valid = 1'b1;
         sel_one.valid = 1'b1;
         sel_one.ctx = CtxW'(cx.ctx);
         sel_one.step = step;
@@ -393,12 +506,16 @@ module fm_smu_tb;
               if (decide) begin
                 ring_y_model[cx.ctx][ring_row][dest] = y;
                 ring_label_model[cx.ctx][ring_row][dest] = label;
+                for (int b = 0; b < LabelW; b++) begin
+                  ring_rel_model[cx.ctx][ring_row][dest][b] = int'(rel_one.rel[col][b]);
+                end
               end
             end
           end
         end
         if (sel_at.exists(last_issue + StSel + j)) fail("testbench: two select cycles collide");
         sel_at[last_issue+StSel+j] = sel_one;
+        rel_at[last_issue+StRel+j] = rel_one;
         last_sel = last_issue + StSel + j;
       end
     end
@@ -413,8 +530,10 @@ module fm_smu_tb;
     return cycles;
   endfunction
 
-  function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base);
+  function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base,
+                                      int win);
     context_t cx;
+    int tb_depth;
     cx.cfg = '0;
     cx.cfg.m_log = 3'(m_log);
     cx.cfg.n = 4'(n);
@@ -423,6 +542,12 @@ module fm_smu_tb;
     cx.cfg.nu = 4'(nu);
     cx.cfg.l = 3'd1;
     cx.cfg.slot_base = RowW'(slot_base);
+    tb_depth = $urandom_range(1, 40);
+    cx.cfg.tb_depth = 7'(tb_depth);
+    cx.cfg.sova_win = 7'(win);
+    cx.win = win;
+    cx.depth = (win - 1 > tb_depth) ? win - 1 : tb_depth;
+    cx.term_time = 0;
     cx.geom = fm_geometry(cx.cfg, LanesLog, GmaxLog);
     cx.ctx = contexts.size();
     cx.n = n;
@@ -459,6 +584,7 @@ module fm_smu_tb;
       job.req.skip = 7'(RateSkip);
       job.req.count = 6'(BlockLen);
       job.req.last = 1'b0;
+      job.req.sova_win = 7'(cx.win);
       job.not_before = 0;
       job.lowest_step = cx.decisions - RateSkip - BlockLen;
       job.id = job_ids++;
@@ -501,17 +627,17 @@ module fm_smu_tb;
 
   initial begin
     if (Build.g_max == 1) begin
-      add_context(4, 2, 2, 2, 0, 0);
-      add_context(2, 1, 3, 2, 2, 16);
-      add_context(3, 3, 3, 3, 0, 20);
-      add_context(4, 1, 1, 1, 0, 28);
+      add_context(4, 2, 2, 2, 0, 0, 24);
+      add_context(2, 1, 3, 2, 2, 16, 64);
+      add_context(3, 3, 3, 3, 0, 20, 0);
+      add_context(4, 1, 1, 1, 0, 28, 1);
     end else begin
-      add_context(6, 2, 2, 2, 0, 0);
-      add_context(2, 1, 3, 2, 2, 8);
-      add_context(3, 3, 3, 3, 0, 9);
-      add_context(4, 1, 1, 1, 0, 11);
-      add_context(4, 4, 4, 2, 4, 13);
-      add_context(8, 4, 4, 4, 0, 29);
+      add_context(6, 2, 2, 2, 0, 0, 33);
+      add_context(2, 1, 3, 2, 2, 8, 64);
+      add_context(3, 3, 3, 3, 0, 9, 0);
+      add_context(4, 1, 1, 1, 0, 11, 1);
+      add_context(4, 4, 4, 2, 4, 13, 12);
+      add_context(8, 4, 4, 4, 0, 29, 47);
     end
 
     checks = 0;
@@ -519,6 +645,8 @@ module fm_smu_tb;
     job_ids = 0;
     issue = idle_issue();
     sel = idle_sel();
+    rel = idle_rel();
+    sova_final = idle_final();
     tb_valid = 1'b0;
     tb_req = random_req();
     sym_ready = 1'b0;
@@ -531,6 +659,12 @@ module fm_smu_tb;
     @(negedge clk);
 
     cycle = 0;
+    foreach (contexts[c]) begin
+      context_t cx;
+      cx = contexts[c];
+      schedule_window(cx, c);
+      contexts[c] = cx;
+    end
     last_sel = -1;
     issue_free = 0;
     turn = 0;
@@ -586,9 +720,13 @@ module fm_smu_tb;
       end
 
       issue = issue_at.exists(cycle) ? issue_at[cycle] : idle_issue();
-      sel   = sel_at.exists(cycle) ? sel_at[cycle] : idle_sel();
+      sel = sel_at.exists(cycle) ? sel_at[cycle] : idle_sel();
+      rel = rel_at.exists(cycle) ? rel_at[cycle] : idle_rel();
+      sova_final = final_at.exists(cycle) ? final_at[cycle] : idle_final();
       issue_at.delete(cycle);
       sel_at.delete(cycle);
+      rel_at.delete(cycle);
+      final_at.delete(cycle);
 
       // Traceback jobs, held until taken
       if (!tb_valid) begin
@@ -652,13 +790,11 @@ module fm_smu_tb;
           expected = beats_expected.pop_front();
           id = beat_job.pop_front();
           beats_left[id]--;
-          llr = '0;
-          if (!expected.marker) begin
-            for (int b = 0; b < int'(contexts[expected.ctx].cfg.m_log); b++) begin
-              llr[b] = expected.label[b] ? -6'sd31 : 6'sd31;
-            end
-          end
+          llr = expected.llr;
           if (expected.marker) markers_seen++;
+          for (int b = 0; b < int'(contexts[expected.ctx].cfg.m_log); b++) begin
+            if (!expected.marker && llr[b] == '0) llr_zero_seen++;
+          end
           if (sym.marker !== expected.marker || sym.ctx !== expected.ctx ||
               sym.label !== expected.label || sym.llr !== llr) begin
             fail($sformatf(
@@ -730,8 +866,8 @@ module fm_smu_tb;
       all_issued = 1;
       foreach (contexts[c]) if (contexts[c].bursts_done < Bursts) all_issued = 0;
       all_done = all_issued && issue_at.size() == 0 && sel_at.size() == 0 &&
-          tail_at.size() == 0 && jobs_waiting.size() == 0 && jobs_open.size() == 0 &&
-          beats_expected.size() == 0;
+          rel_at.size() == 0 && final_at.size() == 0 && tail_at.size() == 0 &&
+          jobs_waiting.size() == 0 && jobs_open.size() == 0 && beats_expected.size() == 0;
 
       // Then the walker rate, with the ring left alone and no backpressure
       if (all_done && !rate_phase) begin
@@ -778,6 +914,15 @@ module fm_smu_tb;
     if (jobs_empty == 0 || jobs_marker_only == 0 || jobs_full_block == 0 || jobs_no_skip == 0)
       fail("coverage: a job shape was never drawn");
     if (markers_seen == 0 || stalls_seen == 0) fail("coverage: no marker or no stall");
+    $display("%s: %0d hard symbols, %0d with ring reliabilities, %0d from terminal windows",
+             BuildName, symbols_hard, symbols_ring_rel, symbols_term_rel);
+    $display(
+        "%s: %0d blocks at depth max(tb_depth, W - 1), %0d mixed blocks, %0d windows, %0d zero LLRs",
+        BuildName, jobs_depth_rule, jobs_mixed, windows_written, llr_zero_seen);
+    if (symbols_hard == 0 || symbols_ring_rel == 0 || symbols_term_rel == 0 ||
+        jobs_depth_rule == 0 || jobs_mixed == 0 || windows_written <= contexts.size() ||
+        llr_zero_seen == 0)
+      fail("coverage: a soft-output path was never taken");
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
