@@ -365,7 +365,8 @@ Traceback and output
 carries the geometry it needs. ``fm_smu_trace`` walks the decision ring back from the
 job's start state, stores the decided labels of the block in a small buffer, and sends
 them oldest first, with an end-of-burst marker after the last block, as ``fm_sym_t`` to
-``fm_egress``. Egress adds the status beats from the record that ``fm_burst`` wrote at
+``fm_egress``. With a soft-output window the walk also collects the reliabilities of the
+block (see Soft output). Egress adds the status beats from the record that ``fm_burst`` wrote at
 FINAL. Output backpressure stalls only the traceback. The ring then fills and the
 scheduler stops issuing for the contexts whose rows run out.
 
@@ -385,6 +386,21 @@ register can drive. This replaces the single read address net that drove every t
 the ring from the traceback logic. The write side keeps ``ring_wr_addr`` (column,
 {row, ring row}) as the logical address of each write, one stage ahead of the group
 registers.
+
+An entry is written once, when the reliabilities of its select cycle arrive from
+``fm_sova`` at StRel (StSel + 4). Until then the decisions of the select cycle wait in a
+four-stage delay line, and the group registers add one more cycle, so the RAM stores the
+entry at the end of cycle StSel + 5. Every context takes this path, also those with
+``sova_win`` = 0, because a write stage that depended on the context would let the
+writes of two contexts meet in one column RAM.
+
+A walk can read a step only after the step's end-of-step record. ``fm_acs`` sends
+``fm_done_t`` in cycle StSel + 2 of the step's last select cycle, ``fm_burst`` marks the
+job due (StSel + 3) and loads its job register (StSel + 4), ``fm_smu_trace`` queues the
+job and reads it back as the head (StSel + 5 and 6), and the first read address is at the
+RAM pins in cycle StSel + 7. A read therefore follows the last write of its step by two
+cycles. The assertion ``a_read_after_write`` in ``fm_smu`` compares every read at the
+RAM pins with every write still on its way, from the select bus to the group registers.
 
 Traceback walkers
 ~~~~~~~~~~~~~~~~~
@@ -407,14 +423,15 @@ leave in job order whatever the walk lengths, and the done pulses stay in job or
 
 A job of skip s and count c walks s + c steps, which take 2·(s + c) cycles on one walker
 plus three cycles to start and at most two cycles of parity wait. The block rule walks
-tb_depth + 32 steps for a full block of 32 symbols. The walker cycle count does not
+d + 32 steps for a full block of 32 symbols, where d = max(tb_depth, sova_win - 1) is
+at most 64. The walker cycle count does not
 depend on S, U, P, G or the column map, because every step is one read whatever the
-state, so the cost per symbol depends only on tb_depth:
+state, so the cost per symbol depends only on d:
 
 .. list-table:: Traceback cycles per data symbol, four walkers, every legal configuration
    :header-rows: 1
 
-   * - tb_depth
+   * - d
      - steps walked per block
      - walker cycles per block
      - cycles per symbol
@@ -444,7 +461,7 @@ this limit. The worst-case step rate of any configuration is set by the input, b
 symbol takes two T/2 beats of the one input stream, so no configuration delivers more
 than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-state TCM
 8-PSK in the large build) reach that rate when enough of them run together. At 1.54
-cycles per symbol the walkers stay ahead of it for every tb_depth. The output side sends
+cycles per symbol the walkers stay ahead of it for every d. The output side sends
 one symbol per cycle and adds one cycle per end-of-burst marker, which is below both.
 ``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 913 cycles against a
 bound of 956), and ``top_throughput_large_tcm4`` runs the 4-state TCM case at full input
@@ -454,10 +471,11 @@ gap to 160 Msym/s goes has not been analysed.
 Ring entry
 ~~~~~~~~~~
 
-An entry holds only what cannot be rebuilt from the state and the job. In this release
-the outputs are hard, so the entry is the winning predecessor digit y and the winner's
-label. SOVA adds the final reliabilities of the symbol that leaves the window (see Soft
-output below), one 5-bit value per label bit.
+An entry holds only what cannot be rebuilt from the state and the job: the winning
+predecessor digit y, the winner's label, and the final reliabilities of the symbol that
+leaves the survivor's soft-output window at this step (see Soft output below), one 5-bit
+value per label bit. Contexts with ``sova_win`` = 0 write reliabilities that nothing
+reads.
 
 .. list-table:: Decision ring entry (bits)
    :header-rows: 1
@@ -474,37 +492,37 @@ output below), one 5-bit value per label bit.
      - 4
      - 3
      - symbol label of the winner
-   * - reliabilities (with SOVA)
+   * - reliabilities
      - 4 × 5
      - 3 × 5
-     - R of each label bit of the symbol W - 1 steps back on this survivor's path
+     - R of each label bit of symbol j - W + 1 on this survivor's path, for step j
+   * - entry
+     - 28
+     - 21
+     - all fields
 
 .. list-table:: Ring size
    :header-rows: 1
 
-   * - entry
+   * - bits
      - large build (4,096 slots × 128 steps)
      - small build (128 slots × 128 steps)
-   * - this release, 8 and 6 bits
-     - 4,194,304 bits
-     - 98,304 bits
-   * - with SOVA, 28 and 21 bits
-     - 14,680,064 bits
-     - 344,064 bits
-   * - former entry, 40 bits
-     - 20,971,520 bits
-     - 655,360 bits
+   * - data
+     - 14,680,064
+     - 344,064
+   * - macro
+     - 33,554,432
+     - 1,048,576
 
-These are data bits. Each group of 2,048 entries is tiled onto 16 ``fakeregfile_128x64``
-macros whatever its width, so every entry occupies 64 bits of macro: 33,554,432 macro
-bits in the large build (12.5% used, 44% with SOVA) and 1,048,576 in the small build, the
-same macros as the former 40-bit entry. The smaller entry saves no macro area until
-several ring rows are packed into one macro word, which needs a write mask or a
-narrower tile and a byte select in the walker loop.
+Each group of 2,048 entries is tiled onto 16 ``fakeregfile_128x64`` macros whatever its
+width, so every entry occupies 64 bits of macro and the ring uses 44% of its macro bits
+in the large build and 33% in the small build. A narrower entry saves no area until
+several ring rows are packed into one macro word, which needs a write mask or a narrower
+tile and a byte select in the walker loop.
 
-The former entry held the runner-up digit and parallel index and two 12-bit differences
-next to y and the label. Nothing read them, and one runner-up per state cannot give every
-label bit its own competitor, so they are gone. With SOVA every difference is scaled and
+The entry holds no runner-up digit or metric difference. One runner-up per state cannot
+give every label bit its own competitor, and the register exchange has already used the
+differences by the time a symbol leaves the window. Every difference is scaled and
 clamped to the five bits that an LLR magnitude can use before it is stored anywhere. A
 clamp and a floor shift keep order, so the minimum of stored values equals the stored
 value of the minimum and nothing is lost.
@@ -516,8 +534,9 @@ every walker would need its own table lookup per step.
 Soft output
 ~~~~~~~~~~~
 
-SOVA is specified in the interface specification and is not built in this release, which
-refuses ``sova_win`` above 0. This section is the plan for it.
+SOVA follows the rule of the interface specification (Soft output). The reliabilities
+are finished by register exchange next to the recursion, and the ring and the walkers
+only carry them to the output.
 
 Following the competitors back from the traceback does not keep up. A competitor path
 needs one ring read per step, and the merged competitors of a 64-state context need every
@@ -536,14 +555,35 @@ reliabilities, which go into the ring entry with y and the label.
 
 This computes exactly the rule of the specification. The window of the state on the
 surviving path at step i + W - 1 holds every competitor of symbol i that started at
-steps i .. i + W - 1, and the traceback start of the specification (e ≥ t + W - 1 for
-every block with e < N - 1) makes sure the walk passes that step. The walkers read the
-label of step j and the reliabilities of symbol j - W + 1 from the same entry and write
-them at their own places in the block buffer. Every block with e = N - 1 takes its
-symbols above N - W from the window of the terminal state, which the FINAL step reads.
-With a large window that is up to three blocks of a burst (for N = 40, W = 64 and
-tb_depth 32 both blocks), so the terminal window is kept until the last of them has been
-walked.
+steps i .. i + W - 1, so the ring entry of that step holds the final reliabilities of
+symbol i. ``fm_burst`` starts a block at e = min(t + d, N - 1) with
+d = max(tb_depth, W - 1), so every block with e < N - 1 passes step t + W - 1 and finds
+the reliabilities of all its symbols on the walk. A walker reads the label of step j and
+the reliabilities of symbol j - W + 1 from the same entry and writes them to two block
+buffers, each at its own place: the label at j - f and the reliabilities at
+j - W + 1 - f when that symbol belongs to the block. Reliabilities are therefore also
+taken while the walk still skips (j > t).
+
+A symbol i with i + W - 1 > e has no entry on the walk. That happens only in blocks with
+e = N - 1, and such a symbol takes its reliabilities from the terminal window at age
+e - i. FINAL reads the window of the terminal state, which is the best state after step
+N - 1 and also the start state of those blocks. ``fm_smu`` keeps its reliabilities per
+context for 63 ages, because the oldest age (symbol N - W) is also in the entry of step
+N - 1. The window's labels repeat the walked path and are not kept. The output side reads
+the terminal window as each such symbol leaves, so the walkers never wait for it. For
+example, with pre_len = tail_len = 0, N = 40, W = 64 and tb_depth 32, both blocks start
+at e = 39 and every symbol takes the terminal window: symbols 0 to 31 at ages 39 to 8
+and symbols 32 to 39 at ages 7 to 0.
+
+The terminal window of a context must stay until the last block that reads it has been
+sent. Those blocks leave after the burst's status record, and the first symbol step of
+the next burst waits until every block of the burst has been sent, so the next FINAL
+comes later still. Only a burst aborted before its first symbol step could issue its
+FINAL sooner, so ``fm_burst`` holds such a FINAL until the context has no traceback job
+left. The assertion ``a_terminal_window_kept`` in ``fm_smu`` checks this.
+
+A data beat carries LLR = R for a decided 0 and -R for a decided 1, and ±31 when
+``sova_win`` = 0.
 
 .. list-table:: Per-survivor window memory with SOVA
    :header-rows: 1
@@ -614,7 +654,13 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
      - ``fm_smu``
-     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 8 bits (28 with SOVA)
+     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 28 bits
+   * - terminal soft-output windows
+     - ``fm_smu``
+     - 64 contexts × 63 ages × 4 × 5 bits
+   * - traceback block buffers
+     - ``fm_smu``
+     - 4 walkers × 2 blocks × 32 symbols × (4 + 20) bits
    * - sample-pair queues
      - ``fm_ingress``
      - 64 contexts × 32 pairs

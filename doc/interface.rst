@@ -1103,13 +1103,4 @@ Features
    * - front filter modes 1 and 2
      - contained
    * - SOVA (sova_win > 0)
-     - refused with reason 15
-
-Planned behaviour
------------------
-
-These rules hold for the features that a later release adds, so the model can carry
-them already.
-
-- SOVA: the rule of Soft output. This release refuses ``sova_win`` above 0 with reason
-  15 and sends hard LLRs.
+     - contained
