@@ -311,10 +311,6 @@ module fm_mlse
       .sova_final(sova_final)
   );
 
-  // The ring does not take the reliabilities yet.
-  logic unused_sova;
-  assign unused_sova = ^{rel, sova_final};
-
   fm_est #(
       .CFG(CFG)
   ) u_est (
@@ -389,6 +385,8 @@ module fm_mlse
       .issue        (issue),
       .tail         (tail),
       .sel          (sel),
+      .rel          (rel),
+      .sova_final   (sova_final),
       .tb_valid     (tb_valid),
       .tb_ready     (tb_ready),
       .tb_req       (tb_req),

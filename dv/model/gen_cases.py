@@ -1969,8 +1969,7 @@ def case_status_room(build: str) -> Case:
     return case
 
 
-# SOVA cases. They run with SOVA among the model's features, so the block must accept
-# what the release build check still refuses.
+# SOVA cases
 SOVA_FEATURES = RELEASE_FEATURES | {FEATURE_SOVA}
 
 

@@ -668,7 +668,7 @@ def test_modulo_compare_over_a_long_run():
 
 
 # Build check
-# Reason 15 for sova_win above 0 until SOVA joins the release features
+# Reason 15 for sova_win above 0 when SOVA is not among the features
 SOVA_REFUSED = 0 if FEATURE_SOVA in RELEASE_FEATURES else REASON_RELEASE
 
 
