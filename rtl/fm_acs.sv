@@ -2,25 +2,27 @@
 //
 // We read the sources' metrics when a cycle issues and add them to the branch results at
 // StBm. A crossbar, steered by fm_acs_route, gathers the candidates of every destination
-// into slots, a small compare tree keeps the best two of each destination in the cycle,
-// and an accumulator per destination carries them across the issue cycles of a butterfly
-// group. A finished group leaves on the select bus G destinations per cycle, its metrics
-// are written to the other bank, and fm_acs_best reduces the best state of the step over
-// its select cycles.
+// into slots, a small compare tree keeps the winner of each destination and, per label bit
+// and bit value, the best candidate for the SOVA competitors, and an accumulator per
+// destination carries them across the issue cycles of a butterfly group. A finished group
+// leaves on the select bus G destinations per cycle, its metrics are written to the other
+// bank, fm_sova_select turns the rivals into competitors two cycles later, and fm_acs_best
+// reduces the best state of the step over its select cycles.
 module fm_acs
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  fm_issue_t                issue,
-    input  fm_bm_t    [LanesAll-1:0] bm,
-    output fm_sel_t                  sel,
-    output fm_done_t                 done,
-    output logic                     final_valid,
-    output logic      [    CtxW-1:0] final_ctx,
-    output logic      [    MetW-1:0] final_metric
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  fm_issue_t                   issue,
+    input  fm_bm_t       [LanesAll-1:0] bm,
+    output fm_sel_t                     sel,
+    output fm_done_t                    done,
+    output logic                        final_valid,
+    output logic         [    CtxW-1:0] final_ctx,
+    output logic         [    MetW-1:0] final_metric,
+    output fm_sova_sel_t                sova
 );
 
   localparam int unsigned Lanes = int'(CFG.lanes);
@@ -81,6 +83,8 @@ module fm_acs
     logic [4:0]        out_log;
     logic              blind;
     logic [StateW-1:0] init_state;
+    logic [2:0]        z;
+    logic              coded;
   } tail_shape_t;
 
   typedef struct packed {
@@ -111,12 +115,14 @@ module fm_acs
 
   // Candidate of one (source, branch) pair
   typedef struct packed {
-    logic              valid;
-    logic [MetW-1:0]   metric;
-    logic [LabelW-1:0] p;
-    logic [LabelW-1:0] label;
-    fm_cy_t            e;
-    logic [DeltaW-1:0] delta_p;
+    logic                   valid;
+    logic [MetW-1:0]        metric;
+    logic [LabelW-1:0]      p;
+    logic [LabelW-1:0]      label;
+    fm_cy_t                 e;
+    logic [2:0]             flip_valid;
+    logic [2:0][MetW-1:0]   flip_metric;
+    logic [2:0][LabelW-1:0] flip_label;
   } result_t;
 
   typedef struct packed {
@@ -126,19 +132,20 @@ module fm_acs
     result_t           result;
   } candidate_t;
 
+  // Best counted candidate whose key has bit b equal to v, kept as rival[b][v]
   typedef struct packed {
-    logic              present;
     logic              valid;
     logic [MetW-1:0]   metric;
-    logic [LabelW-1:0] y;
-    logic [LabelW-1:0] p;
-  } runner_t;
+    logic [LabelW-1:0] pos;
+    logic [LabelW-1:0] label;
+  } rival_t;
 
-  // Best two candidates of a destination, gap = runner metric - winner metric
+  typedef rival_t [3:0][1:0] rivals_t;
+
+  // Winner and rivals of a destination
   typedef struct packed {
-    candidate_t      win;
-    runner_t         runner;
-    logic [MetW-1:0] gap;
+    candidate_t win;
+    rivals_t    rival;
   } pair_t;
 
 
@@ -155,20 +162,65 @@ module fm_acs
     return later_valid && difference[MetW-1];
   endfunction
 
-  function automatic runner_t as_runner(input logic present, input logic [LabelW-1:0] y,
-                                        input result_t result);
-    logic unused_result;
-    unused_result = ^{result.label, result.e, result.delta_p};
-    return '{present: present, valid: result.valid, metric: result.metric, y: y, p: result.p};
+  // Rivals keep the lower y on a tie, as the winner does
+  function automatic rivals_t rival_merge(input rivals_t lower, input rivals_t upper);
+    rivals_t result;
+    for (int unsigned b = 0; b < 4; b++) begin
+      for (int unsigned v = 0; v < 2; v++) begin
+        result[b][v] = later_first(upper[b][v].valid, 1'b1, upper[b][v].metric, lower[b][v].valid,
+                                   1'b1, lower[b][v].metric) ? upper[b][v] : lower[b][v];
+      end
+    end
+    return result;
   endfunction
+
+  // Rivals of one candidate. The key is the label, except below z in an uncoded context,
+  // where it is the digit y. Only a parallel-index bit offers a second symbol.
+  function automatic rivals_t leaf_rivals(input candidate_t candidate, input logic [2:0] z,
+                                          input logic coded);
+    rivals_t result;
+    result = '0;
+    for (int unsigned b = 0; b < 4; b++) begin
+      logic key;
+      logic [2:0] t;
+      rival_t own;
+      rival_t flip;
+      key = (!coded && 3'(b) < z) ? candidate.y[b] : candidate.result.label[b];
+      t = 3'(b) - z;
+      own = '{
+          valid: candidate.present && candidate.result.valid,
+          metric: candidate.result.metric,
+          pos: candidate.pos,
+          label: candidate.result.label
+      };
+      flip = '0;
+      if (3'(b) >= z && t < 3'd3) begin
+        flip = '{
+            valid: own.valid && candidate.result.flip_valid[t[1:0]],
+            metric: candidate.result.flip_metric[t[1:0]],
+            pos: candidate.pos,
+            label: candidate.result.flip_label[t[1:0]]
+        };
+      end
+      result[b][key]  = own;
+      result[b][!key] = flip;
+    end
+    return result;
+  endfunction
+
+  function automatic pair_t as_pair(input candidate_t candidate, input logic [2:0] z,
+                                    input logic coded);
+    pair_t pair;
+    pair = '0;
+    pair.win = candidate;
+    pair.rival = leaf_rivals(candidate, z, coded);
+    return pair;
+  endfunction
+
 
   // Merge of two pairs, every candidate of lower has a lower y than those of upper
   function automatic pair_t pair_merge(input pair_t lower, input pair_t upper);
-    logic upper_wins;
-    logic upper_second;
-    logic runner_second;
-    logic [MetW-1:0] upper_minus_lower;
-    logic [MetW-1:0] lower_minus_upper;
+    logic  upper_wins;
     pair_t result;
     upper_wins = later_first(
         upper.win.present,
@@ -178,51 +230,9 @@ module fm_acs
         lower.win.result.valid,
         lower.win.result.metric
     );
-    upper_second = later_first(
-        upper.win.present,
-        upper.win.result.valid,
-        upper.win.result.metric,
-        lower.runner.present,
-        lower.runner.valid,
-        lower.runner.metric
-    );
-    runner_second = later_first(
-        upper.runner.present,
-        upper.runner.valid,
-        upper.runner.metric,
-        lower.win.present,
-        lower.win.result.valid,
-        lower.win.result.metric
-    );
-    upper_minus_lower = upper.win.result.metric - lower.win.result.metric;
-    lower_minus_upper = lower.win.result.metric - upper.win.result.metric;
-    if (!upper_wins) begin
-      result.win = lower.win;
-      if (upper_second) begin
-        result.runner = as_runner(upper.win.present, upper.win.y, upper.win.result);
-        result.gap = upper_minus_lower;
-      end else begin
-        result.runner = lower.runner;
-        result.gap = lower.gap;
-      end
-    end else begin
-      result.win = upper.win;
-      if (runner_second) begin
-        result.runner = upper.runner;
-        result.gap = upper.gap;
-      end else begin
-        result.runner = as_runner(lower.win.present, lower.win.y, lower.win.result);
-        result.gap = lower_minus_upper;
-      end
-    end
+    result.win = upper_wins ? upper.win : lower.win;
+    result.rival = rival_merge(lower.rival, upper.rival);
     return result;
-  endfunction
-
-  function automatic pair_t as_pair(input candidate_t candidate);
-    pair_t pair;
-    pair = '0;
-    pair.win = candidate;
-    return pair;
   endfunction
 
 
@@ -446,7 +456,11 @@ module fm_acs
       result_q[index].p <= bm[index].p;
       result_q[index].label <= bm[index].label;
       result_q[index].e <= bm[index].e;
-      result_q[index].delta_p <= bm[index].bm2 - bm[index].bm;
+      for (int unsigned t = 0; t < 3; t++) begin
+        result_q[index].flip_valid[t]  <= bm[index].flip_valid[t];
+        result_q[index].flip_metric[t] <= source.metric + MetW'(bm[index].flip_bm[t]);
+        result_q[index].flip_label[t]  <= bm[index].flip_label[t];
+      end
     end
   end
 
@@ -462,7 +476,7 @@ module fm_acs
       candidate.y = route_out.slot[slot].y;
       candidate.pos = route_out.slot[slot].pos;
       candidate.result = result_q[route_out.slot[slot].result];
-      leaf[slot] = as_pair(candidate);
+      leaf[slot] = as_pair(candidate, route_out.shape.z, route_out.shape.coded);
     end
   end
 
@@ -490,6 +504,7 @@ module fm_acs
   pair_t merged[Positions];
   pair_t accumulator_q[Positions];
   fm_sel_lane_t finished[Positions];
+  rivals_t finished_rival[Positions];
   flags_t flags_select;
 
   assign flags_select = flags_q[StSel-1];
@@ -535,20 +550,13 @@ module fm_acs
         lane.win_pos = pair.win.pos;
         lane.y = pair.win.y;
         lane.p = pair.win.result.p;
-        lane.y_ru = pair.runner.y;
-        lane.p_ru = pair.runner.p;
         lane.label = pair.win.result.label;
         lane.e = pair.win.result.e;
         lane.metric = pair.win.result.metric;
         lane.sv = pair.win.result.valid;
-        if (pair.runner.present && pair.runner.valid) begin
-          lane.delta = (|pair.gap[MetW-1:DeltaW]) ? DeltaMax : pair.gap[DeltaW-1:0];
-        end else begin
-          lane.delta = DeltaMax;
-        end
-        lane.delta_p = pair.win.result.delta_p;
       end
       finished[position] = lane;
+      finished_rival[position] = flags_select.init ? '0 : pair.rival;
     end
   end
 
@@ -564,6 +572,7 @@ module fm_acs
   logic select_first;
   logic select_first_q;
   fm_sel_lane_t drain_q[Positions];
+  rivals_t drain_rival_q[Positions];
   logic drain_last;
 
   assign start = flags_select.valid && flags_select.grp_last;
@@ -575,6 +584,7 @@ module fm_acs
   logic select_step_last_q;
   logic [GMaxAll-1:0] lane_valid_q;
   fm_sel_lane_t [GMaxAll-1:0] lane_q;
+  rivals_t [GMaxAll-1:0] lane_rival_q;
   header_t select_header_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -634,15 +644,19 @@ module fm_acs
   always_ff @(posedge clk) begin
     if (start) begin
       drain_q <= finished;
+      drain_rival_q <= finished_rival;
       select_header_q <= header_out;
     end
     for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
       if (lane >= Columns) begin
         lane_q[lane] <= '0;
+        lane_rival_q[lane] <= '0;
       end else if (start) begin
         lane_q[lane] <= finished[lane];
+        lane_rival_q[lane] <= finished_rival[lane];
       end else if (draining_q) begin
         lane_q[lane] <= drain_q[drain_index[lane]];
+        lane_rival_q[lane] <= drain_rival_q[drain_index[lane]];
       end
     end
   end
@@ -669,6 +683,65 @@ module fm_acs
     assign write_data[column] = '{sv: sel.lane[column].sv, metric: sel.lane[column].metric};
   end
 
+  // SOVA competitors, two stages after the select bus
+  logic [GMaxAll-1:0] sova_valid;
+
+  for (genvar lane = 0; lane < GMaxAll; lane++) begin : g_sova
+    if (lane < Columns) begin : g_lane
+      logic [3:0][1:0] rival_valid;
+      logic [3:0][1:0][MetW-1:0] rival_metric;
+      logic [3:0][1:0][LabelW-1:0] rival_pos;
+      logic [3:0][1:0][LabelW-1:0] rival_label;
+
+      always_comb begin
+        for (int unsigned b = 0; b < 4; b++) begin
+          for (int unsigned v = 0; v < 2; v++) begin
+            rival_valid[b][v]  = lane_rival_q[lane][b][v].valid;
+            rival_metric[b][v] = lane_rival_q[lane][b][v].metric;
+            rival_pos[b][v]    = lane_rival_q[lane][b][v].pos;
+            rival_label[b][v]  = lane_rival_q[lane][b][v].label;
+          end
+        end
+      end
+
+      fm_sova_select u_sova_select (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .in_valid    (sel.valid && sel.lane[lane].valid),
+          .m_log       (sel.cfg.m_log),
+          .z           (sel.cfg.z),
+          .coded       (sel.cfg.nu != '0),
+          .llr_shift   (sel.cfg.llr_shift),
+          .win_y       (sel.lane[lane].y),
+          .win_label   (sel.lane[lane].label),
+          .win_metric  (sel.lane[lane].metric),
+          .rival_valid (rival_valid),
+          .rival_metric(rival_metric),
+          .rival_pos   (rival_pos),
+          .rival_label (rival_label),
+          .out_valid   (sova_valid[lane]),
+          .pos         (sova.lane[lane].pos),
+          .label       (sova.lane[lane].label),
+          .d           (sova.lane[lane].d)
+      );
+    end else begin : g_none
+      assign sova_valid[lane] = 1'b0;
+      assign sova.lane[lane]  = '0;
+    end
+  end
+
+  logic [1:0] sova_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sova_valid_q <= '0;
+    end else begin
+      sova_valid_q <= {sova_valid_q[0], sel.valid};
+    end
+  end
+
+  assign sova.valid = sova_valid_q[1];
+
   // Best state of the step
   fm_acs_best #(
       .CFG(CFG)
@@ -682,7 +755,8 @@ module fm_acs
 
   // Unused inputs
   logic unused_inputs;
-  assign unused_inputs = ^{issue, bm, read_enable, shape_q, route_out, header_out, metric_out};
+  assign unused_inputs = ^{issue, bm, read_enable, shape_q, route_out, header_out, metric_out,
+                           sova_valid, lane_rival_q};
 
 `ifndef SYNTHESIS
   // Assertions are armed one cycle after reset, so rst_n stays a pure asynchronous reset.
@@ -706,24 +780,27 @@ module fm_acs
   endfunction
 
   function automatic logic pair_near(input pair_t lower, input pair_t upper);
-    logic unused_gap;
-    unused_gap = ^{lower.gap, upper.gap};
-    return near(
+    logic result;
+    result = near(
         lower.win.present && lower.win.result.valid,
         lower.win.result.metric,
         upper.win.present && upper.win.result.valid,
         upper.win.result.metric
-    ) && near(
-        lower.runner.present && lower.runner.valid,
-        lower.runner.metric,
-        upper.win.present && upper.win.result.valid,
-        upper.win.result.metric
-    ) && near(
-        lower.win.present && lower.win.result.valid,
-        lower.win.result.metric,
-        upper.runner.present && upper.runner.valid,
-        upper.runner.metric
     );
+    // A rival may carry a parallel symbol, one branch metric above its subset minimum
+    for (int unsigned b = 0; b < 4; b++) begin
+      for (int unsigned v = 0; v < 2; v++) begin
+        logic [MetW-1:0] difference;
+        logic [MetW-1:0] distance;
+        difference = lower.rival[b][v].metric - upper.rival[b][v].metric;
+        distance   = difference[MetW-1] ? -difference : difference;
+        if (lower.rival[b][v].valid && upper.rival[b][v].valid &&
+            32'(distance) > SpreadMax + int'(BmMax)) begin
+          result = 1'b0;
+        end
+      end
+    end
+    return result;
   endfunction
 
   // Compared valid candidates stay inside the spread bound, far below the modulo range

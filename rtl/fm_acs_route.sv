@@ -38,6 +38,8 @@ module fm_acs_route
     logic [LabelW-1:0] y_base;
     logic              blind;
     logic [StateW-1:0] init_state;
+    logic [2:0]        z;
+    logic              coded;
   } shape_t;
 
   typedef struct packed {
@@ -105,6 +107,8 @@ module fm_acs_route
     route1_d.shape.y_base = LabelW'(digit & ~group_mask);
     route1_d.shape.blind = issue.cfg.blind;
     route1_d.shape.init_state = issue.cfg.init_state;
+    route1_d.shape.z = issue.cfg.z;
+    route1_d.shape.coded = issue.cfg.nu != '0;
 
     for (int unsigned index = 0; index < Positions; index++) begin
       if (regime_whole) begin
@@ -174,6 +178,8 @@ module fm_acs_route
     route.shape.out_log = shape.out_log;
     route.shape.blind = shape.blind;
     route.shape.init_state = shape.init_state;
+    route.shape.z = shape.z;
+    route.shape.coded = shape.coded;
 
     for (int unsigned position = 0; position < Positions; position++) begin
       route.position[position].active = route3_q.position[position].valid;

@@ -2,7 +2,8 @@
 //
 // Every lane takes one candidate (source column c, branch label x_base + j, parallel index p)
 // of an issue cycle, forms its error against the forward bus of column c and the squared
-// distance, and a compare tree keeps the best candidate of each subset. Each lane's subset label
+// distance, and a compare tree keeps the best candidate of each subset and, per parallel-index
+// bit, the best allowed symbol on the other side of that bit. Each lane's subset label
 // is taken from its column's code row right after issue, and it travels with the other issue
 // fields so that the lane labels are ready when the forward bus arrives at StFwd. The results
 // leave at StBm indexed by c * 2^xc + j.
@@ -121,17 +122,70 @@ module fm_branch
   endfunction
 
   // Order (allowed first, bm, p) with the lower p on the left
-  function automatic node_t subset_merge(input node_t lower, input node_t upper);
-    logic upper_first;
-    logic [BmW-1:0] second_lower;
-    logic [BmW-1:0] second_upper;
+  function automatic logic flip_upper_first(input logic lower_valid, input logic [BmW-1:0] lower_bm,
+                                            input logic upper_valid,
+                                            input logic [BmW-1:0] upper_bm);
+    return upper_valid && (!lower_valid || upper_bm < lower_bm);
+  endfunction
+
+  // Lower and upper differ in parallel-index bit level. That bit's flip is the other half's
+  // minimum. A lower bit's flip is the better of the winning half's own flip and the best
+  // symbol of the other half on the far side of that bit, and we form both outcomes ahead of
+  // the main compare to keep it off the path.
+  function automatic node_t subset_merge(input node_t lower, input node_t upper,
+                                         input int unsigned level);
+    logic  upper_first;
     node_t result;
     upper_first = (upper.allowed && !lower.allowed) ||
         (upper.allowed == lower.allowed && upper.bm < lower.bm);
-    second_lower = (upper.allowed && upper.bm < lower.bm2) ? upper.bm : lower.bm2;
-    second_upper = (lower.allowed && lower.bm < upper.bm2) ? lower.bm : upper.bm2;
     result = upper_first ? upper : lower;
-    result.bm2 = upper_first ? second_upper : second_lower;
+    for (int unsigned t = 0; t < 3; t++) begin
+      logic far_valid;
+      logic [BmW-1:0] far_bm;
+      logic [LabelW-1:0] far_label;
+      logic keep_valid;
+      logic [BmW-1:0] keep_bm;
+      logic [LabelW-1:0] keep_label;
+      if (t == level) begin
+        result.flip_valid[t] = upper_first ? lower.allowed : upper.allowed;
+        result.flip_bm[t]    = upper_first ? lower.bm : upper.bm;
+        result.flip_label[t] = upper_first ? lower.label : upper.label;
+      end else if (t < level) begin
+        if (upper_first) begin
+          far_valid  = (lower.p[t] != upper.p[t]) ? lower.allowed : lower.flip_valid[t];
+          far_bm     = (lower.p[t] != upper.p[t]) ? lower.bm : lower.flip_bm[t];
+          far_label  = (lower.p[t] != upper.p[t]) ? lower.label : lower.flip_label[t];
+          keep_valid = upper.flip_valid[t];
+          keep_bm    = upper.flip_bm[t];
+          keep_label = upper.flip_label[t];
+          if (flip_upper_first(far_valid, far_bm, keep_valid, keep_bm)) begin
+            result.flip_valid[t] = keep_valid;
+            result.flip_bm[t]    = keep_bm;
+            result.flip_label[t] = keep_label;
+          end else begin
+            result.flip_valid[t] = far_valid;
+            result.flip_bm[t]    = far_bm;
+            result.flip_label[t] = far_label;
+          end
+        end else begin
+          far_valid  = (upper.p[t] != lower.p[t]) ? upper.allowed : upper.flip_valid[t];
+          far_bm     = (upper.p[t] != lower.p[t]) ? upper.bm : upper.flip_bm[t];
+          far_label  = (upper.p[t] != lower.p[t]) ? upper.label : upper.flip_label[t];
+          keep_valid = lower.flip_valid[t];
+          keep_bm    = lower.flip_bm[t];
+          keep_label = lower.flip_label[t];
+          if (flip_upper_first(keep_valid, keep_bm, far_valid, far_bm)) begin
+            result.flip_valid[t] = far_valid;
+            result.flip_bm[t]    = far_bm;
+            result.flip_label[t] = far_label;
+          end else begin
+            result.flip_valid[t] = keep_valid;
+            result.flip_bm[t]    = keep_bm;
+            result.flip_label[t] = keep_label;
+          end
+        end
+      end
+    end
     return result;
   endfunction
 
@@ -299,7 +353,9 @@ module fm_branch
       distance = (square_q[lane].re_square + square_q[lane].im_square) >> late_q[2].bm_shift;
       leaf_q[lane].allowed <= square_q[lane].error.allowed;
       leaf_q[lane].bm <= (|distance[SquareW-1:BmW]) ? BmMax : distance[BmW-1:0];
-      leaf_q[lane].bm2 <= BmMax;
+      leaf_q[lane].flip_valid <= '0;
+      leaf_q[lane].flip_bm <= '0;
+      leaf_q[lane].flip_label <= '0;
       leaf_q[lane].p <= square_q[lane].error.p;
       leaf_q[lane].label <= square_q[lane].error.label;
       leaf_q[lane].e <= square_q[lane].error.e;
@@ -319,8 +375,8 @@ module fm_branch
     for (int unsigned level = 1; level <= EarlyLevels; level++) begin
       for (int unsigned index = 0; index < Lanes; index++) begin
         if (index < (Lanes >> level)) begin
-          early_level[level][index] =
-              subset_merge(early_level[level-1][2*index], early_level[level-1][2*index+1]);
+          early_level[level][index] = subset_merge(early_level[level-1][2*index],
+                                                   early_level[level-1][2*index+1], level - 1);
         end else begin
           early_level[level][index] = '0;
         end
@@ -347,8 +403,8 @@ module fm_branch
       for (int unsigned level = 1; level <= LateLevels; level++) begin
         for (int unsigned index = 0; index < Lanes; index++) begin
           if (index < (Lanes >> (EarlyLevels + level))) begin
-            late_level[level][index] =
-                subset_merge(late_level[level-1][2*index], late_level[level-1][2*index+1]);
+            late_level[level][index] = subset_merge(late_level[level-1][2*index], late_level[
+                                                    level-1][2*index+1], EarlyLevels + level - 1);
           end else begin
             late_level[level][index] = '0;
           end

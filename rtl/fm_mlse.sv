@@ -333,6 +333,12 @@ module fm_mlse
       .bm   (bm)
   );
 
+  // SOVA competitors have no reader until the window unit is placed
+  fm_sova_sel_t sova_sel;
+  logic         unused_sova_sel;
+
+  assign unused_sova_sel = ^sova_sel;
+
   fm_acs #(
       .CFG(CFG)
   ) u_acs (
@@ -344,7 +350,8 @@ module fm_mlse
       .done        (done),
       .final_valid (final_valid),
       .final_ctx   (final_ctx),
-      .final_metric(final_metric)
+      .final_metric(final_metric),
+      .sova        (sova_sel)
   );
 
   // Terminal survivor record

@@ -219,6 +219,7 @@ package fm_pkg;
     logic [7:0]        rls_base;
     logic [5:0]        ff_base;
     logic [BmW-1:0]    lock_thr;
+    logic [2:0]        llr_shift;   // SOVA difference scale
   } fm_ctx_cfg_t;
 
   // Filter pool block of a context, for the build check
@@ -290,12 +291,15 @@ package fm_pkg;
 
   // Branch result, one per (source, branch label) of an issue cycle
   typedef struct packed {
-    logic              allowed;
-    logic [BmW-1:0]    bm;
-    logic [BmW-1:0]    bm2;      // second-smallest in the subset
-    logic [LabelW-1:0] p;
-    logic [LabelW-1:0] label;    // symbol label of the subset minimum
-    fm_cy_t            e;
+    logic                   allowed;
+    logic [BmW-1:0]         bm;
+    logic [LabelW-1:0]      p;
+    logic [LabelW-1:0]      label;       // symbol label of the subset minimum
+    fm_cy_t                 e;
+    // Best allowed parallel symbol whose index bit t differs from the subset minimum's
+    logic [2:0]             flip_valid;
+    logic [2:0][BmW-1:0]    flip_bm;
+    logic [2:0][LabelW-1:0] flip_label;
   } fm_bm_t;
 
   // Select bus, one destination per column
@@ -306,14 +310,10 @@ package fm_pkg;
     logic [LabelW-1:0] win_pos;  // winner's place in the butterfly buffer
     logic [LabelW-1:0] y;
     logic [LabelW-1:0] p;
-    logic [LabelW-1:0] y_ru;
-    logic [LabelW-1:0] p_ru;
     logic [LabelW-1:0] label;
     fm_cy_t            e;
     logic [MetW-1:0]   metric;
     logic              sv;       // survivor valid flag
-    logic [DeltaW-1:0] delta;
-    logic [DeltaW-1:0] delta_p;
   } fm_sel_lane_t;
 
   typedef struct packed {

@@ -206,6 +206,7 @@ module fm_regs
     cfg.tb_depth = row[5][22:16];
     cfg.sova_win = row[5][30:24];
     cfg.lock_thr = row[6][11:0];
+    cfg.llr_shift = row[6][18:16];
     cfg.slot_base = row[7][8:0];
     cfg.rls_base = row[7][23:16];
     return cfg;

@@ -188,15 +188,20 @@ module fm_acs_formal
         StepTail:  bm[i].allowed = rule.known == x;
         default:   bm[i].allowed = 1'b1;
       endcase
+      // A parallel symbol never beats its subset minimum, as fm_branch gives it
+      for (int t = 0; t < 3; t++) begin
+        if (bm[i].flip_bm[t] < bm[i].bm) bm[i].flip_bm[t] = bm[i].bm;
+      end
     end
   end
 
   // Design under proof
-  fm_sel_t             sel;
-  fm_done_t            done;
-  logic                final_valid;
-  logic     [CtxW-1:0] final_ctx;
-  logic     [MetW-1:0] final_metric;
+  fm_sel_t                 sel;
+  fm_done_t                done;
+  logic                    final_valid;
+  logic         [CtxW-1:0] final_ctx;
+  logic         [MetW-1:0] final_metric;
+  fm_sova_sel_t            sova;
 
   fm_acs #(
       .CFG(CFG)
@@ -209,7 +214,8 @@ module fm_acs_formal
       .done        (done),
       .final_valid (final_valid),
       .final_ctx   (final_ctx),
-      .final_metric(final_metric)
+      .final_metric(final_metric),
+      .sova        (sova)
   );
 
   // Metric memory ports as the memories see them

@@ -430,7 +430,6 @@ module fm_formal_traffic
       sel.lane[i].row = fm_row(state, record.slot_base, geom.g_log);
       // Digits and labels stay inside the configuration, as the ACS gives them
       sel.lane[i].y = lane_choice[i].y & ((LabelW'(1) << record.k) - 1'b1);
-      sel.lane[i].y_ru = lane_choice[i].y_ru & ((LabelW'(1) << record.k) - 1'b1);
       sel.lane[i].label = lane_choice[i].label & ((LabelW'(1) << record.m_log) - 1'b1);
       if (geom.g_log >= record.k && geom.r_log == '0) begin
         sel.lane[i].win_pos = lane_choice[i].win_pos & ((LabelW'(1) << geom.g_log) - 1'b1);

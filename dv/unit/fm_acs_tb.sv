@@ -13,7 +13,7 @@ module fm_acs_tb;
   localparam int unsigned Columns = int'(CFG.g_max);
   localparam int unsigned ColumnLog = $clog2(Columns);
   localparam int unsigned MaxStates = 256;
-  localparam int unsigned MaxContexts = 6;
+  localparam int unsigned MaxContexts = 8;
   localparam int unsigned MetMod = 1 << MetW;
   localparam int unsigned Half = 1 << (MetW - 1);
   localparam int unsigned ScheduleDepth = 64;
@@ -30,6 +30,7 @@ module fm_acs_tb;
   logic final_valid;
   logic [CtxW-1:0] final_ctx;
   logic [MetW-1:0] final_metric;
+  fm_sova_sel_t sova;
 
   fm_acs #(
       .CFG(CFG)
@@ -42,7 +43,8 @@ module fm_acs_tb;
       .done        (done),
       .final_valid (final_valid),
       .final_ctx   (final_ctx),
-      .final_metric(final_metric)
+      .final_metric(final_metric),
+      .sova        (sova)
   );
 
   initial clk = 1'b0;
@@ -57,6 +59,13 @@ module fm_acs_tb;
   int unsigned done_count;
   int unsigned final_count;
   longint wide_peak;
+  int unsigned sova_count;
+  int unsigned soft_checks;
+  int unsigned rival_ties;
+  int unsigned parallel_rivals;
+  int unsigned flip_rivals;
+  int unsigned split_rivals;
+  int unsigned sova_skipped;
 
   always @(posedge clk) now <= now + 1;
 
@@ -78,6 +87,7 @@ module fm_acs_tb;
     int unsigned z;
     int unsigned nu;
     bit r1;
+    bit sova_rule;  // SOVA checked: z >= k and at most three parallel-index bits
   } shape_t;
 
   int unsigned context_count;
@@ -118,6 +128,16 @@ module fm_acs_tb;
     int unsigned metric;
   } final_expect_t;
 
+  typedef struct {
+    longint at;
+    bit checked;
+    logic [GMaxAll-1:0] lane_valid;
+    fm_sova_lane_t [GMaxAll-1:0] lane;
+    string where;
+  } sova_expect_t;
+
+  sova_expect_t sova_expect[$];
+
   sel_expect_t sel_expect[$];
   done_expect_t done_expect[$];
   final_expect_t final_expect[$];
@@ -127,13 +147,16 @@ module fm_acs_tb;
   bit bm_scheduled[ScheduleDepth];
 
   // Branch results of a step, per source and branch label
+  // Subset minimum first, then every parallel symbol of the subset
   typedef struct {
     bit allowed;
     int unsigned bm;
-    int unsigned bm2;
     int unsigned p;
     int unsigned label;
     int unsigned e;
+    int unsigned subset;
+    bit par_allowed[16];
+    int unsigned par_bm[16];
   } branch_t;
 
   branch_t branch[MaxStates][UAll];
@@ -170,44 +193,137 @@ module fm_acs_tb;
       for (int unsigned x = 0; x < labels; x++) begin
         branch_t b;
         int unsigned subset;
-        b.p = $urandom % parallel;
+        bit drop;
         if (shape[c].nu == 0) begin
           subset = x;
         end else begin
           subset = table_entry[c][((s&((1<<shape[c].nu)-1))<<shape[c].k)|x];
         end
-        b.label = (subset | (b.p << shape[c].z)) & 4'hf;
-        if (shape[c].r1) begin
-          // Maximum metrics off the true path, so the spread reaches its bound
-          b.bm = (s == true_state[c] && x == true_x) ?
-              rand_range(1500, 2500) : (($urandom % 8 == 0) ? 4094 : 4095);
-        end else begin
-          case (mode)
-            0: b.bm = $urandom % 3;
-            1: b.bm = ($urandom % 2) ? 4095 : $urandom % 4096;
-            2: b.bm = ($urandom % 4) * 1000;
-            default: b.bm = $urandom % 4096;
+        b.subset = subset;
+        b.e = $urandom;
+        // A few early steps drop random branches, kept short so the spread stays bounded
+        drop = step == StepData && steps_since_init[c] < 3 && !shape[c].r1 && $urandom % 5 == 0;
+        for (int unsigned p = 0; p < 16; p++) begin
+          int unsigned label;
+          label = (subset | (p << shape[c].z)) & 4'hf;
+          b.par_allowed[p] = 1'b0;
+          b.par_bm[p] = 0;
+          if (p >= parallel) continue;
+          if (shape[c].r1) begin
+            // Maximum metrics off the true path, so the spread reaches its bound
+            b.par_bm[p] = (s == true_state[c] && x == true_x) ?
+                rand_range(1500, 2500) : (($urandom % 8 == 0) ? 4094 : 4095);
+          end else begin
+            case (mode)
+              0: b.par_bm[p] = $urandom % 3;
+              1: b.par_bm[p] = ($urandom % 2) ? 4095 : $urandom % 4096;
+              2: b.par_bm[p] = ($urandom % 4) * 1000;
+              default: b.par_bm[p] = $urandom % 4096;
+            endcase
+          end
+          case (step)
+            StepTrain: b.par_allowed[p] = (label == known);
+            StepTail:  b.par_allowed[p] = (x == known);
+            StepData: begin
+              b.par_allowed[p] = !drop &&
+                  !(steps_since_init[c] < 3 && !shape[c].r1 && $urandom % 4 == 0);
+            end
+            default:   b.par_allowed[p] = $urandom % 2;
           endcase
         end
-        b.bm2 = ($urandom % 3 == 0) ? 4095 : rand_range(b.bm, 4095);
-        b.e   = $urandom;
-        case (step)
-          StepTrain: b.allowed = (b.label == known);
-          StepTail:  b.allowed = (x == known);
-          StepData: begin
-            // A few early steps drop random branches, kept short so the spread stays bounded
-            b.allowed = !(steps_since_init[c] < 3 && !shape[c].r1 && $urandom % 5 == 0);
+        // Subset minimum: allowed first, then metric, then lower p
+        b.p = 0;
+        for (int unsigned p = 1; p < parallel; p++) begin
+          if ((b.par_allowed[p] && !b.par_allowed[b.p]) ||
+              (b.par_allowed[p] == b.par_allowed[b.p] && b.par_bm[p] < b.par_bm[b.p])) begin
+            b.p = p;
           end
-          default:   b.allowed = $urandom % 2;
-        endcase
+        end
+        b.allowed = b.par_allowed[b.p];
+        b.bm = b.par_bm[b.p];
+        b.label = (subset | (b.p << shape[c].z)) & 4'hf;
         branch[s][x] = b;
+      end
+    end
+  endtask
+
+  // Reference SOVA competitors of one destination: every counted candidate (y, p) other than
+  // the winner, searched in the order (difference, y, p) per label bit
+  task automatic model_soft(int unsigned c, int unsigned d, int unsigned win,
+                            int unsigned metric_win, output fm_sova_lane_t rival);
+    int unsigned n;
+    int unsigned k;
+    int unsigned z;
+    int unsigned x;
+    int unsigned parallel;
+    int unsigned win_key;
+    int unsigned win_p;
+    n = shape[c].n;
+    k = shape[c].k;
+    z = shape[c].z;
+    x = d & ((1 << k) - 1);
+    parallel = 1 << (shape[c].m_log - z);
+    win_p = branch[pred_of(d, win, n, k)][x].p;
+    win_key = (shape[c].nu == 0) ? (win | (win_p << k)) : branch[pred_of(d, win, n, k)][x].label;
+    rival = '0;
+    for (int unsigned b = 0; b < 4; b++) begin
+      int best_y;
+      int best_p;
+      int unsigned best_delta;
+      int unsigned ties;
+      best_y = -1;
+      best_p = -1;
+      best_delta = 0;
+      ties = 0;
+      rival.d[b] = 5'd31;
+      if (b >= shape[c].m_log) continue;
+      for (int unsigned y = 0; y < (1 << k); y++) begin
+        int unsigned source;
+        source = pred_of(d, y, n, k);
+        if (!sv_mem[c][bank[c]][source]) continue;
+        for (int unsigned p = 0; p < parallel; p++) begin
+          int unsigned key;
+          int unsigned cost;
+          int unsigned delta;
+          if (!branch[source][x].par_allowed[p]) continue;
+          if (y == win && p == win_p) continue;
+          key = (shape[c].nu == 0) ? (y | (p << k)) : (branch[source][x].subset | (p << z));
+          if (((key ^ win_key) >> b) % 2 == 0) continue;
+          cost  = (metric_mem[c][bank[c]][source] + branch[source][x].par_bm[p]) & (MetMod - 1);
+          delta = (cost - metric_win) & (MetMod - 1);
+          if (delta > 4095) delta = 4095;
+          if (best_y < 0 || delta < best_delta) begin
+            best_y = y;
+            best_p = p;
+            best_delta = delta;
+            ties = 0;
+          end else if (delta == best_delta) begin
+            ties++;
+          end
+        end
+      end
+      if (best_y >= 0) begin
+        int unsigned source;
+        int unsigned scaled;
+        source = pred_of(d, best_y, n, k);
+        scaled = best_delta >> ctx_cfg[c].llr_shift;
+        rival.d[b] = RelW'((scaled > 31) ? 31 : scaled);
+        rival.label[b] = LabelW'((branch[source][x].subset | (best_p << z)) & 4'hf);
+        rival.pos[b] = (geom[c].g_log >= 3'(k)) ? LabelW'(column_of(source, c)) : LabelW'(best_y);
+        if (rival.d[b] < 31) begin
+          if (ties > 0) rival_ties++;
+          if (best_y == int'(win)) parallel_rivals++;
+          if (best_p != int'(branch[source][x].p)) flip_rivals++;
+          if (geom[c].r_log > 0 || geom[c].out_log > 0) split_rivals++;
+        end
       end
     end
   endtask
 
   // Reference add-compare-select for one destination
   task automatic model_destination(int unsigned c, int unsigned d, fm_step_e step,
-                                   output fm_sel_lane_t lane, output longint wide_metric);
+                                   output fm_sel_lane_t lane, output fm_sova_lane_t rival,
+                                   output longint wide_metric);
     int unsigned n;
     int unsigned k;
     int unsigned labels;
@@ -217,7 +333,6 @@ module fm_acs_tb;
     bit valid[UAll];
     longint wide[UAll];
     int win;
-    int runner;
     int wide_win;
     n = shape[c].n;
     k = shape[c].k;
@@ -229,6 +344,8 @@ module fm_acs_tb;
     lane.state = StateW'(d);
     lane.row = fm_row(StateW'(d), ctx_cfg[c].slot_base, geom[c].g_log);
     wide_metric = 0;
+    rival = '0;
+    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) rival.d[bit_index] = 5'd31;
 
     if (step == StepInit) begin
       lane.sv = ctx_cfg[c].blind || d == ctx_cfg[c].init_state;
@@ -253,12 +370,6 @@ module fm_acs_tb;
         if (win >= 0 && win != y && metric[y] == metric[win]) tie_count++;
       end
     end
-    runner = -1;
-    for (int y = 0; y < int'(labels); y++) begin
-      if (valid[y] && y != win) begin
-        if (runner < 0 || precedes(metric[y], metric[runner])) runner = y;
-      end
-    end
     if (win >= 0) begin
       wrap_checks++;
       checks++;
@@ -274,30 +385,20 @@ module fm_acs_tb;
     end
 
     lane.sv = (win >= 0);
-    if (win < 0) win = 0;
-    if (runner < 0) begin
-      // Lowest digit other than the winner
-      runner = (win == 0) ? 1 : 0;
-      lane.delta = DeltaMax;
+    if (win < 0) begin
+      win = 0;
     end else begin
-      int unsigned gap;
-      gap = (metric[runner] - metric[win]) & (MetMod - 1);
-      lane.delta = (gap > 4095) ? DeltaMax : DeltaW'(gap);
+      model_soft(c, d, win, metric[win], rival);
     end
 
     lane.y = LabelW'(win);
-    lane.y_ru = LabelW'(runner);
     begin
       int unsigned source;
-      int unsigned runner_source;
       source = pred_of(d, win, n, k);
-      runner_source = pred_of(d, runner, n, k);
       lane.p = LabelW'(branch[source][x].p);
-      lane.p_ru = LabelW'(branch[runner_source][x].p);
       lane.label = LabelW'(branch[source][x].label);
       lane.e = fm_cy_t'(branch[source][x].e);
       lane.metric = MetW'(metric[win]);
-      lane.delta_p = DeltaW'(branch[source][x].bm2 - branch[source][x].bm);
       lane.win_pos = (geom[c].g_log >= 3'(k)) ? LabelW'(column_of(source, c)) : LabelW'(win);
       wide_metric = lane.sv ? wide[win] : 0;
       if (wide_metric > wide_peak) wide_peak = wide_metric;
@@ -325,7 +426,9 @@ module fm_acs_tb;
     for (int unsigned index = 0; index < LanesAll; index++) begin
       value[index].allowed = $urandom % 2;
       value[index].bm = BmW'($urandom);
-      value[index].bm2 = BmW'($urandom);
+      value[index].flip_valid = 3'($urandom);
+      value[index].flip_bm = 36'({$urandom, $urandom});
+      value[index].flip_label = 12'($urandom);
       value[index].p = LabelW'($urandom);
       value[index].label = LabelW'($urandom);
       value[index].e = fm_cy_t'($urandom);
@@ -349,6 +452,7 @@ module fm_acs_tb;
     int unsigned out_cycles;
     bit whole;
     fm_sel_lane_t lanes[MaxStates];
+    fm_sova_lane_t soft_lanes[MaxStates];
     longint wide_new[MaxStates];
     int best;
     longint start_time;
@@ -401,7 +505,7 @@ module fm_acs_tb;
 
     // Expected destinations of the whole step
     for (int unsigned d = 0; d < states; d++) begin
-      model_destination(c, d, step, lanes[d], wide_new[d]);
+      model_destination(c, d, step, lanes[d], soft_lanes[d], wide_new[d]);
     end
     best = -1;
     for (int unsigned d = 0; d < states; d++) begin
@@ -461,7 +565,22 @@ module fm_acs_tb;
           index = (column << geom[c].xc_log) + j;
           results[index].allowed = b.allowed;
           results[index].bm = BmW'(b.bm);
-          results[index].bm2 = BmW'(b.bm2);
+          results[index].flip_valid = '0;
+          for (int unsigned t = 0; t < 3; t++) begin
+            int found;
+            found = -1;
+            for (int unsigned p = 0; p < (1 << geom[c].p_log); p++) begin
+              if (b.par_allowed[p] && ((p ^ b.p) >> t) % 2 == 1 &&
+                  (found < 0 || b.par_bm[p] < b.par_bm[found])) begin
+                found = p;
+              end
+            end
+            if (found >= 0) begin
+              results[index].flip_valid[t] = 1'b1;
+              results[index].flip_bm[t] = BmW'(b.par_bm[found]);
+              results[index].flip_label[t] = LabelW'((b.subset | (found << shape[c].z)) & 4'hf);
+            end
+          end
           results[index].p = LabelW'(b.p);
           results[index].label = LabelW'(b.label);
           results[index].e = fm_cy_t'(b.e);
@@ -475,8 +594,10 @@ module fm_acs_tb;
       if (value.grp_last) begin
         for (int unsigned j = 0; j < out_cycles; j++) begin
           sel_expect_t expect_entry;
+          sova_expect_t soft_entry;
           fm_sel_t expected;
           expected = '0;
+          soft_entry.lane = '0;
           expected.valid = 1'b1;
           expected.ctx = CtxW'(ctx_id[c]);
           expected.step = step;
@@ -493,6 +614,7 @@ module fm_acs_tb;
                 int unsigned d;
                 d = ((source << k) | x) & (states - 1);
                 expected.lane[column_of(d, c)] = lanes[d];
+                soft_entry.lane[column_of(d, c)] = soft_lanes[d];
               end
             end
           end else begin
@@ -505,12 +627,20 @@ module fm_acs_tb;
               if (expected.lane[column_of(d, c)].valid) begin
                 fail($sformatf("destinations %0d share column %0d", d, column_of(d, c)));
               end
-              expected.lane[column_of(d, c)] = lanes[d];
+              expected.lane[column_of(d, c)]   = lanes[d];
+              soft_entry.lane[column_of(d, c)] = soft_lanes[d];
             end
           end
           expect_entry.at  = now + StSel + j;
           expect_entry.sel = expected;
           sel_expect.push_back(expect_entry);
+          soft_entry.at = now + StSova + j;
+          soft_entry.checked = shape[c].sova_rule;
+          for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
+            soft_entry.lane_valid[lane] = expected.lane[lane].valid;
+          end
+          soft_entry.where = $sformatf("sova ctx %0d step %0d", ctx_id[c], step);
+          sova_expect.push_back(soft_entry);
           bus_free = now + StSel + j;
         end
       end
@@ -553,20 +683,16 @@ module fm_acs_tb;
     expect_equal(actual.win_pos, expected.win_pos, {where, " win_pos"});
     expect_equal(actual.y, expected.y, {where, " y"});
     expect_equal(actual.p, expected.p, {where, " p"});
-    expect_equal(actual.y_ru, expected.y_ru, {where, " y_ru"});
-    expect_equal(actual.p_ru, expected.p_ru, {where, " p_ru"});
     expect_equal(actual.label, expected.label, {where, " label"});
     expect_equal(actual.e, expected.e, {where, " e"});
     expect_equal(actual.metric, expected.metric, {where, " metric"});
     expect_equal(actual.sv, expected.sv, {where, " sv"});
-    expect_equal(actual.delta, expected.delta, {where, " delta"});
-    expect_equal(actual.delta_p, expected.delta_p, {where, " delta_p"});
   endfunction
 
   always @(negedge clk) begin
     if (!rst_n) begin
       checks++;
-      if (sel.valid || done.valid || final_valid) fail("output valid in reset");
+      if (sel.valid || done.valid || final_valid || sova.valid) fail("output valid in reset");
     end else begin
       // Select bus
       if (sel_expect.size() > 0 && sel_expect[0].at < now) begin
@@ -593,6 +719,35 @@ module fm_acs_tb;
       end else begin
         checks++;
         if (sel.valid) fail("unexpected select cycle");
+      end
+
+      // SOVA competitors
+      if (sova_expect.size() > 0 && sova_expect[0].at < now) begin
+        fail($sformatf("SOVA cycle expected at %0d missing", sova_expect[0].at));
+        void'(sova_expect.pop_front());
+      end
+      if (sova_expect.size() > 0 && sova_expect[0].at == now) begin
+        sova_expect_t entry;
+        entry = sova_expect.pop_front();
+        sova_count++;
+        expect_equal(sova.valid, 1, {entry.where, " valid"});
+        if (!entry.checked) sova_skipped++;
+        for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
+          if (!entry.checked || !entry.lane_valid[lane]) continue;
+          for (int unsigned b = 0; b < 4; b++) begin
+            string where;
+            where = $sformatf("%s lane %0d bit %0d", entry.where, lane, b);
+            expect_equal(sova.lane[lane].d[b], entry.lane[lane].d[b], {where, " d"});
+            if (entry.lane[lane].d[b] < 31) begin
+              soft_checks++;
+              expect_equal(sova.lane[lane].pos[b], entry.lane[lane].pos[b], {where, " pos"});
+              expect_equal(sova.lane[lane].label[b], entry.lane[lane].label[b], {where, " label"});
+            end
+          end
+        end
+      end else begin
+        checks++;
+        if (sova.valid) fail("unexpected SOVA cycle");
       end
 
       // End of step
@@ -638,7 +793,15 @@ module fm_acs_tb;
                              int unsigned nu, bit r1);
     int unsigned c;
     c = context_count++;
-    shape[c] = '{m_log: m_log, n: n, k: k, z: z, nu: nu, r1: r1};
+    shape[c] = '{
+        m_log: m_log,
+        n: n,
+        k: k,
+        z: z,
+        nu: nu,
+        r1: r1,
+        sova_rule: z >= k && m_log - z <= 3
+    };
   endtask
 
   task automatic setup_contexts();
@@ -682,6 +845,7 @@ module fm_acs_tb;
   task automatic plan_burst(int unsigned c);
     int unsigned data_steps;
     ctx_cfg[c].blind = $urandom % 3 == 0;
+    ctx_cfg[c].llr_shift = 3'($urandom);
     ctx_cfg[c].init_state = StateW'($urandom % (1 << shape[c].n));
     true_state[c] = ctx_cfg[c].init_state;
     script[c].push_back(StepInit);
@@ -730,7 +894,8 @@ module fm_acs_tb;
   endtask
 
   task automatic drain_expectations();
-    while (sel_expect.size() > 0 || done_expect.size() > 0 || final_expect.size() > 0) begin
+    while (sel_expect.size() > 0 || done_expect.size() > 0 || final_expect.size() > 0 ||
+           sova_expect.size() > 0) begin
       @(posedge clk);
     end
     repeat (30) @(posedge clk);
@@ -753,6 +918,13 @@ module fm_acs_tb;
     done_count = 0;
     final_count = 0;
     wide_peak = 0;
+    sova_count = 0;
+    soft_checks = 0;
+    rival_ties = 0;
+    parallel_rivals = 0;
+    flip_rivals = 0;
+    split_rivals = 0;
+    sova_skipped = 0;
     bus_free = 0;
     context_count = 0;
     bm_scheduled = '{default: 0};
@@ -769,6 +941,7 @@ module fm_acs_tb;
     add_context(3, 2, 1, 2, 2, 0);  // 4-state TCM 8-PSK, P = 2
     add_context(3, 3, 3, 3, 0, 0);  // 8-state 8-PSK, one survivor over two cycles
     add_context(1, 4, 1, 1, 0, 1);  // 16-state BPSK, largest D, maximum metrics
+    add_context(3, 4, 1, 1, 0, 0);  // 16-state 8-PSK, P = 4, one survivor over two cycles
 `else
     add_context(2, 6, 2, 2, 0, 0);  // 64-state QPSK, two butterflies per cycle
     add_context(3, 2, 1, 2, 2, 0);  // 4-state TCM 8-PSK, P = 2
@@ -776,6 +949,8 @@ module fm_acs_tb;
     add_context(3, 3, 3, 3, 0, 0);  // 8-state 8-PSK, G = 4 < U
     add_context(4, 2, 2, 0, 1, 0);  // coded 16-QAM with P = 16, one survivor over two cycles
     add_context(1, 8, 1, 1, 0, 1);  // 256-state BPSK, largest D, maximum metrics
+    add_context(4, 4, 1, 1, 0, 0);  // 16-state 16-QAM, P = 8
+    add_context(4, 3, 1, 2, 2, 0);  // 8-state TCM 16-QAM, P = 4
 `endif
     setup_contexts();
 
@@ -801,6 +976,7 @@ module fm_acs_tb;
     join_any
     disable fork;
     sel_expect.delete();
+    sova_expect.delete();
     done_expect.delete();
     final_expect.delete();
     bm_scheduled = '{default: 0};
@@ -822,8 +998,13 @@ module fm_acs_tb;
              select_count, done_count, final_count, wide_peak);
     $display("%0d checks, %0d unwrapped-winner checks, %0d metric ties, %0d failures", checks,
              wrap_checks, tie_count, failures);
+    $display("%0d SOVA cycles (%0d of a context outside the SOVA rule), %0d soft competitors",
+             sova_count, sova_skipped, soft_checks);
+    $display("competitors: %0d tied, %0d parallel, %0d flipped, %0d over several cycles",
+             rival_ties, parallel_rivals, flip_rivals, split_rivals);
     if (failures == 0 && checks > 0 && wrap_checks > 0 && done_count > 0 && final_count > 0 &&
-        wide_peak >= MetMod) begin
+        wide_peak >= MetMod && soft_checks > 0 && rival_ties > 0 && parallel_rivals > 0 &&
+        flip_rivals > 0 && split_rivals > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("FAIL: %0d failures", failures);

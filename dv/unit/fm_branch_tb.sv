@@ -1,4 +1,4 @@
-// Branch lane test against a reference model of the error, metric and subset minimum
+// Branch lane test against a reference model of the error, metric, subset minimum and flips
 module fm_branch_tb;
   import fm_pkg::*;
 
@@ -41,6 +41,8 @@ module fm_branch_tb;
   int unsigned saturations;
   int unsigned clamps;
   int unsigned allowed_count;
+  int unsigned flip_count;
+  int unsigned flip_ties;
 
   always @(posedge clk) now <= now + 1;
 
@@ -87,44 +89,6 @@ module fm_branch_tb;
     return value;
   endfunction
 
-  // Second allowed metric of a subset
-  function automatic int unsigned second_allowed(
-      fm_issue_t cycle, fm_table_t code_table, fm_fwd_t source, int unsigned state, int unsigned x);
-    int unsigned values[$];
-    int unsigned parallel;
-    int unsigned subset;
-    parallel = 1 << cycle.geom.p_log;
-    subset   = (cycle.cfg.nu == 0) ? x : code_table[((state&((1<<cycle.cfg.nu)-1))<<cycle.cfg.k)|x];
-    for (int unsigned p = 0; p < parallel; p++) begin
-      int unsigned label;
-      fm_point_t point;
-      longint re;
-      longint im;
-      longint d2;
-      bit allowed;
-      label = (subset | (p << cycle.cfg.z)) & 4'hf;
-      point = fm_point(cycle.cfg.m_log, LabelW'(label));
-      re = sat16(
-          rnd11(
-              longint'(source.y_rot.re) * 2048 - longint'(source.isi.re) -
-                       longint'(source.f0.re) * longint'(point.re) +
-                       longint'(source.f0.im) * longint'(point.im))
-      );
-      im = sat16(
-          rnd11(
-              longint'(source.y_rot.im) * 2048 - longint'(source.isi.im) -
-                       longint'(source.f0.re) * longint'(point.im) -
-                       longint'(source.f0.im) * longint'(point.re))
-      );
-      d2 = (re * re + im * im) >> cycle.cfg.bm_shift;
-      allowed = (cycle.step == StepTrain) ? (label == cycle.known) :
-          (cycle.step == StepTail) ? (x == cycle.known) : 1'b1;
-      if (allowed) values.push_back((d2 > 4095) ? 4095 : int'(d2));
-    end
-    values.sort();
-    return (values.size() >= 2) ? values[1] : 4095;
-  endfunction
-
   // Reference result of one source and branch label
   function automatic fm_bm_t expected_result(fm_issue_t cycle, fm_table_t code_table,
                                              fm_fwd_t source, int unsigned state, int unsigned x);
@@ -132,6 +96,9 @@ module fm_branch_tb;
     int unsigned subset;
     fm_bm_t best;
     bit have;
+    int unsigned metrics[16];
+    int unsigned labels[16];
+    bit allowed_p[16];
     parallel = 1 << cycle.geom.p_log;
     if (cycle.cfg.nu == 0) begin
       subset = x;
@@ -175,8 +142,39 @@ module fm_branch_tb;
         best.e.im = YW'(im);
         have = 1;
       end
+      metrics[p] = metric;
+      labels[p] = label;
+      allowed_p[p] = allowed;
     end
-    best.bm2 = BmW'(second_allowed(cycle, code_table, source, state, x));
+
+    // Flip of parallel-index bit t: first allowed symbol in p order with the least metric
+    // among those whose bit t differs from the subset minimum's
+    best.flip_valid = '0;
+    best.flip_bm = '0;
+    best.flip_label = '0;
+    for (int unsigned t = 0; t < 3; t++) begin
+      int found;
+      int unsigned equal;
+      found = -1;
+      equal = 0;
+      for (int unsigned p = 0; p < parallel; p++) begin
+        if (allowed_p[p] && ((p >> t) & 1) != ((int'(best.p) >> t) & 1)) begin
+          if (found < 0 || metrics[p] < metrics[found]) begin
+            found = p;
+            equal = 0;
+          end else if (metrics[p] == metrics[found]) begin
+            equal++;
+          end
+        end
+      end
+      if (found >= 0) begin
+        best.flip_valid[t] = 1'b1;
+        best.flip_bm[t] = BmW'(metrics[found]);
+        best.flip_label[t] = LabelW'(labels[found]);
+        flip_count++;
+        if (equal > 0) flip_ties++;
+      end
+    end
     return best;
   endfunction
 
@@ -296,7 +294,16 @@ module fm_branch_tb;
           if (expected.allowed) allowed_count++;
           expect_equal(bm[index].allowed, expected.allowed, {where, " allowed"});
           expect_equal(bm[index].bm, expected.bm, {where, " bm"});
-          expect_equal(bm[index].bm2, expected.bm2, {where, " bm2"});
+          for (int unsigned t = 0; t < 3; t++) begin
+            expect_equal(bm[index].flip_valid[t], expected.flip_valid[t], $sformatf(
+                         "%s flip %0d valid", where, t));
+            if (expected.flip_valid[t]) begin
+              expect_equal(bm[index].flip_bm[t], expected.flip_bm[t], $sformatf(
+                           "%s flip %0d bm", where, t));
+              expect_equal(bm[index].flip_label[t], expected.flip_label[t], $sformatf(
+                           "%s flip %0d label", where, t));
+            end
+          end
           expect_equal(bm[index].p, expected.p, {where, " p"});
           expect_equal(bm[index].label, expected.label, {where, " label"});
           expect_equal(bm[index].e.re, expected.e.re, {where, " e.re"});
@@ -322,6 +329,8 @@ module fm_branch_tb;
     saturations = 0;
     clamps = 0;
     allowed_count = 0;
+    flip_count = 0;
+    flip_ties = 0;
     issue_live = '{default: 0};
 `ifdef FM_BRANCH_TB_SMALL
     shapes.push_back('{m_log: 2, n: 4, k: 2, z: 2, nu: 0});
@@ -379,7 +388,9 @@ module fm_branch_tb;
     end
     $display("%0d checks, %0d allowed results, %0d saturated errors, %0d clamped metrics", checks,
              allowed_count, saturations, clamps);
-    if (failures == 0 && checks > 0 && saturations > 0 && clamps > 0 && allowed_count > 0) begin
+    $display("%0d parallel flips, %0d of them tied with a higher index", flip_count, flip_ties);
+    if (failures == 0 && checks > 0 && saturations > 0 && clamps > 0 && allowed_count > 0 &&
+        flip_count > 0 && flip_ties > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("FAIL: %0d failures", failures);

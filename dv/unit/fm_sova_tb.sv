@@ -191,56 +191,53 @@ module fm_sova_tb;
   // Per-bit competitors
 
   localparam int unsigned Preds = 1 << Bits;
-  localparam int unsigned ParallelBits = Bits - 1;
-  localparam int unsigned MaxParallel = 1 << ParallelBits;
+  localparam int unsigned MaxParallel = 1 << (Bits - 1);
   localparam int unsigned SelectVectors = 6000;
   localparam longint MetMod = 64'd1 << MetW;
 
   logic sel_in_valid;
   logic [2:0] sel_m_log;
-  logic [2:0] sel_k;
   logic [2:0] sel_z;
   logic sel_coded;
   logic [2:0] sel_llr_shift;
-  logic [Bits-1:0] sel_y_win;
-  logic [Preds-1:0] candidate_valid;
-  logic [Preds-1:0][MetW-1:0] candidate_metric;
-  logic [Preds-1:0][BmW-1:0] candidate_bm;
-  logic [Preds-1:0][Bits-1:0] candidate_label;
-  logic [Preds-1:0][ParallelBits-1:0] flip_valid;
-  logic [Preds-1:0][ParallelBits-1:0][BmW-1:0] flip_bm;
+  logic [LabelW-1:0] sel_win_y;
+  logic [LabelW-1:0] sel_win_label;
+  logic [MetW-1:0] sel_win_metric;
+  logic [3:0][1:0] rival_valid;
+  logic [3:0][1:0][MetW-1:0] rival_metric;
+  logic [3:0][1:0][LabelW-1:0] rival_pos;
+  logic [3:0][1:0][LabelW-1:0] rival_label;
   logic sel_out_valid;
-  logic [Bits-1:0][Bits-1:0] competitor_y;
-  logic [Bits-1:0][RelW-1:0] competitor_d_out;
+  logic [3:0][LabelW-1:0] competitor_pos;
+  logic [3:0][LabelW-1:0] competitor_label_out;
+  logic [3:0][RelW-1:0] competitor_d_out;
 
-  fm_sova_select #(
-      .CFG(Build)
-  ) dut_select (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (sel_in_valid),
-      .m_log           (sel_m_log),
-      .k               (sel_k),
-      .z               (sel_z),
-      .coded           (sel_coded),
-      .llr_shift       (sel_llr_shift),
-      .y_win           (sel_y_win),
-      .candidate_valid (candidate_valid),
-      .candidate_metric(candidate_metric),
-      .candidate_bm    (candidate_bm),
-      .candidate_label (candidate_label),
-      .flip_valid      (flip_valid),
-      .flip_bm         (flip_bm),
-      .out_valid       (sel_out_valid),
-      .competitor_y    (competitor_y),
-      .competitor_d    (competitor_d_out)
+  fm_sova_select dut_select (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (sel_in_valid),
+      .m_log       (sel_m_log),
+      .z           (sel_z),
+      .coded       (sel_coded),
+      .llr_shift   (sel_llr_shift),
+      .win_y       (sel_win_y),
+      .win_label   (sel_win_label),
+      .win_metric  (sel_win_metric),
+      .rival_valid (rival_valid),
+      .rival_metric(rival_metric),
+      .rival_pos   (rival_pos),
+      .rival_label (rival_label),
+      .out_valid   (sel_out_valid),
+      .pos         (competitor_pos),
+      .label       (competitor_label_out),
+      .d           (competitor_d_out)
   );
 
   typedef struct {
-    int m_log;
-    bit [Bits-1:0] found;
-    int y[Bits];
-    int d[Bits];
+    bit [3:0] found;
+    int pos[4];
+    int label[4];
+    int d[4];
   } competitors_t;
 
   competitors_t select_expected [$];
@@ -249,7 +246,9 @@ module fm_sova_tb;
   int unsigned  select_ties;
   int unsigned  select_none;
 
-  // Every candidate of a destination, drawn, then summarised as the ACS and branch lanes would
+  // Every candidate of a destination is drawn. The inputs are the best candidate on each side
+  // of every key bit, as the ACS compare tree keeps them, and the expected competitor comes
+  // from the rule's own search over every candidate.
   task automatic draw_select(output competitors_t exp);
     int m_log;
     int z;
@@ -260,17 +259,18 @@ module fm_sova_tb;
     int shift;
     int x;
     int subset[Preds];
+    int pos_of[Preds];
     bit src_valid[Preds];
     longint base;
     longint metric[Preds];
     bit allowed[Preds][MaxParallel];
     int bm[Preds][MaxParallel];
     int p_min[Preds];
-    longint c_min[Preds];
     bit any_valid;
     int y_w;
     int p_w;
     int key_w;
+    longint c_w;
     m_log = $urandom_range(Bits, 1);
     z = $urandom_range(m_log, 1);
     coded = 1'($urandom_range(1));
@@ -283,6 +283,7 @@ module fm_sova_tb;
     any_valid = 0;
     for (int y = 0; y < Preds; y++) begin
       subset[y] = coded ? $urandom_range((1 << z) - 1) : x;
+      pos_of[y] = $urandom_range(15);
       src_valid[y] = y < u && $urandom_range(7) != 0;
       metric[y] = base + longint'($urandom_range(2 * 4095));
       for (int p = 0; p < MaxParallel; p++) begin
@@ -291,80 +292,66 @@ module fm_sova_tb;
         bm[y][p] = ($urandom_range(2) == 0) ? $urandom_range(4) * 40 : $urandom_range(4095);
       end
     end
+    if (!src_valid[0] && !src_valid[u-1]) src_valid[u-1] = 1;
+    for (int y = 0; y < u; y++) begin
+      if (src_valid[y]) allowed[y][$urandom_range(parallel_count-1)] = 1;
+    end
 
-    // Subset minimum, flipped-bit minima and the branch summary
-    candidate_valid = '0;
-    candidate_metric = '0;
-    candidate_bm = '0;
-    candidate_label = '0;
-    flip_valid = '0;
-    flip_bm = '0;
-    for (int y = 0; y < Preds; y++) begin
+    // Winner: subset minima by (metric, p), then the least cost, lower digit on a tie
+    y_w = -1;
+    for (int y = 0; y < u; y++) begin
       p_min[y] = -1;
       for (int p = 0; p < parallel_count; p++) begin
         if (allowed[y][p] && (p_min[y] < 0 || bm[y][p] < bm[y][p_min[y]])) p_min[y] = p;
       end
-      if (p_min[y] < 0) continue;
-      c_min[y] = metric[y] + longint'(bm[y][p_min[y]]);
-      candidate_valid[y] = src_valid[y];
-      candidate_metric[y] = MetW'(c_min[y] % MetMod);
-      candidate_bm[y] = BmW'(bm[y][p_min[y]]);
-      candidate_label[y] = Bits'(subset[y] | (p_min[y] << z));
-      for (int t = 0; t < m_log - z; t++) begin
-        int best;
-        best = -1;
-        for (int p = 0; p < parallel_count; p++) begin
-          if (allowed[y][p] && ((p >> t) & 1) != ((p_min[y] >> t) & 1) &&
-              (best < 0 || bm[y][p] < best))
-            best = bm[y][p];
-        end
-        flip_valid[y][t] = best >= 0;
-        flip_bm[y][t] = (best >= 0) ? BmW'(best) : BmW'($urandom);
+      if (src_valid[y] && p_min[y] >= 0 && (y_w < 0 ||
+          metric[y] + bm[y][p_min[y]] < metric[y_w] + bm[y_w][p_min[y_w]])) begin
+        y_w = y;
       end
-      if (candidate_valid[y]) any_valid = 1;
-    end
-    if (!any_valid) begin
-      src_valid[0] = 1;
-      if (p_min[0] < 0) begin
-        allowed[0][0] = 1;
-        p_min[0] = 0;
-        for (int p = 1; p < parallel_count; p++)
-        if (allowed[0][p] && bm[0][p] < bm[0][0]) p_min[0] = p;
-        c_min[0] = metric[0] + longint'(bm[0][p_min[0]]);
-        candidate_metric[0] = MetW'(c_min[0] % MetMod);
-        candidate_bm[0] = BmW'(bm[0][p_min[0]]);
-        candidate_label[0] = Bits'(subset[0] | (p_min[0] << z));
-        for (int t = 0; t < m_log - z; t++) begin
-          int best;
-          best = -1;
-          for (int p = 0; p < parallel_count; p++) begin
-            if (allowed[0][p] && ((p >> t) & 1) != ((p_min[0] >> t) & 1) &&
-                (best < 0 || bm[0][p] < best))
-              best = bm[0][p];
-          end
-          flip_valid[0][t] = best >= 0;
-          flip_bm[0][t] = (best >= 0) ? BmW'(best) : BmW'(0);
-        end
-      end
-      candidate_valid[0] = 1'b1;
-    end
-
-    // Winner as the ACS picks it: lowest metric, then lower digit
-    y_w = -1;
-    for (int y = 0; y < u; y++) begin
-      if (candidate_valid[y] && (y_w < 0 || c_min[y] < c_min[y_w])) y_w = y;
     end
     p_w = p_min[y_w];
+    c_w = metric[y_w] + longint'(bm[y_w][p_w]);
     key_w = coded ? (subset[y_w] | (p_w << z)) : (y_w | (p_w << k));
 
-    // Search over every candidate in the order (difference, digit, parallel index)
-    exp.m_log = m_log;
+    // Inputs: best counted candidate with key bit b equal to v, order (cost, y, p)
+    rival_valid = '0;
+    for (int b = 0; b < 4; b++) begin
+      for (int v = 0; v < 2; v++) begin
+        longint best;
+        best = -1;
+        rival_metric[b][v] = MetW'($urandom);
+        rival_pos[b][v] = LabelW'($urandom);
+        rival_label[b][v] = LabelW'($urandom);
+        for (int y = 0; y < u; y++) begin
+          if (!src_valid[y]) continue;
+          for (int p = 0; p < parallel_count; p++) begin
+            int key;
+            longint cost;
+            if (!allowed[y][p]) continue;
+            key = coded ? (subset[y] | (p << z)) : (y | (p << k));
+            if (((key >> b) & 1) != v) continue;
+            cost = metric[y] + longint'(bm[y][p]);
+            if (best < 0 || cost < best) begin
+              best = cost;
+              rival_valid[b][v] = 1'b1;
+              rival_metric[b][v] = MetW'(cost % MetMod);
+              rival_pos[b][v] = LabelW'(pos_of[y]);
+              rival_label[b][v] = LabelW'(subset[y] | (p << z));
+            end
+          end
+        end
+      end
+    end
+
+    // Expected: first candidate other than the winner in the order (difference, y, p)
     exp.found = '0;
-    for (int b = 0; b < Bits; b++) begin
+    for (int b = 0; b < 4; b++) begin
       longint best_delta;
       int best_y;
+      int best_p;
       best_delta = -1;
       best_y = 0;
+      best_p = 0;
       if (b < m_log) begin
         for (int y = 0; y < u; y++) begin
           if (!src_valid[y]) continue;
@@ -374,46 +361,53 @@ module fm_sova_tb;
             if (!allowed[y][p] || (y == y_w && p == p_w)) continue;
             key = coded ? (subset[y] | (p << z)) : (y | (p << k));
             if (((key ^ key_w) >> b & 1) == 0) continue;
-            delta = metric[y] + longint'(bm[y][p]) - c_min[y_w];
+            delta = metric[y] + longint'(bm[y][p]) - c_w;
             if (delta > 4095) delta = 4095;
-            if (best_delta >= 0 && delta == best_delta && y != best_y) select_ties++;
+            if (best_delta >= 0 && delta == best_delta && (delta >> shift) < 31) select_ties++;
             if (best_delta < 0 || delta < best_delta) begin
               best_delta = delta;
               best_y = y;
+              best_p = p;
             end
           end
         end
       end
-      exp.found[b] = best_delta >= 0;
-      exp.y[b] = best_y;
-      exp.d[b] = (best_delta < 0 || (best_delta >> shift) > 31) ? 31 : int'(best_delta >> shift);
+      exp.found[b] = best_delta >= 0 && (best_delta >> shift) < 31;
+      exp.pos[b] = pos_of[best_y];
+      exp.label[b] = subset[best_y] | (best_p << z);
+      exp.d[b] = exp.found[b] ? int'(best_delta >> shift) : 31;
       if (b < m_log && best_delta < 0) select_none++;
-      if (b >= z && b < m_log && best_delta >= 0) begin
+      if (b >= z && exp.found[b]) begin
         if (best_y == y_w) parallel_picked++;
-        else if (((p_min[best_y] >> (b - z)) & 1) == ((p_w >> (b - z)) & 1)) flip_picked++;
+        else if (best_p != p_min[best_y]) flip_picked++;
       end
     end
 
     sel_m_log = 3'(m_log);
-    sel_k = 3'(k);
     sel_z = 3'(z);
     sel_coded = coded;
     sel_llr_shift = 3'(shift);
-    sel_y_win = Bits'(y_w);
+    sel_win_y = LabelW'(y_w);
+    sel_win_label = LabelW'(subset[y_w] | (p_w << z));
+    sel_win_metric = MetW'(c_w % MetMod);
   endtask
 
   task automatic compare_select(competitors_t exp, int index);
     checks++;
-    for (int b = 0; b < Bits; b++) begin
-      if (int'(competitor_d_out[b]) != exp.d[b] || (exp.found[b] && int'(competitor_y[b]) != exp.y[b])) begin
+    for (int b = 0; b < 4; b++) begin
+      if (int'(competitor_d_out[b]) != exp.d[b] || (exp.found[b] &&
+          (int'(competitor_pos[b]) != exp.pos[b] ||
+           int'(competitor_label_out[b]) != exp.label[b]))) begin
         fail($sformatf(
-             "%s select vector %0d bit %0d: y %0d d %0d, expected y %0d d %0d%s",
+             "%s select vector %0d bit %0d: pos %0d label %0d d %0d, expected %0d %0d %0d%s",
              BuildName,
              index,
              b,
-             competitor_y[b],
+             competitor_pos[b],
+             competitor_label_out[b],
              competitor_d_out[b],
-             exp.y[b],
+             exp.pos[b],
+             exp.label[b],
              exp.d[b],
              exp.found[b] ? "" : " (none)"
              ));
@@ -423,35 +417,38 @@ module fm_sova_tb;
 
   // Directed: the example of the specification, step j after the sample (2, 3) of uncoded QPSK
   task automatic directed_select(output competitors_t exp);
-    localparam int BranchMetrics[4] = '{421, 557, 761, 625};
-    candidate_valid = '0;
-    candidate_metric = '0;
-    candidate_bm = '0;
-    candidate_label = '0;
-    flip_valid = '0;
-    flip_bm = '0;
-    for (int y = 0; y < 4; y++) begin
-      candidate_valid[y]  = 1'b1;
-      candidate_metric[y] = MetW'(1000 + BranchMetrics[y]);
-    end
+    rival_valid = '0;
+    rival_metric = '0;
+    rival_pos = '0;
+    rival_label = '0;
+    // Digit bit 0 set: y = 1 and 3, bit 1 set: y = 2 and 3, cost 1000 + bm
+    rival_valid[0][1] = 1'b1;
+    rival_metric[0][1] = MetW'(1557);
+    rival_pos[0][1] = LabelW'(1);
+    rival_valid[0][0] = 1'b1;
+    rival_metric[0][0] = MetW'(1421);
+    rival_valid[1][1] = 1'b1;
+    rival_metric[1][1] = MetW'(1625);
+    rival_pos[1][1] = LabelW'(3);
+    rival_valid[1][0] = 1'b1;
+    rival_metric[1][0] = MetW'(1421);
     sel_m_log = 3'd2;
-    sel_k = 3'd2;
     sel_z = 3'd2;
     sel_coded = 1'b0;
     sel_llr_shift = 3'd3;
-    sel_y_win = '0;
-    exp.m_log = 2;
-    exp.found = '0;
-    exp.found[0] = 1'b1;
-    exp.found[1] = 1'b1;
-    for (int b = 0; b < Bits; b++) begin
-      exp.y[b] = 0;
+    sel_win_y = '0;
+    sel_win_label = '0;
+    sel_win_metric = MetW'(1421);
+    exp.found = 4'b0011;
+    for (int b = 0; b < 4; b++) begin
+      exp.pos[b] = 0;
+      exp.label[b] = 0;
       exp.d[b] = 31;
     end
-    exp.y[0] = 1;
-    exp.d[0] = 17;
-    exp.y[1] = 3;
-    exp.d[1] = 25;
+    exp.pos[0] = 1;
+    exp.d[0]   = 17;
+    exp.pos[1] = 3;
+    exp.d[1]   = 25;
   endtask
 
   task automatic run_select();
@@ -484,7 +481,7 @@ module fm_sova_tb;
         sel_sent++;
       end else begin
         sel_in_valid = 1'b0;
-        candidate_metric = 'x;
+        rival_metric = 'x;
       end
     end
     @(negedge clk);
