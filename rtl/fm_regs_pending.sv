@@ -71,7 +71,7 @@ module fm_regs_pending
       4'd3: return 32'hFFFF_FFFF;  // PHASE
       4'd4: return 32'h013F_01F3;  // FF
       4'd5: return 32'h7F7F_1F7F;  // BURST
-      4'd6: return 32'h0000_0FFF;  // OUTPUT
+      4'd6: return 32'h0007_0FFF;  // OUTPUT
       4'd7: return 32'h00FF_01FF;  // POOL
       4'd8: return 32'h00FF_FFFF;  // INIT_PHASE
       4'd9: return 32'h00FF_FFFF;  // INIT_FREQ

@@ -274,7 +274,7 @@ module fm_regs_tb;
       WMu, WPhase: return field(0, 16) | field(16, 16);
       WFf: return field(0, 2) | field(4, 5) | field(16, 6) | field(24, 1);
       WBurst: return field(0, 7) | field(8, 5) | field(16, 7) | field(24, 7);
-      WOutput: return field(0, 12);
+      WOutput: return field(0, 12) | field(16, 3);
       WPool: return field(0, 9) | field(16, 8);
       WInitPhase, WInitFreq: return field(0, 24);
       default: begin
@@ -324,6 +324,7 @@ module fm_regs_tb;
     r.tb_depth = w[WBurst][22:16];
     r.sova_win = w[WBurst][30:24];
     r.lock_thr = w[WOutput][11:0];
+    r.llr_shift = w[WOutput][18:16];
     r.slot_base = w[WPool][8:0];
     r.rls_base = w[WPool][23:16];
     return r;
