@@ -296,9 +296,6 @@ module fm_mlse
       .final_freq (final_freq)
   );
 
-  // The ACS does not send competitors yet, and the build check keeps every window at 0.
-  assign sova_sel = '0;
-
   fm_sova #(
       .CFG(CFG)
   ) u_sova (
@@ -362,7 +359,8 @@ module fm_mlse
       .done        (done),
       .final_valid (final_valid),
       .final_ctx   (final_ctx),
-      .final_metric(final_metric)
+      .final_metric(final_metric),
+      .sova        (sova_sel)
   );
 
   // Terminal survivor record
