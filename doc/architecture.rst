@@ -34,16 +34,24 @@ Units
    * - ``fm_est_rls``
      - RLS memory of taps and P, copy-on-select and RLS update, saved P
    * - ``fm_branch``
-     - candidate errors, branch metrics, subset minimum
+     - candidate errors, branch metrics, subset minimum, best parallel symbol with one
+       parallel-index bit flipped
    * - ``fm_acs``
-     - path metrics and valid flags, folded add-compare-select, select bus, best state
+     - path metrics and valid flags, folded add-compare-select, select bus, best state,
+       SOVA rivals of every destination
+   * - ``fm_sova_select``
+     - per-bit SOVA competitor and its scaled difference, inside ``fm_acs``
+   * - ``fm_sova``
+     - per-survivor soft-output windows, competitor windows, window write, terminal
+       window at FINAL
+   * - ``fm_sova_update``
+     - register-exchange update of one select lane's window, inside ``fm_sova``
    * - ``fm_smu``
-     - survivor tails, decision ring, block traceback
+     - survivor tails, decision ring with reliabilities, terminal reliabilities, block
+       traceback
    * - ``fm_survivor_buf``
-     - source delay line and butterfly buffer used by every copy-on-select unit
-   * - ``fm_sova_select``, ``fm_sova_update``
-     - per-bit SOVA competitors and the register-exchange window update, not yet
-       connected
+     - source delay line and butterfly buffer used by every copy-on-select unit, with
+       extra reads for the SOVA competitors
    * - ``fm_egress``
      - output FIFO, data and status beats
    * - ``fm_mlse``
@@ -149,14 +157,22 @@ Stage numbers are counted from the issue cycle and live in ``fm_pkg``.
    * - 14 (``StSel``)
      - ``fm_acs`` drives the select bus ``fm_sel_t`` for a butterfly group whose last
        cycle issued 14 cycles earlier, one select cycle per G destinations
+   * - select + 2 (``StSova``)
+     - ``fm_acs`` drives the competitor bus ``fm_sova_sel_t`` of that select cycle, and
+       ``fm_sova`` reads the winners' and the competitors' windows from its buffers
+   * - select + 4 (``StRel``)
+     - ``fm_sova`` writes the new windows and drives the leaving reliabilities
+       (``fm_rel_t``), and ``fm_smu`` loads the ring entries of that select cycle into
+       the group registers
    * - select + 5 (``StWrite``)
      - every unit has written each destination of that select cycle to bank
-       ``sel.bank``
+       ``sel.bank``, the ring included
 
 The select bus carries ``win_pos``, the winner's place in the butterfly group: the
 source's column when G is at least U, and the predecessor digit y otherwise.
 ``fm_survivor_buf`` keeps the source states of a group from the read stage until the
 last select cycle of the group and returns the winner's state for each select lane.
+``fm_sova`` uses it with a later winner read and extra reads per lane (see Soft output).
 
 ``fm_acs`` sends the end-of-step record ``fm_done_t`` two cycles after the select cycle
 that carries ``step_last``, because the best-state reduction over eight lanes and the
@@ -532,11 +548,15 @@ low digit and the parallel index, but in a coded context it needs the code table
 every walker would need its own table lookup per step.
 
 Soft output
-~~~~~~~~~~~
+-----------
 
-SOVA follows the rule of the interface specification (Soft output). The reliabilities
-are finished by register exchange next to the recursion, and the ring and the walkers
-only carry them to the output.
+SOVA follows the rule of the interface specification (Soft output). We finish the
+reliabilities by register exchange next to the recursion, and the ring and the walkers
+only carry them to the output. The work is split three ways. ``fm_acs`` finds the
+competitor of every label bit of every destination, ``fm_sova`` keeps a window of labels
+and reliabilities for every survivor and updates it with copy-on-select, and ``fm_smu``
+stores the reliabilities that leave the window in the ring and takes the last symbols of
+a burst from the terminal window.
 
 Following the competitors back from the traceback does not keep up. A competitor path
 needs one ring read per step, and the merged competitors of a 64-state context need every
@@ -544,36 +564,132 @@ state of every step of the window, which is 8 rows of 8 columns per step. A walk
 reads whole steps from both banks spends about 12 cycles per symbol against the 8.9 that
 36 Msym/s allows, before any window bookkeeping.
 
-The reliabilities are therefore kept by register exchange, as one more per-survivor state
-with copy-on-select. ``fm_sova`` holds, for every survivor, the labels and the 5-bit
-reliabilities of the last W symbols on its path (up to 64 × 24 bits in the large build).
-At the select stage, destination d takes its winner's window, shifts in the new symbol
-with R = D_b for the bits whose key is the label and 31 otherwise, and then, for each
-label bit b, compares its window with the window of the competitor's source p_(y_b) and
-lowers every differing bit by D_b. The symbol that leaves the window has its final
-reliabilities, which go into the ring entry with y and the label.
+Competitors
+~~~~~~~~~~~
+
+Every candidate (y, p) of a destination can be a competitor. It counts when its source
+p_y is a valid survivor and the symbol is allowed (in a TRAIN step its label is the known
+symbol, in a TAIL step its branch label is the known label), and its metric is
+c = (m(p_y) + bm(y, p)) mod 2^18. INIT steps have no candidates. The key of a candidate
+is its label subset | p << z in a coded context. In an uncoded context the key bits below
+z are the digit y and the bits from z up are the parallel index.
+
+Beside the winner, the ACS compare tree keeps a rival for every label bit b and bit value
+v, which is the best counted candidate whose key bit b equals v, ordered by metric, then
+y, then p. The rivals travel with the winner through the slot tree and the
+per-destination accumulator, so every issue cycle of a group takes part, whether one
+survivor spans R cycles, a butterfly drains over U/G select cycles or a cycle holds whole
+butterflies. The competitor of bit b is the rival on the side opposite the winner's key
+bit, so it is never the winner itself.
+
+The compare tree orders by metric and not by the difference Δ of the specification. The
+two orders agree because every counted candidate lies within the spread bound above
+c_win. They differ only among candidates whose Δ is clamped to 4095, and those give
+D_b = 31 whichever is taken.
+
+A branch result stands for its subset minimum, which is enough for every bit except the
+parallel-index bits. For each parallel-index bit t = 0 .. 2 (label bit z + t),
+``fm_branch`` also finds the best allowed parallel symbol whose bit z + t differs from the
+subset minimum's and sends it with the result as ``flip_valid``, ``flip_bm`` and
+``flip_label`` in ``fm_bm_t``. Within one source a parallel bit therefore offers the
+subset minimum on its own side and the flipped symbol on the other, and no other parallel
+symbol of that source can be the best on either side.
+
+``fm_sova_select`` turns the rivals of each select lane into competitors in the two
+stages after the select bus. The first stage takes the competitor and its difference
+Δ = min(4095, (c_comp - c_win) mod 2^18), and the second scales and clamps it to
+D_b = min(31, Δ >> llr_shift), with ``llr_shift`` from the context record (OUTPUT bits
+18:16). D_b is 31 when bit b has no competitor, for bits at or above m_log, and on INIT.
+The competitor bus ``fm_sova_sel_t`` leaves ``fm_acs`` at StSova = StSel + 2 with, per lane
+and label bit, the competitor's place in the butterfly group (``pos``, in the ``win_pos``
+convention), its label subset(y_b) | p_b << z at this step, and D_b.
+
+For example, in the uncoded QPSK example of the specification the surviving state's
+candidates y = 0 .. 3 have the differences 0, 136, 340 and 204, and y = 0 wins. The key is
+the digit y, so the rival for bit 0 with value 1 is y = 1 and the rival for bit 1 with
+value 1 is y = 3. With llr_shift = 3 they give D_0 = 17 and D_1 = 25.
+
+Window unit
+~~~~~~~~~~~
+
+``fm_sova`` holds, for every survivor slot, the labels and the 5-bit reliabilities of the
+last 64 symbols on its path, 64 × (4 + 20) = 1,536 bits in the large build and
+64 × (3 + 15) = 1,152 bits in the small build. The window memory is one ``fm_ram_1r1w``
+per column with both banks in it, addressed {bank, row} like the other slot memories.
+Every issue cycle reads the windows of its sources at StRead, and they travel the source
+delay line of ``fm_survivor_buf`` into the butterfly buffers.
+
+The buffers keep labels and reliabilities apart. Labels go to three 16-entry buffers that
+rotate, reliabilities to two. The competitors' label windows are read at StSova, two
+cycles after the select cycle, and when one-cycle groups follow each other the buffer of
+a group is already being refilled by then, so a third label buffer keeps it. A competitor
+needs only its labels, because it lowers the winner's reliabilities and never passes on
+its own. The winners' windows are read one cycle after the select cycle, so they meet the
+competitors at StSova. Each lane reads up to one competitor window per label bit, which
+in the large build is up to 32 windows of 256 bits (8,192 bits) per select cycle, and 3
+windows of 192 bits in the small build. For this ``fm_survivor_buf`` has the parameters
+``Buffers``, ``WinDelay``, ``Reads`` and ``ReadDelay`` and the inputs ``read_en`` and
+``read_pos``, which the other units leave at their defaults. Its assertion
+``a_read_copy`` checks that an extra read returns the state that the same position held
+at the select cycle.
+
+In each lane the new symbol takes, for every bit x, the smallest D_b of the competitors
+whose label at this step differs from the winner's in bit x, or 31 when there is none.
+``fm_sova_update`` shifts it into the winner's window, compares every competitor's label
+window with the winner's over the rest of the window and lowers each differing bit to D_b
+where that is smaller. It sorts the competitors by D_b once, so each bit of each symbol
+takes its first differing competitor instead of a minimum over all of them. The update
+takes two stages. At StRel (StSel + 4), one cycle ahead of StWrite, ``fm_sova`` writes the
+new window to the other bank and sends the reliabilities of symbol j - W + 1, which leaves
+the window at step j, to ``fm_smu`` on ``fm_rel_t``. Bits at or above m_log leave as 31.
+
+INIT writes label 0 with every reliability 31, so the places before the burst never
+differ between paths and lower nothing. Contexts with ``sova_win`` = 0 neither read nor
+write the window memory, and their lanes of ``fm_rel_t`` carry 31.
+
+A FINAL cycle reads the terminal survivor's window like a source. FINAL cycles of
+different contexts can follow each other closely, so the window waits for StFinal in an
+8-word hold memory instead of a register that the next FINAL would overwrite, and leaves
+on ``fm_sova_final_t`` with its context.
+
+The windows travel the source delay line from StRead to the buffers, although no stage
+before the buffers uses them. Reading the window memory just before the buffer stage,
+with only the address delayed, would save most of the delay-line flops given under Cost
+below. The read bank is not written before the context's next step, so the late read
+would be safe, but it is not built.
+
+Ring and terminal window
+~~~~~~~~~~~~~~~~~~~~~~~~
 
 This computes exactly the rule of the specification. The window of the state on the
 surviving path at step i + W - 1 holds every competitor of symbol i that started at
 steps i .. i + W - 1, so the ring entry of that step holds the final reliabilities of
 symbol i. ``fm_burst`` starts a block at e = min(t + d, N - 1) with
 d = max(tb_depth, W - 1), so every block with e < N - 1 passes step t + W - 1 and finds
-the reliabilities of all its symbols on the walk. A walker reads the label of step j and
-the reliabilities of symbol j - W + 1 from the same entry and writes them to two block
-buffers, each at its own place: the label at j - f and the reliabilities at
-j - W + 1 - f when that symbol belongs to the block. Reliabilities are therefore also
-taken while the walk still skips (j > t).
+the reliabilities of all its symbols on the walk. ``fm_burst`` takes W - 1 only where it
+exceeds tb_depth, so W = 0 gives d = tb_depth and never wraps. The traceback job carries
+``sova_win`` of its burst, so a block walks with the window it was decoded with even after
+the next burst's INIT has taken a new configuration.
+
+A walker reads the label of step j and the reliabilities of symbol j - W + 1 from the
+same entry and writes them to two block buffers, each at its own place: the label at
+j - f and the reliabilities at j - W + 1 - f when that symbol belongs to the block.
+Reliabilities are therefore also taken while the walk still skips (j > t).
 
 A symbol i with i + W - 1 > e has no entry on the walk. That happens only in blocks with
 e = N - 1, and such a symbol takes its reliabilities from the terminal window at age
 e - i. FINAL reads the window of the terminal state, which is the best state after step
 N - 1 and also the start state of those blocks. ``fm_smu`` keeps its reliabilities per
-context for 63 ages, because the oldest age (symbol N - W) is also in the entry of step
-N - 1. The window's labels repeat the walked path and are not kept. The output side reads
-the terminal window as each such symbol leaves, so the walkers never wait for it. For
-example, with pre_len = tail_len = 0, N = 40, W = 64 and tb_depth 32, both blocks start
-at e = 39 and every symbol takes the terminal window: symbols 0 to 31 at ages 39 to 8
-and symbols 32 to 39 at ages 7 to 0.
+context for 63 ages in one RAM word (1,260 bits in the large build), because the oldest
+age (symbol N - W) is also in the entry of step N - 1. The window's labels repeat the
+walked path and are not kept. The output side reads the terminal window as each such
+symbol leaves, so the walkers never wait for it. For example, with
+pre_len = tail_len = 0, N = 40, W = 64 and tb_depth 32, both blocks start at e = 39 and
+every symbol takes the terminal window: symbols 0 to 31 at ages 39 to 8 and symbols 32
+to 39 at ages 7 to 0.
+
+The output side selects one of the 63 ages after the RAM read and drives the LLRs to
+egress without a register in between. No synthesis run has timed this path.
 
 The terminal window of a context must stay until the last block that reads it has been
 sent. Those blocks leave after the burst's status record, and the first symbol step of
@@ -582,45 +698,58 @@ comes later still. Only a burst aborted before its first symbol step could issue
 FINAL sooner, so ``fm_burst`` holds such a FINAL until the context has no traceback job
 left. The assertion ``a_terminal_window_kept`` in ``fm_smu`` checks this.
 
-A data beat carries LLR = R for a decided 0 and -R for a decided 1, and ±31 when
-``sova_win`` = 0.
+A data beat carries LLR = R for a decided 0 and -R for a decided 1, ±31 when
+``sova_win`` = 0, and 0 for bits at or above m_log.
 
-.. list-table:: Per-survivor window memory with SOVA
+Cost
+~~~~
+
+The figures below are counted from the register and memory widths in the RTL. They are
+not synthesis results, and no ``make synth`` run contains SOVA yet.
+
+.. list-table:: SOVA storage
    :header-rows: 1
 
-   * - build
-     - bits per survivor (64 symbols)
-     - total, 2 banks
-   * - large
-     - 64 × (4 + 20) = 1,536
-     - 12,582,912
-   * - small
-     - 64 × (3 + 15) = 1,152
-     - 294,912
-
-Two parts of ``fm_sova`` exist and pass their unit tests (``fm_sova_tb``,
-``fm_sova_small_tb``), but nothing instantiates them yet:
-
-- ``fm_sova_select`` finds the competitor of every label bit of one destination. Bits
-  below Z are settled by the predecessor, so only a subset minimum can be that
-  competitor. For a parallel-index bit a predecessor offers its subset minimum when the
-  bit already differs from the winner's, and otherwise its best parallel symbol with the
-  bit flipped. The testbench checks this against a search over every candidate in the
-  specification's order, ties included.
-- ``fm_sova_update`` is the window update above. It sorts the competitors by difference
-  once, so each bit of each symbol takes its first differing competitor instead of a
-  minimum over all of them.
-
-Both take two pipeline stages. Three units must change before they can be connected:
-
-- ``fm_acs`` passes, per destination, every predecessor's candidate valid flag, metric,
-  branch metric and subset-minimum label to ``fm_sova_select``, and puts y_b and D_b on
-  the select bus in place of y_ru, p_ru, delta and delta_p.
-- ``fm_branch`` sends, for each parallel-index bit, the smallest metric of the allowed
-  parallel symbols with the other value of that bit, and whether there is one, besides
-  bm and bm2.
-- ``fm_survivor_buf`` returns the competitor sources' states of each destination as well
-  as the winner's, up to one per label bit.
+   * - part
+     - unit
+     - large build
+     - small build
+   * - window memory, 2 banks
+     - ``fm_sova``
+     - 8 columns × 1,024 rows × 1,536 bits = 12,582,912 bits
+     - 1 column × 256 rows × 1,152 bits = 294,912 bits
+   * - FINAL hold memory, 8 words
+     - ``fm_sova``
+     - 12,288 bits
+     - 9,216 bits
+   * - windows on the source delay line
+     - ``fm_sova``
+     - 197,632 flops
+     - 18,560 flops
+   * - butterfly buffers (three label, two reliability, 16 entries each)
+     - ``fm_sova``
+     - 53,248 flops
+     - 39,936 flops
+   * - winner output registers
+     - ``fm_sova``
+     - 12,288 flops
+     - 1,152 flops
+   * - window update, every lane
+     - ``fm_sova_update``
+     - about 33,400 flops
+     - about 2,900 flops
+   * - rivals, competitor pick and parallel flips
+     - ``fm_acs``, ``fm_branch``
+     - about 22,000 flops
+     - not counted
+   * - terminal reliabilities
+     - ``fm_smu``
+     - 64 × 1,260 = 80,640 bits
+     - 8 × 945 = 7,560 bits
+   * - reliabilities in the ring entries
+     - ``fm_smu``
+     - 20 of 28 bits per entry
+     - 15 of 21 bits per entry
 
 Memories
 --------
@@ -655,7 +784,13 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - decision ring
      - ``fm_smu``
      - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 28 bits
-   * - terminal soft-output windows
+   * - soft-output windows
+     - ``fm_sova``
+     - 8 columns × 2 banks × 512 rows × 1,536 bits
+   * - FINAL window hold
+     - ``fm_sova``
+     - 8 words × 1,536 bits
+   * - terminal reliabilities
      - ``fm_smu``
      - 64 contexts × 63 ages × 4 × 5 bits
    * - traceback block buffers

@@ -405,3 +405,116 @@ and the stage table, and found them as stated.
        μ above 0.
      - ``fm_est_tb``
      - passes
+
+Soft output connection review
+-----------------------------
+
+The plan to connect SOVA (competitors in the ACS and the branch lanes, the window unit,
+the ring entry with reliabilities and the terminal window) was reviewed before it was
+built, by a reader who had only the requirements and the changed design documents and
+buses. The window and ring sizes, the register-exchange argument, the windows of W = 1
+and W = 64 and the stage budget of ``fm_sova_select`` and ``fm_sova_update`` were
+recomputed and hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - S1
+     - The butterfly buffer kept a group only until its last select cycle, but the
+       competitors' label windows are read two cycles later at StSova. With 64-state QPSK
+       groups back to back the read found the group issued two cycles later, possibly of
+       another context, and with G below U the last two select cycles read the next
+       group. R was lowered from another survivor's labels.
+     - high
+     - Three label buffers rotate, so a group stays until its competitor reads, and the
+       winners are read one cycle after the select cycle, so that winner and competitors
+       meet at StSova. ``a_read_copy`` in ``fm_survivor_buf`` checks every extra read.
+     - ``fm_sova_win_tb``
+     - fixed
+   * - S2
+     - Jobs of blocks with e = N - 1 were made from the end-of-step record of step N - 1,
+       long before FINAL delivers the terminal window under round robin. With eight
+       interleaved 64-state QPSK contexts, N = 40, tb_depth 32 and W = 64, both blocks
+       took R from the previous burst's window.
+     - high
+     - ``fm_burst`` hands over the blocks that reach the terminal window only after FINAL
+       has written the status record, and the output side reads the terminal window as
+       each such symbol leaves.
+     - ``top_sova_w64_n40``, ``top_sova_w33_n50``
+     - STATUS_S2
+   * - S3
+     - The next FINAL of the same context could overwrite the terminal window while a
+       block of the previous burst still needed it, for example a CTRL.reset right after
+       the next INIT, or a next burst of N = 1.
+     - high
+     - The FINAL of a burst aborted before its first symbol step waits until the context
+       has no traceback job left. A normal next burst issues its FINAL after its first
+       symbol step, which waits until the previous burst's blocks have been sent.
+     - ``a_terminal_window_kept`` in ``fm_smu``
+     - STATUS_S3
+   * - S4
+     - With the ring written at StRel, nothing showed that a walker's first read of a step
+       follows the write of that step's last select cycle.
+     - medium
+     - The entry is stored at the end of StSel + 5 and the earliest read reaches the RAM
+       pins at StSel + 7, two cycles later. The architecture document gives the chain.
+     - ``a_read_after_write`` in ``fm_smu``
+     - fixed
+   * - S5
+     - A walker that took W from the context's active configuration used the next
+       burst's window once the next INIT had taken it (W = 64 followed by W = 8, or
+       W = 0 followed by W above 0).
+     - medium
+     - The traceback job carries ``sova_win`` of its burst in ``fm_tb_req_t``.
+     - ``top_sova_window_changes``
+     - fixed
+   * - S6
+     - Reading the windows at StRead puts them on the source delay line up to the
+       butterfly buffers, although no earlier stage uses them.
+     - medium
+     - Not done. The windows still travel the delay line, 197,632 flops in the large
+       build and 18,560 in the small build, counted from the register widths. Reading the
+       window memory just before the buffer stage would remove most of them.
+     - ``make synth`` (not run with SOVA)
+     - open, listed
+   * - S7
+     - The traceback figures depended on tb_depth alone. With SOVA a block walks d + 32
+       steps with d = max(tb_depth, W - 1), so tb_depth 16 with W = 64 costs 1.52 cycles
+       per symbol and not 0.79.
+     - medium
+     - The architecture document states the walker figures in terms of d.
+     - documentation
+     - fixed
+   * - S8
+     - The plan sent LLR = ±R for every label bit, but the specification gives 0 for bits
+       at or above log2 M, so a QPSK beat with W = 8 would carry +31 in bits 21:16 and
+       27:22.
+     - medium
+     - The walker output sets the LLRs of bits at or above the job's m_log to 0, for soft
+       and hard contexts alike.
+     - ``top_sova_qpsk_uncoded``
+     - STATUS_S8
+   * - S9
+     - d = max(tb_depth, sova_win - 1) wraps for sova_win = 0 if the subtraction is done
+       first, so every hard-output context would walk from N - 1 beyond the ring.
+     - low
+     - ``fm_burst`` takes sova_win - 1 only where it exceeds tb_depth, so W = 0 gives
+       d = tb_depth.
+     - the hard-output top-level cases
+     - fixed, no assertion of d ≤ 64
+   * - S10
+     - The Memories table left out the window memory and the terminal store, and the
+       competitor reads per select cycle were not stated.
+     - low
+     - The architecture document lists the window memory, the FINAL hold and the terminal
+       reliabilities, and gives the competitor reads (up to 8,192 bits per select cycle in
+       the large build).
+     - documentation
+     - fixed

@@ -399,8 +399,8 @@ Subset minimum
 
 For each source and branch label, the P candidates are ordered by (allowed first, bm
 ascending, p ascending). The first one gives bm, p, e and the symbol label of the branch,
-and the branch is allowed when it is. bm2 is the bm of the second allowed candidate, or
-4095 when fewer than two are allowed.
+and the branch is allowed when it is. The other parallel symbols take no part in the
+recursion, but Soft output below uses their own branch metrics.
 
 Add, compare, select
 ~~~~~~~~~~~~~~~~~~~~
@@ -414,10 +414,6 @@ and its metric is c_y = (m(p_y) + bm) mod 2^18. Metric a precedes metric b when
   order (metric, then lower y). The runner-up is the next valid one. The new survivor is
   valid.
 - When no candidate is valid, the winner is y = 0 and the new survivor is invalid.
-- The runner-up digit y_ru is the lowest y other than the winner when no second valid
-  candidate exists, or 0 when U = 1.
-- delta = min(4095, (c_ru - c_win) mod 2^18) when a valid runner-up exists, else 4095.
-- delta_p = bm2 - bm of the winning branch.
 
 The new metric m(d) is c_win. The path metric width follows the rule
 (D_max + 1)·4095 < 2^17 with D_max = ceil(n/k) ≤ 8, so the candidates of valid survivors
@@ -666,11 +662,12 @@ and D_b = 31 when no candidate qualifies, in which case bit b has no competitor 
 clamp keep order, scaling before the minimum below gives the same result as scaling
 after it.
 
-The runner-up and the differences of Add, compare, select are special cases of this
-rule. With U = 2 and P = 1 the runner-up is the only other candidate, so every bit in
-which its key differs has it as competitor with D_b = min(31, delta >> llr_shift). With
-P = 2 the winner's second parallel symbol differs in the parallel bit, so when that
-symbol is allowed the bit's difference is at most delta_p.
+The runner-up of Add, compare, select and the parallel difference are special cases of
+this rule. With U = 2 and P = 1 the runner-up is the only other candidate, so every bit in
+which its key differs has it as competitor with D_b = min(31, Δ_ru >> llr_shift), where
+Δ_ru = min(4095, (c_ru - c_win) mod 2^18), and D_b = 31 when there is no valid runner-up.
+With P = 2 the winner's other parallel symbol differs in the parallel bit, so when that
+symbol is allowed the bit's difference is at most its branch metric minus the winner's.
 
 In an uncoded context the low k key bits are the digit y, which is the branch label of
 the earlier symbol that the decision settles (step j - n/k when k divides n). The bits
