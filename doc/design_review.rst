@@ -436,8 +436,8 @@ recomputed and hold.
      - Three label buffers rotate, so a group stays until its competitor reads, and the
        winners are read one cycle after the select cycle, so that winner and competitors
        meet at StSova. ``a_read_copy`` in ``fm_survivor_buf`` checks every extra read.
-     - ``fm_sova_win_tb``
-     - fixed
+     - ``fm_sova_win_tb``, ``fm_sova_win_small_tb``
+     - fixed, passes
    * - S2
      - Jobs of blocks with e = N - 1 were made from the end-of-step record of step N - 1,
        long before FINAL delivers the terminal window under round robin. With eight
