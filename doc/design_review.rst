@@ -118,10 +118,9 @@ First review
      - medium
      - The specification's Soft output rule gives each label bit its own competitor, the
        best candidate whose key differs in that bit, which covers the runner-up and the
-       parallel symbols. The ACS and the branch lanes must supply these per bit. SOVA
-       itself is not in this release.
-     - planned with SOVA
-     - not built
+       parallel symbols. The ACS and the branch lanes supply these per bit.
+     - ``fm_acs_tb``, ``fm_sova_tb``, ``top_sova_worked_example``, ``top_sova_coded_k2``
+     - passes
 
 Second review
 -------------
@@ -148,9 +147,9 @@ Second review
      - With U > 2 one stored runner-up leaves some label bits with saturated LLRs.
      - medium
      - The specification's SOVA rule keeps, for each label bit, the best losing candidate
-       that differs in that bit. SOVA is not in this release, so every LLR is hard.
-     - planned with SOVA
-     - not built
+       that differs in that bit.
+     - ``fm_acs_tb``, ``top_sova_worked_example``, ``top_sova_qam16_256state``
+     - passes
    * - S3
      - A front filter and channel taps adapting together decay toward zero.
      - high
@@ -346,8 +345,8 @@ the worked example of the specification were recomputed and hold.
      - Every block with e = N - 1 takes its symbols above N - W from the terminal
        window, which is kept until the last such block is walked. The specification
        names these blocks and gives the case as an example.
-     - ``top_sova_w64_n40``, ``top_sova_w33_n50`` (listed as failing until SOVA is built)
-     - not built
+     - ``top_sova_w64_n40``, ``top_sova_w33_n50``
+     - passes
    * - V2
      - Each ring group is tiled onto 64-bit macros whatever the entry width, so the
        8-bit entry uses the same 4,096 tiles (33,554,432 macro bits) as the former
@@ -426,7 +425,7 @@ recomputed and hold.
      - fix
      - covered by
      - status
-   * - S1
+   * - C1
      - The butterfly buffer kept a group only until its last select cycle, but the
        competitors' label windows are read two cycles later at StSova. With 64-state QPSK
        groups back to back the read found the group issued two cycles later, possibly of
@@ -438,7 +437,7 @@ recomputed and hold.
        meet at StSova. ``a_read_copy`` in ``fm_survivor_buf`` checks every extra read.
      - ``fm_sova_win_tb``, ``fm_sova_win_small_tb``
      - fixed, passes
-   * - S2
+   * - C2
      - Jobs of blocks with e = N - 1 were made from the end-of-step record of step N - 1,
        long before FINAL delivers the terminal window under round robin. With eight
        interleaved 64-state QPSK contexts, N = 40, tb_depth 32 and W = 64, both blocks
@@ -448,8 +447,8 @@ recomputed and hold.
        has written the status record, and the output side reads the terminal window as
        each such symbol leaves.
      - ``top_sova_w64_n40``, ``top_sova_w33_n50``
-     - STATUS_S2
-   * - S3
+     - fixed, passes
+   * - C3
      - The next FINAL of the same context could overwrite the terminal window while a
        block of the previous burst still needed it, for example a CTRL.reset right after
        the next INIT, or a next burst of N = 1.
@@ -458,8 +457,8 @@ recomputed and hold.
        has no traceback job left. A normal next burst issues its FINAL after its first
        symbol step, which waits until the previous burst's blocks have been sent.
      - ``a_terminal_window_kept`` in ``fm_smu``
-     - STATUS_S3
-   * - S4
+     - STATUS_C3
+   * - C4
      - With the ring written at StRel, nothing showed that a walker's first read of a step
        follows the write of that step's last select cycle.
      - medium
@@ -467,7 +466,7 @@ recomputed and hold.
        pins at StSel + 7, two cycles later. The architecture document gives the chain.
      - ``a_read_after_write`` in ``fm_smu``
      - fixed
-   * - S5
+   * - C5
      - A walker that took W from the context's active configuration used the next
        burst's window once the next INIT had taken it (W = 64 followed by W = 8, or
        W = 0 followed by W above 0).
@@ -475,7 +474,7 @@ recomputed and hold.
      - The traceback job carries ``sova_win`` of its burst in ``fm_tb_req_t``.
      - ``top_sova_window_changes``
      - fixed
-   * - S6
+   * - C6
      - Reading the windows at StRead puts them on the source delay line up to the
        butterfly buffers, although no earlier stage uses them.
      - medium
@@ -484,7 +483,7 @@ recomputed and hold.
        window memory just before the buffer stage would remove most of them.
      - ``make synth`` (not run with SOVA)
      - open, listed
-   * - S7
+   * - C7
      - The traceback figures depended on tb_depth alone. With SOVA a block walks d + 32
        steps with d = max(tb_depth, W - 1), so tb_depth 16 with W = 64 costs 1.52 cycles
        per symbol and not 0.79.
@@ -492,7 +491,7 @@ recomputed and hold.
      - The architecture document states the walker figures in terms of d.
      - documentation
      - fixed
-   * - S8
+   * - C8
      - The plan sent LLR = ±R for every label bit, but the specification gives 0 for bits
        at or above log2 M, so a QPSK beat with W = 8 would carry +31 in bits 21:16 and
        27:22.
@@ -500,8 +499,8 @@ recomputed and hold.
      - The walker output sets the LLRs of bits at or above the job's m_log to 0, for soft
        and hard contexts alike.
      - ``top_sova_qpsk_uncoded``
-     - STATUS_S8
-   * - S9
+     - fixed, passes
+   * - C9
      - d = max(tb_depth, sova_win - 1) wraps for sova_win = 0 if the subtraction is done
        first, so every hard-output context would walk from N - 1 beyond the ring.
      - low
@@ -509,7 +508,7 @@ recomputed and hold.
        d = tb_depth.
      - the hard-output top-level cases
      - fixed, no assertion of d ≤ 64
-   * - S10
+   * - C10
      - The Memories table left out the window memory and the terminal store, and the
        competitor reads per select cycle were not stated.
      - low
