@@ -36,10 +36,10 @@ Polydoros and Tzou).
 | T/2 front filter: per survivor up to 16 survivors, shared and decision-directed above, or bypass | in place |
 | per-survivor phase rotator and second-order loop | in place |
 | trained and blind start, preamble, tail termination by branch label, saved state | in place |
-| block traceback with four walkers reading two ring steps per cycle, hard LLRs | in place |
+| block traceback with four walkers reading two ring steps per cycle | in place |
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
 | per-context input room signal, mid-burst drop rules, output backpressure | in place |
-| SOVA soft output | specified and in the model, two RTL blocks unit-tested but not connected, so the build check refuses `sova_win` above 0 |
+| SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
 `doc/interface.rst`. `doc/architecture.rst` describes the units and the pipeline,
@@ -56,6 +56,10 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate | above the one-step traceback limit of 107 Msym/s | 132.39 Msym/s | `make test` (`top_throughput_large_tcm4`) |
 | large build, 64 states, M = 4, 4 taps with RLS, one and 8 contexts | none set | 5.37 and 18.74 Msym/s | `make test` (`top_throughput_rls_1ctx`, `top_throughput_rls_8ctx`) |
 | large build, 16-state QPSK with a 16-tap per-survivor filter, one context | none set | 7.50 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
+| large build, 64 states, M = 4, 5 taps, 8 contexts, SOVA window 32 | at least 36 Msym/s | 36.55 Msym/s | `make test` (`top_sova_throughput_large_8ctx`) |
+| large build, same configuration, one context, SOVA window 32 | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_sova_throughput_large_1ctx`) |
+| small build, 16 states, M = 4, SOVA window 32 | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_sova_throughput_small_16state`) |
+| large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | above the one-step traceback limit of 107 Msym/s | 131.32 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
 at a 320 MHz clock in simulation. The clock itself is not shown. Neither build has finished
