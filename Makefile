@@ -77,9 +77,14 @@ FORMAL_PROOFS := \
   ingress_accounting:fm_ingress:accounting \
   ingress_order:fm_ingress:order \
   acs_spread_step:fm_acs:spread_step \
+  acs_spread_step_coded:fm_acs:spread_step_coded \
+  acs_spread_step_four:fm_acs:spread_step_four \
   acs_owner:fm_acs:owner \
   acs_owner_two_columns:fm_acs:owner_two_columns \
   est_owner:fm_est:owner \
+  ffe_owner:fm_ffe:owner \
+  est_rls_owner:fm_est_rls:owner \
+  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   phase_owner:fm_phase:owner \
   smu_owner:fm_smu:owner
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(p))))

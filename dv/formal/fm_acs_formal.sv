@@ -8,7 +8,10 @@ module fm_acs_formal
     parameter int unsigned NMax = 4,
     parameter bit Uncoded = 1'b0,
     parameter bit FreeStart = 1'b0,
+    parameter bit FullState = 1'b0,
+    parameter bit CodedTrain = 1'b1,
     parameter bit CheckSpread = 1'b1,
+    parameter bit CheckUpdate = 1'b1,
     parameter bit CheckOwner = 1'b1,
     parameter int unsigned ChoiceW = 4096,
     localparam int unsigned CtxIdW = (Contexts > 1) ? $clog2(Contexts) : 1
@@ -89,12 +92,13 @@ module fm_acs_formal
   fm_sel_t                    traffic_sel;
 
   fm_formal_traffic #(
-      .CFG      (CFG),
-      .Contexts (Contexts),
-      .NMax     (NMax),
-      .Uncoded  (Uncoded),
-      .FullState(FreeStart),
-      .FreeStart(FreeStart)
+      .CFG       (CFG),
+      .Contexts  (Contexts),
+      .NMax      (NMax),
+      .Uncoded   (Uncoded),
+      .FullState (FullState),
+      .FreeStart (FreeStart),
+      .CodedTrain(CodedTrain)
   ) u_traffic (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -260,9 +264,19 @@ module fm_acs_formal
     );
   end
 
-  // Spread of the valid metrics one step of one context has stored. Every stored entry keeps
+  // Spread of the valid metrics that one step of a context has stored. Every stored entry keeps
   // the step tag of its writer, so entries of the same step compare and stale ones are skipped.
+  //
+  // With one column a row is a state, and we check the bound by level. Two valid states that
+  // agree in all but their newest j digits share every ancestor j steps back, so their metrics
+  // differ by at most j·4095, and every pair is within D·4095. The levels carry over from one
+  // step to the next because the valid states are closed under mixing: a state with the
+  // oldest j digits of one valid state and the newer bits of another is valid too, which holds
+  // while the allowed branches depend on the label x alone (every DATA and TAIL step, and TRAIN
+  // steps of uncoded contexts). With several columns only the D·4095 bound is checked.
   if (CheckSpread) begin : g_spread
+    localparam bit Levels = Columns == 1;
+
     typedef struct packed {
       logic            sv;
       logic [1:0]      tag;
@@ -271,6 +285,7 @@ module fm_acs_formal
 
     shadow_t shadow_q[Columns][Rows];
     logic    spread_ok;
+    logic    closure_ok;
 
     function automatic logic near(input logic [MetW-1:0] first, input logic [MetW-1:0] second,
                                   input logic [3:0] span);
@@ -278,27 +293,104 @@ module fm_acs_formal
       logic [MetW-1:0] distance;
       difference = first - second;
       distance   = difference[MetW-1] ? -difference : difference;
-      // D times 4095, without a multiplier
+      // span times 4095, without a multiplier
       return 32'(distance) <= (32'(span) << BmW) - 32'(span);
     endfunction
+
+    // Newest digits in which two states differ, at most D
+    function automatic logic [3:0] level(input logic [StateW-1:0] first,
+                                         input logic [StateW-1:0] second, input logic [2:0] k);
+      logic [3:0] result;
+      result = 4'd8;
+      for (int j = 8; j >= 0; j--) begin
+        if ((32'(first) >> (j * int'(k))) == (32'(second) >> (j * int'(k)))) result = 4'(j);
+      end
+      return result;
+    endfunction
+
+    // Oldest j digits of one state, newer bits of the other
+    function automatic logic [StateW-1:0] mix(input logic [StateW-1:0] oldest,
+                                              input logic [StateW-1:0] newer, input int j,
+                                              input logic [3:0] n, input logic [2:0] k);
+      logic [31:0] keep;
+      keep = (32'(1) << (int'(n) - j * int'(k))) - 1;
+      return StateW'((32'(oldest) & ~keep) | (32'(newer) & keep));
+    endfunction
+
+    // Entries of the current step, this cycle's writes included
+    logic [Rows-1:0] step_present;
+    logic [Rows-1:0] step_sv;
+    logic [MetW-1:0] step_metric  [Rows];
 
     always_comb begin
       logic [RowW:0] base;
       logic [RowW:0] limit;
+      base  = {1'b0, range_base[owner_ctx]};
+      limit = base + {1'b0, range_size[owner_ctx]};
+      for (int r = 0; r < Rows; r++) begin
+        step_present[r] = (RowW + 1)'(r) >= base && (RowW + 1)'(r) < limit &&
+            shadow_q[0][r].tag == owner_tag;
+        step_sv[r] = shadow_q[0][r].sv;
+        step_metric[r] = shadow_q[0][r].metric;
+        if (metric_wr_en[0] && 32'(metric_wr_row[0]) == r) begin
+          step_present[r] = 1'b1;
+          step_sv[r] = metric_wr_sv[0];
+          step_metric[r] = metric_wr_value[0];
+        end
+      end
+    end
+
+    always_comb begin
+      logic [RowW:0] base;
+      logic [RowW:0] limit;
+      fm_ctx_cfg_t record;
       base = {1'b0, range_base[owner_ctx]};
       limit = base + {1'b0, range_size[owner_ctx]};
+      record = cfg[owner_ctx];
       spread_ok = 1'b1;
+      closure_ok = 1'b1;
       for (int c = 0; c < Columns; c++) begin
         if (metric_wr_en[c] && metric_wr_sv[c]) begin
           for (int d = 0; d < Columns; d++) begin
             for (int r = 0; r < Rows; r++) begin
               if ((RowW + 1)'(r) >= base && (RowW + 1)'(r) < limit && shadow_q[d][r].sv &&
                   shadow_q[d][r].tag == owner_tag) begin
-                spread_ok &= near(metric_wr_value[c], shadow_q[d][r].metric, span_steps[owner_ctx]);
+                if (Levels) begin
+                  spread_ok &= near(
+                      metric_wr_value[c],
+                      shadow_q[d][r].metric,
+                      level(
+                          StateW'(32'(metric_wr_row[c]) - 32'(base)),
+                          StateW'(32'(r) - 32'(base)),
+                          record.k)
+                  );
+                end else begin
+                  spread_ok &=
+                      near(metric_wr_value[c], shadow_q[d][r].metric, span_steps[owner_ctx]);
+                end
               end
             end
             if (d != c && metric_wr_en[d] && metric_wr_sv[d]) begin
               spread_ok &= near(metric_wr_value[c], metric_wr_value[d], span_steps[owner_ctx]);
+            end
+          end
+        end
+      end
+      if (Levels && metric_wr_en[0]) begin
+        for (int u = 0; u < Rows; u++) begin
+          for (int v = 0; v < Rows; v++) begin
+            for (int j = 1; j < 8; j++) begin
+              if (j < int'(span_steps[owner_ctx]) && step_present[u] && step_sv[u] &&
+                  step_present[v] && step_sv[v]) begin
+                logic [StateW-1:0] mixed;
+                logic [RowW:0] mixed_row;
+                mixed = mix(StateW'(32'(u) - 32'(base)), StateW'(32'(v) - 32'(base)), j, record.n,
+                            record.k);
+                mixed_row = base + (RowW + 1)'(mixed);
+                if (32'(mixed_row) < Rows && step_present[mixed_row]) begin
+                  closure_ok &= step_sv[mixed_row];
+                end
+              end
             end
           end
         end
@@ -326,58 +418,95 @@ module fm_acs_formal
     end
 
     // Induction step: with FreeStart the first step of a context reads memory that nothing
-    // wrote since reset. Those metrics are assumed to satisfy the bound, which for a full-state
-    // trellis (D = 1) is enough for every later step.
-    if (FreeStart) begin : g_free_start
+    // wrote since reset. Those entries are assumed to keep the levels and the closure, which
+    // every later step then keeps by itself.
+    if (FreeStart && Columns == 1) begin : g_free_start
       logic [1:0][Rows-1:0] written_q;
-      logic [Columns-1:0] read_q;
-      logic [Columns-1:0][RowBits-1:0] read_row_q;
-      logic [Columns-1:0] read_bank_q;
+      logic read_q;
+      logic [RowBits-1:0] read_row_q;
+      logic read_bank_q;
       logic [CtxIdW-1:0] read_ctx_q;
-      logic [MetW-1:0] first_metric_q[Columns][Rows];
-      logic first_sv_q[Columns][Rows];
+      logic [Rows-1:0] first_seen_q;
+      logic [Rows-1:0] first_sv_q;
+      logic [MetW-1:0] first_metric_q[Rows];
+      logic first_read;
+      logic [Rows-1:0] first_present;
+      logic [Rows-1:0] first_sv;
+      logic [MetW-1:0] first_metric[Rows];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           written_q <= '0;
-          read_q <= '0;
-          for (int c = 0; c < Columns; c++) begin
-            for (int r = 0; r < Rows; r++) begin
-              first_sv_q[c][r] <= 1'b0;
-            end
-          end
+          read_q <= 1'b0;
+          read_row_q <= '0;
+          read_bank_q <= 1'b0;
+          read_ctx_q <= '0;
+          first_seen_q <= '0;
+          first_sv_q <= '0;
         end else begin
-          for (int c = 0; c < Columns; c++) begin
-            if (metric_wr_en[c]) written_q[metric_wr_bank[c]][metric_wr_row[c]] <= 1'b1;
-            read_q[c] <= metric_rd_en[c];
-            read_row_q[c] <= metric_rd_row[c];
-            read_bank_q[c] <= metric_rd_bank[c];
-            if (read_q[c] && !written_q[read_bank_q[c]][read_row_q[c]]) begin
-              first_sv_q[c][read_row_q[c]] <= metric_rd_sv[c];
-              first_metric_q[c][read_row_q[c]] <= metric_rd_value[c];
-            end
-          end
+          if (metric_wr_en[0]) written_q[metric_wr_bank[0]][metric_wr_row[0]] <= 1'b1;
+          read_q <= metric_rd_en[0];
+          read_row_q <= metric_rd_row[0];
+          read_bank_q <= metric_rd_bank[0];
           read_ctx_q <= CtxIdW'(issue.ctx);
+          if (first_read) begin
+            first_seen_q[read_row_q] <= 1'b1;
+            first_sv_q[read_row_q]   <= metric_rd_sv[0];
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (first_read) first_metric_q[read_row_q] <= metric_rd_value[0];
+      end
+
+      assign first_read = rst_n && read_q && !written_q[read_bank_q][read_row_q];
+
+      always_comb begin
+        for (int r = 0; r < Rows; r++) begin
+          first_present[r] = first_seen_q[r];
+          first_sv[r] = first_sv_q[r];
+          first_metric[r] = first_metric_q[r];
+          if (first_read && 32'(read_row_q) == r) begin
+            first_present[r] = 1'b1;
+            first_sv[r] = metric_rd_sv[0];
+            first_metric[r] = metric_rd_value[0];
+          end
         end
       end
 
       always_comb begin
         logic [RowW:0] base;
-        logic [RowW:0] limit;
-        base  = {1'b0, range_base[read_ctx_q]};
-        limit = base + {1'b0, range_size[read_ctx_q]};
-        for (int c = 0; c < Columns; c++) begin
-          if (rst_n && read_q[c] && !written_q[read_bank_q[c]][read_row_q[c]] &&
-              metric_rd_sv[c]) begin
-            for (int d = 0; d < Columns; d++) begin
-              for (int r = 0; r < Rows; r++) begin
-                if ((RowW + 1)'(r) >= base && (RowW + 1)'(r) < limit && first_sv_q[d][r]) begin
-                  assume (near(metric_rd_value[c], first_metric_q[d][r], span_steps[read_ctx_q]));
+        fm_ctx_cfg_t record;
+        base   = {1'b0, range_base[read_ctx_q]};
+        record = cfg[read_ctx_q];
+        if (first_read) begin
+          for (int u = 0; u < Rows; u++) begin
+            for (int v = 0; v < Rows; v++) begin
+              if (first_present[u] && first_sv[u] && first_present[v] && first_sv[v]) begin
+                assume (near(
+                    first_metric[u],
+                    first_metric[v],
+                    level(
+                        StateW'(32'(u) - 32'(base)), StateW'(32'(v) - 32'(base)), record.k)
+                ));
+                for (int j = 1; j < 8; j++) begin
+                  if (j < int'(span_steps[read_ctx_q])) begin
+                    logic [StateW-1:0] mixed;
+                    logic [RowW:0] mixed_row;
+                    mixed = mix(
+                      StateW'(32'(u) - 32'(base)),
+                      StateW'(32'(v) - 32'(base)),
+                      j,
+                      record.n,
+                      record.k
+                    );
+                    mixed_row = base + (RowW + 1)'(mixed);
+                    if (32'(mixed_row) < Rows && first_present[mixed_row]) begin
+                      assume (first_sv[mixed_row]);
+                    end
+                  end
                 end
-              end
-              if (d != c && read_q[d] && !written_q[read_bank_q[d]][read_row_q[d]] &&
-                  metric_rd_sv[d]) begin
-                assume (near(metric_rd_value[c], metric_rd_value[d], span_steps[read_ctx_q]));
               end
             end
           end
@@ -385,12 +514,141 @@ module fm_acs_formal
       end
     end
 
+    // Metric update: with one column, every stored metric must be the least sum of a valid
+    // source metric, as read for the step, and an allowed branch metric into its state. This
+    // is the step the spread levels rest on, and it catches metric faults that keep the
+    // spread, such as a select that stores the runner-up.
+    logic update_ok;
+
+    if (CheckUpdate && Columns == 1) begin : g_update
+      typedef struct packed {
+        logic              valid;
+        logic              first;
+        logic              src_sv;
+        logic [MetW-1:0]   src_metric;
+        logic [StateW-1:0] source;
+        logic [3:0]        n;
+        logic [2:0]        k;
+        logic [RowW-1:0]   slot_base;
+        logic [LabelW-1:0] x_base;
+        logic [2:0]        xc_log;
+      } update_t;
+
+      typedef struct packed {
+        logic            valid;
+        logic [MetW-1:0] metric;
+      } best_t;
+
+      update_t [StBm-1:0] update_q;
+      best_t best_q[Rows];
+      best_t best_next[Rows];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          update_q <= '0;
+        end else begin
+          update_q[0] <= '{
+              valid: issue.valid && issue.step != StepInit && issue.step != StepFinal,
+              first: issue.step_first,
+              src_sv: 1'b0,
+              src_metric: '0,
+              source: issue.src[0].state,
+              n: issue.cfg.n,
+              k: issue.cfg.k,
+              slot_base: issue.cfg.slot_base,
+              x_base: issue.x_base,
+              xc_log: issue.geom.xc_log
+          };
+          // The source entry is read in the cycle after issue
+          update_q[1] <= update_q[0];
+          update_q[1].src_sv <= update_q[0].valid && metric_rd_sv[0];
+          update_q[1].src_metric <= metric_rd_value[0];
+          for (int s = 2; s < StBm; s++) begin
+            update_q[s] <= update_q[s-1];
+          end
+        end
+      end
+
+      always_comb begin
+        update_t line;
+        line = update_q[StBm-1];
+        for (int r = 0; r < Rows; r++) begin
+          best_next[r] = best_q[r];
+          if (line.valid && line.first && 32'(r) >= 32'(line.slot_base) &&
+              32'(r) < 32'(line.slot_base) + (32'(1) << line.n)) begin
+            best_next[r] = '0;
+          end
+        end
+        for (int i = 0; i < Lanes; i++) begin
+          logic [LabelW-1:0] x;
+          logic [StateW-1:0] dest;
+          logic [  RowW-1:0] row;
+          logic [  MetW-1:0] sum;
+          x = line.x_base + (LabelW'(i) & ((LabelW'(1) << line.xc_log) - 1'b1));
+          dest = StateW'(((32'(line.source) << line.k) | 32'(x)) & ((32'(1) << line.n) - 1));
+          row = line.slot_base + RowW'(dest);
+          sum = line.src_metric + MetW'(bm[i].bm);
+          if (line.valid && line.src_sv && (i >> line.xc_log) == 0 && bm[i].allowed &&
+              32'(row) < Rows) begin
+            logic [MetW-1:0] difference;
+            difference = sum - best_next[row].metric;
+            if (!best_next[row].valid || difference[MetW-1]) begin
+              best_next[row] = '{valid: 1'b1, metric: sum};
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (int r = 0; r < Rows; r++) begin
+            best_q[r] <= '0;
+          end
+        end else begin
+          for (int r = 0; r < Rows; r++) begin
+            best_q[r] <= best_next[r];
+          end
+        end
+      end
+
+      always_comb begin
+        fm_ctx_cfg_t record;
+        logic [StateW-1:0] state;
+        record = cfg[owner_ctx];
+        state = StateW'(32'(metric_wr_row[0]) - 32'(record.slot_base));
+        update_ok = 1'b1;
+        if (metric_wr_en[0]) begin
+          if (owner_step == StepInit) begin
+            update_ok = metric_wr_value[0] == '0 &&
+                metric_wr_sv[0] == (record.blind || state == record.init_state);
+          end else begin
+            update_ok = metric_wr_sv[0] == best_q[metric_wr_row[0]].valid &&
+                (!metric_wr_sv[0] || metric_wr_value[0] == best_q[metric_wr_row[0]].metric);
+          end
+        end
+      end
+    end else begin : g_no_update
+      assign update_ok = 1'b1;
+    end
+
 `ifdef FORMAL
     a_metric_spread :
     assert property (@(posedge clk) !rst_n || spread_ok);
+
+    a_valid_closure :
+    assert property (@(posedge clk) !rst_n || closure_ok);
+
+    a_metric_update :
+    assert property (@(posedge clk) !rst_n || update_ok);
 `else
     a_metric_spread :
     assert property (@(posedge clk) disable iff (!rst_n) spread_ok);
+
+    a_valid_closure :
+    assert property (@(posedge clk) disable iff (!rst_n) closure_ok);
+
+    a_metric_update :
+    assert property (@(posedge clk) disable iff (!rst_n) update_ok);
 `endif
   end
 

@@ -14,6 +14,9 @@ module fm_formal_traffic
     parameter bit Uncoded = 1'b0,
     parameter bit FullState = 1'b0,
     parameter bit FreeStart = 1'b0,
+    parameter bit Rls = 1'b0,
+    parameter bit Filter = 1'b0,
+    parameter bit CodedTrain = 1'b1,
     localparam int unsigned CtxIdW = (Contexts > 1) ? $clog2(Contexts) : 1
 ) (
     input logic clk,
@@ -63,6 +66,8 @@ module fm_formal_traffic
   localparam int unsigned WaitW = 7;
   localparam int unsigned SinceW = 6;
   localparam int unsigned CycW = 9;
+  localparam int unsigned RlsPoolRows = int'(CFG.rls_slots) / RlsLanes;
+  localparam int unsigned FfBlocks = int'(CFG.ff_slots) / FfBlock;
 
   // Configuration check, the subset of the build check that the units rely on
   function automatic logic record_legal(input fm_ctx_cfg_t record);
@@ -76,8 +81,12 @@ module fm_formal_traffic
     legal &= !Uncoded || record.nu == '0;
     legal &= !FullState || record.n == 4'(record.k);
     legal &= 32'(record.l) < TapCount;
-    legal &= record.est == EstFixed || record.est == EstLms;
-    legal &= record.ff_mode == FfBypass;
+    legal &= record.est == EstFixed || record.est == EstLms || (Rls && CFG.rls &&
+        record.est == EstRls && record.l <= 3'd3 && record.n <= 4'd6 &&
+        record.forget >= ForgetMin && record.forget <= ForgetMax);
+    legal &= record.ff_mode == FfBypass || (Filter && record.ff_len >= 5'd2 &&
+        record.ff_len <= CFG.ff_taps && (record.ff_mode == FfShared ||
+        (record.ff_mode == FfSurvivor && record.n <= 4'd4 && 32'(record.ff_base) < FfBlocks)));
     legal &= record.init_state < (StateW'(1) << record.n);
     return legal;
   endfunction
@@ -121,11 +130,25 @@ module fm_formal_traffic
       if (enable_in[c]) begin
         config_legal &= record_legal(cfg_in[c]);
         config_legal &= 32'(cfg_in[c].slot_base) + 32'(rows_of(cfg_in[c])) <= PoolRows;
+        if (cfg_in[c].est == EstRls) begin
+          config_legal &= 32'(cfg_in[c].rls_base) + 32'(rows_of(cfg_in[c])) <= RlsPoolRows;
+        end
         for (int d = 0; d < Contexts; d++) begin
           if (d != c && enable_in[d]) begin
-            config_legal &=
-                32'(cfg_in[c].slot_base) + 32'(rows_of(cfg_in[c])) <= 32'(cfg_in[d].slot_base) ||
-                32'(cfg_in[d].slot_base) + 32'(rows_of(cfg_in[d])) <= 32'(cfg_in[c].slot_base);
+            config_legal &= 32'(cfg_in[c].slot_base) + 32'(rows_of(
+                cfg_in[c]
+            )) <= 32'(cfg_in[d].slot_base) || 32'(cfg_in[d].slot_base) + 32'(rows_of(
+                cfg_in[d]
+            )) <= 32'(cfg_in[c].slot_base);
+            // RLS ranges and per-survivor filter blocks are disjoint as well
+            if (cfg_in[c].est == EstRls && cfg_in[d].est == EstRls) begin
+              config_legal &=
+                  32'(cfg_in[c].rls_base) + 32'(rows_of(cfg_in[c])) <= 32'(cfg_in[d].rls_base) ||
+                  32'(cfg_in[d].rls_base) + 32'(rows_of(cfg_in[d])) <= 32'(cfg_in[c].rls_base);
+            end
+            if (cfg_in[c].ff_mode == FfSurvivor && cfg_in[d].ff_mode == FfSurvivor) begin
+              config_legal &= cfg_in[c].ff_base != cfg_in[d].ff_base;
+            end
           end
         end
       end
@@ -210,7 +233,7 @@ module fm_formal_traffic
       next_step = StepInit;
     end else begin
       case (step_choice)
-        3'd0: next_step = StepTrain;
+        3'd0: next_step = (CodedTrain || next_cfg.nu == '0) ? StepTrain : StepData;
         3'd1: next_step = StepTail;
         3'd6: next_step = FreeStart ? StepInit : StepData;
         3'd7: next_step = StepFinal;
@@ -249,10 +272,13 @@ module fm_formal_traffic
         if (wait_q[c] != '0) wait_q[c] <= wait_q[c] - 1'b1;
       end
 
-      // The next step of this context may issue StWrite + select cycles after this one
+      // The next step of this context may issue StWrite + select cycles after this one, later
+      // for the RLS and per-survivor filter writes as fm_sched spaces them
       if (at_last) begin
         wait_q[run_ctx_q] <= WaitW'(StWrite) +
-            ((run_step_q == StepFinal) ? WaitW'(1) : WaitW'(1) << run_geom.out_log) - 1'b1;
+            ((run_step_q == StepFinal) ? WaitW'(1) : WaitW'(1) << run_geom.out_log) - 1'b1 +
+            WaitW'(run_cfg.ff_mode == FfSurvivor) +
+            ((run_cfg.est == EstRls) ? WaitW'(StWriteRls - StWrite) : '0);
       end
 
       if (start) begin

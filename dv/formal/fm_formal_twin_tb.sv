@@ -24,10 +24,10 @@ module fm_formal_twin_tb;
   // Harness under test
 `ifdef FM_TWIN_ACS_SPREAD
   fm_acs_formal #(
-      .Contexts(Contexts),
-      .NMax    (NMax),
-      .Uncoded (1'b1),
-      .ChoiceW (ChoiceW)
+      .Contexts  (Contexts),
+      .NMax      (NMax),
+      .CodedTrain(1'b0),
+      .ChoiceW   (ChoiceW)
   ) harness (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -53,6 +53,33 @@ module fm_formal_twin_tb;
   );
 `elsif FM_TWIN_EST
   fm_est_formal #(
+      .Contexts(Contexts),
+      .NMax    (NMax),
+      .ChoiceW (ChoiceW)
+  ) harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_in      (cfg_in),
+      .enable_in   (enable_in),
+      .config_legal(config_legal),
+      .choice      (choice)
+  );
+`elsif FM_TWIN_RLS
+  fm_est_rls_formal #(
+      .Contexts(Contexts),
+      .GMax    (4),
+      .NMax    (NMax),
+      .ChoiceW (ChoiceW)
+  ) harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_in      (cfg_in),
+      .enable_in   (enable_in),
+      .config_legal(config_legal),
+      .choice      (choice)
+  );
+`elsif FM_TWIN_FFE
+  fm_ffe_formal #(
       .Contexts(Contexts),
       .NMax    (NMax),
       .ChoiceW (ChoiceW)
@@ -102,6 +129,8 @@ module fm_formal_twin_tb;
   longint unsigned writes;
   longint unsigned steps;
   longint unsigned valid_writes;
+  // Filter slot, history, record and best-error writes
+  longint unsigned filter_writes[4];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -114,6 +143,15 @@ module fm_formal_twin_tb;
       writes <= writes + longint'($countones(harness.metric_wr_en));
 `elsif FM_TWIN_EST
       writes <= writes + longint'($countones(harness.taps_wr_en));
+`elsif FM_TWIN_RLS
+      writes <= writes + longint'($countones(harness.entry_wr_en));
+`elsif FM_TWIN_FFE
+      writes <= writes + longint'(harness.slot_wr_en) + longint'(harness.history_wr_en) +
+          longint'(harness.record_wr_en) + longint'(harness.error_wr_en);
+      filter_writes[0] <= filter_writes[0] + longint'(harness.slot_wr_en);
+      filter_writes[1] <= filter_writes[1] + longint'(harness.history_wr_en);
+      filter_writes[2] <= filter_writes[2] + longint'(harness.record_wr_en);
+      filter_writes[3] <= filter_writes[3] + longint'(harness.error_wr_en);
 `elsif FM_TWIN_PHASE
       writes <= writes + longint'($countones(harness.phase_wr_en));
 `else
@@ -152,6 +190,23 @@ module fm_formal_twin_tb;
         record.blind = 1'($urandom);
         record.init_state = 8'(draw(0, (1 << record.n) - 1));
         record.slot_base = 9'(draw(0, 15));
+`ifdef FM_TWIN_RLS
+        if ($urandom % 4 != 0) begin
+          record.est = EstRls;
+          record.l = 3'(draw(0, 3));
+          record.forget = 16'(draw(int'(ForgetMin), int'(ForgetMax)));
+          record.rls_base = 8'(draw(0, 255));
+        end
+`elsif FM_TWIN_FFE
+        case ($urandom % 3)
+          0: record.ff_mode = FfSurvivor;
+          1: record.ff_mode = FfShared;
+          default: record.ff_mode = FfBypass;
+        endcase
+        record.ff_len  = 5'(draw(2, 8));
+        record.ff_mu   = 16'($urandom);
+        record.ff_base = 6'(draw(0, 1));
+`endif
         cfg_in[c] = record;
       end
       enable_in = 2'(draw(1, 3));
@@ -172,6 +227,7 @@ module fm_formal_twin_tb;
     writes = 0;
     steps = 0;
     valid_writes = 0;
+    filter_writes = '{default: 0};
     // A falling edge at the start, so every flop resets before the first clock edge
     rst_n = 1'b1;
     clock_on = 1'b0;
@@ -191,6 +247,14 @@ module fm_formal_twin_tb;
       #1;
     end
     $display("steps %0d, checked writes %0d, valid metric writes %0d", steps, writes, valid_writes);
+`ifdef FM_TWIN_FFE
+    $display("filter writes: slots %0d, histories %0d, records %0d, best errors %0d",
+             filter_writes[0], filter_writes[1], filter_writes[2], filter_writes[3]);
+    if (filter_writes[0] == 0 || filter_writes[1] == 0 || filter_writes[2] == 0 ||
+        filter_writes[3] == 0) begin
+      $display("FAIL: a filter memory was never written");
+    end
+`endif
     if (steps < Epochs * 10 || writes < Epochs * 10) begin
       $display("FAIL: too little traffic");
     end else begin
