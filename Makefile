@@ -78,7 +78,6 @@ FORMAL_PROOFS := \
   ingress_order:fm_ingress:order \
   acs_spread_step:fm_acs:spread_step \
   acs_spread_step_coded:fm_acs:spread_step_coded \
-  acs_spread_step_four:fm_acs:spread_step_four \
   acs_owner:fm_acs:owner \
   acs_owner_two_columns:fm_acs:owner_two_columns \
   est_owner:fm_est:owner \

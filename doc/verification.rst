@@ -673,13 +673,16 @@ Legal traffic
 The ownership and spread checks share ``fm_formal_traffic``, which plays the scheduler and
 the ACS for two contexts. The configurations are taken while reset is low and must pass
 the subset of the build check that the units rely on (legal M, n, k, Z and ν, taps within
-the build, LMS or a fixed estimator, no front filter, slot ranges inside the pool and
-disjoint). After that every input is a choice that the model masks into a legal step, so
+the build, slot ranges inside the pool and disjoint). The estimator is LMS or fixed and the
+front filter is off, except in the RLS and filter harnesses, which also take RLS contexts
+(forgetting factor in range, RLS ranges inside the RLS pool and disjoint) or filter
+contexts (per-survivor filters in distinct blocks, or the shared filter). After that every input is a choice that the model masks into a legal step, so
 no further assumption is needed and a random generator drives the same model. The model
 issues steps as the pipeline contract of the architecture allows: INIT first, then TRAIN,
 DATA, TAIL and FINAL steps in any order and INIT again after FINAL, sources from ``fm_source``, ``fm_column`` and
 ``fm_row``, banks alternating per step, a context's next step no earlier than StWrite plus
-its select cycles after its last issue cycle, and a step's first group ending no earlier
+its select cycles after its last issue cycle (21 cycles later for an RLS context and one
+cycle later for a per-survivor filter, as ``fm_sched`` spaces them), and a step's first group ending no earlier
 than the last select cycle already claimed. The sample and the known symbol are fixed for
 a step. Reset may come back at any cycle, and a new configuration is taken then.
 
@@ -727,58 +730,106 @@ followed by the ring row of the step. A write with no owner fails.
      - ``fm_smu``
      - 1
      - ring row, TRAIN, DATA and TAIL steps only
+   * - RLS entries
+     - ``fm_est_rls``
+     - 24
+     - bank
+   * - front-filter slots
+     - ``fm_ffe``
+     - 6
+     - bank
+   * - best error of the shared filter
+     - ``fm_ffe_shared``
+     - 5
+     - none
 
-The RLS and front-filter pools will get the same check. A pool adds a function in
-``fm_formal_traffic`` that gives every context's base and row count in that pool (the RLS
-base or the front-filter base from the configuration record), and one
-``fm_formal_owner`` instance on each of its memories with that range and the unit's write
-delay. The traffic model then also has to leave the RLS estimator and the front filter to
-the configuration check instead of refusing them.
+An RLS context owns the rows rls_base .. rls_base + S/G - 1 of every lane's RLS memory, and
+a context that does not run RLS owns none. A per-survivor filter context owns the first S
+slots of its block, ff_base·16 .. ff_base·16 + S - 1. The best-error memory of the shared
+filter has one row per context, and a context owns its own row when it runs the shared
+filter.
+
+Two filter memories are written from the issue side, so their owner is the context of the
+issue cycle L cycles earlier instead of a select cycle. A context that runs either filter
+owns its row of the two sample histories of ``fm_ffe`` (L = 2), and a context that runs the
+shared filter owns its row of the filter records of ``fm_ffe_shared`` (L = 11).
+
+The small build has no RLS estimator, so the RLS harness builds the small configuration
+with RLS switched on for the proof only. Its RLS pool is the large build's, 1,024 slots or
+256 rows per lane, because ``fm_est_rls`` forms its row addresses with the fixed 8-bit RLS
+row width. With a shorter pool the write address would lose its bank bit, which the twin
+test showed at once. Only the large build has RLS, so no shipped build is affected. The
+saved-P memory of ``fm_est_rls`` is written by burst control per context and is not
+checked.
 
 Metric spread
 ~~~~~~~~~~~~~
 
 The ACS harness keeps a shadow of every metric memory row with the step tag of its last
 write. When a valid metric is written, it is compared with every valid entry of the same
-context and the same step, and the modulo distance must be at most D·4095, with
-D = ceil(n/k). That is the stored-spread bound of the architecture, well below 2^17. The
-candidate bound (D + 1)·4095 is checked by the assertions inside ``fm_acs``
-(``a_spread_level1``, ``a_spread_level2``, ``a_spread_group``), which run in every
-Verilator test that contains the unit.
+context and the same step. The modulo distance must be at most D·4095, with D = ceil(n/k),
+which is the stored-spread bound of the architecture and well below 2^17. The candidate
+bound (D + 1)·4095 is checked by the assertions inside ``fm_acs`` (``a_spread_level1``,
+``a_spread_level2``, ``a_spread_group``), which run in every Verilator test that contains
+the unit.
+
+With one column a row is a state, and the harness checks a finer bound that carries over
+from step to step. Two states that agree in all but their newest j digits (their j·k low
+bits) share every ancestor j steps back, so their metrics may differ by at most j·4095
+(``a_metric_spread``). For example, in a 4-state trellis with k = 1, states 0 and 1 have
+the same two predecessors and must lie within 4095, while states 0 and 3 only have to lie
+within 8190. The levels hold after a step if they held before it and the valid states are
+closed under mixing: for valid states u and v, the state with the oldest j digits of u and
+the newer bits of v must be valid too (``a_valid_closure``). Both follow by induction over
+steps, because every valid destination b can be reached from the predecessor that agrees
+with the winner of any other destination a in its oldest digit.
+
+The argument needs each stored metric to be the least sum of a valid source metric and an
+allowed branch metric. The harness checks that as well (``a_metric_update``). It keeps the
+source metrics that the ACS read for the step and the branch metrics that it drove, forms
+the least sum per destination, and compares it and the valid flag with every write. An INIT
+step must write metric 0, valid for the initial state or for every state when blind.
 
 Branch metrics are free in 0 .. 4095. Whether a branch is allowed follows the branch lanes:
 every branch in a DATA step, in a TRAIN step the branches whose subset holds the known
-symbol, and in a TAIL step the branch with the known label. The formal task covers
-uncoded contexts only, because the bound relies on every state being reachable from every
-other through allowed branches in D steps. That holds whenever the allowed set depends on
-x alone, as in DATA and TAIL steps. In a TRAIN step of a coded context it also depends on
-the code state, and with free branch metrics a table can keep two groups of states valid
-that never merge. For example n = 2, ν = 2, Z = 1 with the table 0, 1, 1, 1, 1, 1, 1, 0
-keeps states 0 and 3 valid under the known symbol 0, so their spread can grow by 4095 per
-step. In a real burst TRAIN steps come only right after INIT, when every valid survivor
-holds the same state and so sees the same branch metrics, which keeps the spread at 0.
-That argument involves burst control and the per-survivor units, and no check covers it.
+symbol, and in a TAIL step the branch with the known label. The closure holds while the
+allowed set depends on the label x alone, which is true in DATA and TAIL steps and in
+TRAIN steps of uncoded contexts. In a TRAIN step of a coded context it also depends on the
+code state, and with free branch metrics a table can keep two groups of states valid that
+never merge. For example n = 2, ν = 2, Z = 1 with the table 0, 1, 1, 1, 1, 1, 1, 0 keeps
+states 0 and 3 valid under the known symbol 0, so their spread can grow by 4095 per step.
+The coded tasks therefore issue no TRAIN steps to coded contexts. In a real burst TRAIN
+steps come only right after INIT, when every valid survivor holds the same state and so
+sees the same branch metrics, which keeps the spread at 0. That argument involves burst
+control and the per-survivor units, and no check covers it.
 
-The bound needs the last D steps of history, so no one-step invariant of a single bank
-exists for D > 1, and a run from reset needs about 21 cycles per step of one context. We
-therefore prove the full-state case (n = k, so D = 1) by induction over steps, so far for
-2-state trellises (n = k = 1), whose first step fits in the task's depth. In the
-``spread_step`` task a context may start with any step, so its first step reads whatever
-the metric memory holds. The harness assumes that the valid metrics read that way are
-within 4095 of each other, which is the bound for D = 1, and checks every write. With the
-INIT step, which writes metric 0, as the base case, every step of a full-state context
-then keeps the bound. Trellises with D > 1 are checked only in simulation, by the twin
-test below, which runs trellises up to D = 3.
+A run from reset needs about 21 cycles per step of a 2-state context, and more for larger
+trellises, so we prove one step of the induction. In the spread tasks a context may start
+with any step, so its first step reads whatever the metric memory holds. The harness
+assumes that the entries read that way keep the levels and the closure, and checks every
+write. With the INIT step as the base case, every later step keeps them. The tasks run one
+context in a 4-row pool:
+
+- ``spread_step``: 2-state uncoded trellises (n = k = 1, so D = 1), every step kind.
+- ``spread_step_coded``: 2-state trellises, coded (ν = 1) or uncoded, with no TRAIN steps
+  for coded contexts.
+
+The first step of a 4-state context needs depth 28, and the 2-state tasks already take
+about ten minutes at depth 21, so no task covers D = 2 or more yet. The harness takes such
+trellises unchanged (``-G NMax=2``), but trellises with D above 1 are checked in
+simulation only, by the twin test below, which runs trellises of up to 8 states (D up to 3).
 
 Results
 ~~~~~~~
 
-The table gives the result of one run of ``make formal FORMAL_JOBS=2``, on a machine whose
-load stayed near 30, made before the last merge of main. That merge put code rows on the
-issue bus and a rotator input on ``fm_phase``, and the harnesses were adapted to both. The
-run was stopped at the ``fm_acs`` ownership tasks, so those rows show the earlier runs
-listed below the table. Every configuration is the small
-build's, with the pool shortened as stated.
+The table gives the latest result of every check. The spread, RLS and filter rows come
+from single runs of ``make formal.<name>`` on the current harnesses, one or two at a time
+on a machine whose load stayed near 28, and give the wall-clock time of the whole task
+with its process time in parentheses. The other rows come from one run of
+``make formal FORMAL_JOBS=2`` at the same load, made before the merge that put code rows on
+the issue bus and a rotator input on ``fm_phase``. That run was stopped at the ``fm_acs``
+ownership tasks, so those rows show the earlier runs listed below the table. Every
+configuration is the small build's, with the pool shortened as stated.
 
 .. list-table::
    :header-rows: 1
@@ -831,12 +882,18 @@ build's, with the pool shortened as stated.
      - bounded
      - 16
      - pass
-   * - ``a_metric_spread``
+   * - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update`` (``spread_step``)
      - ``fm_acs``
-     - one context, 2-state full-state uncoded trellises, free start
+     - one context, 2-state uncoded trellises, free start
      - bounded
      - 21
-     - pass
+     - pass, 9.3 min (5.7 min)
+   * - the same (``spread_step_coded``)
+     - ``fm_acs``
+     - one context, 2-state coded or uncoded trellises, free start
+     - bounded
+     - 21
+     - pass, 11.0 min (6.5 min)
    * - ``a_write_owner``, metric memory
      - ``fm_acs``
      - 2 contexts, 16-row pool
@@ -867,6 +924,24 @@ build's, with the pool shortened as stated.
      - proof
      - unbounded
      - pass
+   * - ``a_write_owner``, RLS entries
+     - ``fm_est_rls``
+     - 2 contexts, one column, RLS on
+     - bounded
+     - 64
+     - pass, 1.4 min (1.3 min)
+   * - ``a_write_owner``, RLS entries
+     - ``fm_est_rls``
+     - 2 contexts, four columns, RLS on
+     - bounded
+     - 64
+     - pass, 2.7 min (2.6 min)
+   * - ``a_write_owner``, filter slots, histories, records and best errors
+     - ``fm_ffe``
+     - 2 contexts, 16-row pool, two filter blocks
+     - proof
+     - unbounded
+     - pass, 6.3 min (3.6 min)
 
 The earlier runs used the same properties and configurations with earlier versions of the
 harnesses, which drew a new sample and tail in every issue cycle and had no code table.
@@ -892,11 +967,22 @@ from reset with one context of up to 4 states, which reached depth 29 in 16 minu
 a step of one context takes about 21 cycles, and ``smtbmc yices`` on the same task, which
 had reached step 19 after 4.5 minutes when we stopped it. The free-start task on 4-state
 trellises finished frame 21 with ``abc bmc3`` in 4 minutes and then did not finish frame 22
-in 18 minutes, and ``smtbmc bitwuzla`` was still on step 20 after 17 minutes. No unbounded
-engine was tried on the spread, because no one-bank invariant exists for D > 1 and the
-free start already gives the induction for D = 1. The older checks were not tried again
-here. Their earlier runs of ``abc pdr`` and k-induction did not finish within the time of
-the target.
+in 18 minutes, and ``smtbmc bitwuzla`` was still on step 20 after 17 minutes. The older
+checks were not tried again here. Their earlier runs of ``abc pdr`` and k-induction did not
+finish within the time of the target.
+
+The RLS, filter and spread tasks were tried with ``abc pdr`` and with k-induction
+(``smtbmc yices``, depth 32), each with a limit of 5 minutes unless stated:
+
+UNBOUNDED_LIST
+
+The RLS tasks cut the entry, line and saved-P memories out of the model and leave their
+read data free, because no such data reaches a write enable or address. Mapped to flops,
+the 1,024-slot pool took the conversion to AIG past 7 minutes. The RLS depth of 64 holds
+the first step of both contexts, whose writes start at about cycle 40, including their
+back-to-back select cycles. A context's second step can issue no earlier than about 45
+cycles after its first, so its writes lie beyond the depth, and the bank alternation of
+the RLS pool is checked by the twin test only.
 
 The round-robin check first failed at cycle 14 on a real starvation case: while the issue
 window was busy, a short-burst pick moved the round-robin pointer past a context that waited
@@ -919,9 +1005,11 @@ Each new harness also runs in Verilator as a test of ``dv/tests.list``. The test
 drives every choice input of the harness from ``$urandom`` for 4,000 cycles. It does this
 60 times with new configurations of up to 16 states (8 for the spread test), so reset
 also falls in the middle of traffic. A run fails on any assertion, the harness's or the
-units' own, and when it saw fewer than 600 steps or 600 checked writes. The spread test
-uses the same allowed rule as the formal task, and its branch metrics are 0 or 4095 in
-half of the draws so that the spread reaches its bound.
+units' own, and when it saw fewer than 600 steps or 600 checked writes. The filter test
+also fails when one of its four memories was never written. The spread test uses the same
+allowed rule as the formal tasks, coded and uncoded, with no TRAIN steps for coded
+contexts, and its branch metrics are 0 or 4095 in half of the draws so that the spread
+reaches its bound. The RLS test runs four columns, so all four RLS lanes write.
 
 .. list-table::
    :header-rows: 1
@@ -930,8 +1018,8 @@ half of the draws so that the spread reaches its bound.
      - harness
      - checks
    * - ``fm_formal_acs_spread_twin``
-     - ``fm_acs_formal``, uncoded, up to 8 states
-     - ``a_metric_spread``
+     - ``fm_acs_formal``, coded and uncoded, up to 8 states
+     - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
    * - ``fm_formal_acs_owner_twin``
      - ``fm_acs_formal``, two columns, coded and uncoded
      - ``a_write_owner`` of the metric memories
@@ -944,6 +1032,12 @@ half of the draws so that the spread reaches its bound.
    * - ``fm_formal_smu_twin``
      - ``fm_smu_formal``
      - ``a_write_owner`` of the tail memories and the ring
+   * - ``fm_formal_est_rls_twin``
+     - ``fm_est_rls_formal``, four columns
+     - ``a_write_owner`` of the RLS entry memories
+   * - ``fm_formal_ffe_twin``
+     - ``fm_ffe_formal``
+     - ``a_write_owner`` of the filter slots, sample histories, records and best errors
 
 Each twin was shown to fail once. We planted one-line bugs with ``scripts/mutants.py run``
 and a scratch table outside the repository, so every bug lived only in a copy under
@@ -982,11 +1076,23 @@ and a scratch table outside the repository, so every bug lived only in a copy un
      - not run
    * - ``fm_acs`` adds the metric difference to every stored metric
      - ``fm_formal_acs_spread_twin``
-     - passes (see below)
+     - fails at cycle 66, ``a_metric_update``
      - not run
    * - ``fm_acs`` adds 4095 to the stored metric of every odd row
      - ``fm_formal_acs_spread_twin``
      - fails, ``a_metric_spread``
+     - not run
+   * - ``fm_est_rls`` writes the entries to the read bank
+     - ``fm_formal_est_rls_twin``
+     - fails at cycle 52, ``a_write_owner``
+     - not run
+   * - ``fm_ffe_update`` writes the filter slots to the read bank
+     - ``fm_formal_ffe_twin``
+     - PLANTED_FFE
+     - not run
+   * - ``fm_ffe_shared`` takes the record row one stage early
+     - ``fm_formal_ffe_twin``
+     - PLANTED_RECORD
      - not run
 
 The ring-row bug needs the decision steps of two contexts back to back. Each context
@@ -994,9 +1100,13 @@ starts with an INIT step, which stores no decisions, so the first such pair of s
 cycles comes at about cycle 45. A bounded run of 40 cycles misses it, and the unbounded
 proof finds it.
 
-The spread twin missed the bug that adds the metric difference. That sum stays within
-the bound unless the spread is already near it, and random branch metrics seldom take it
-there, so the twin is a weak check of the spread and the bound rests on the formal task.
+The bug that adds the metric difference (``metric + delta`` on the write data of the
+metric memory) stores the runner-up, capped at the winner plus 4095, instead of the
+winner. Every stored metric then still lies within 4095 above the least candidate sum, and
+in random traffic the spread stayed within the bound, so the earlier spread twin, which
+checked only the spread, passed with it. ``a_metric_update`` compares every stored metric
+with the least candidate sum and fails at once. The new bugs were planted by hand in copies of the tree
+under ``build``, with the twin run there by ``scripts/run_test.sh``.
 
 Mutants
 -------

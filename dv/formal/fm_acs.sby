@@ -1,10 +1,11 @@
 # fm_acs: slot ownership of the metric and valid memories, two contexts in a 16-row pool, and
-# the induction step of the stored spread bound for 2-state full-state uncoded trellises (one
-# context, 4-row pool). abc pdr did not finish on the ownership tasks, so all are bounded.
+# the induction step of the stored spread levels, valid closure and metric update for 2-state
+# trellises, uncoded or coded without TRAIN steps (one context, 4-row pool). abc pdr did not
+# finish on the ownership tasks, and a spread task is one step of an induction, so all are
+# bounded.
 [tasks]
 spread_step
 spread_step_coded
-spread_step_four
 owner
 owner_two_columns
 
@@ -12,7 +13,6 @@ owner_two_columns
 mode bmc
 spread_step: depth 21
 spread_step_coded: depth 21
-spread_step_four: depth 28
 owner: depth 40
 owner_two_columns: depth 40
 
@@ -22,7 +22,6 @@ abc bmc3
 [script]
 spread_step: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=1 -G Uncoded=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 spread_step_coded: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=1 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-spread_step_four: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=2 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 owner: read_slang -D FORMAL -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 owner_two_columns: read_slang -D FORMAL -G GMax=2 -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 prep -top fm_acs_formal
