@@ -974,7 +974,16 @@ finish within the time of the target.
 The RLS, filter and spread tasks were tried with ``abc pdr`` and with k-induction
 (``smtbmc yices``, depth 32), each with a limit of 5 minutes unless stated:
 
-UNBOUNDED_LIST
+- ``fm_ffe`` ownership: ``abc pdr`` proves it, in 5.7 minutes of the engine. k-induction
+  fails its induction step at depth 32 after 26 seconds (status unknown), so the property
+  is not inductive at that depth without more invariants.
+- ``fm_est_rls`` ownership, one column: ``abc pdr`` ran 24 minutes without a result on a
+  model that still held the memories as flops and was stopped. With the memories cut out
+  it ran 4.4 minutes without a result. k-induction passed the base case at depth 32 and
+  did not finish the induction step.
+- ``spread_step``: ``abc pdr`` ran 3 minutes after a conversion of 1.6 minutes without a
+  result. k-induction reached step 18 of the base case and step 28 of the induction
+  (counting down from 32) in 5 minutes and was stopped.
 
 The RLS tasks cut the entry, line and saved-P memories out of the model and leave their
 read data free, because no such data reaches a write enable or address. Mapped to flops,
@@ -1088,11 +1097,11 @@ and a scratch table outside the repository, so every bug lived only in a copy un
      - not run
    * - ``fm_ffe_update`` writes the filter slots to the read bank
      - ``fm_formal_ffe_twin``
-     - PLANTED_FFE
+     - fails at cycle 8,043, ``a_write_owner`` of the slots
      - not run
    * - ``fm_ffe_shared`` takes the record row one stage early
      - ``fm_formal_ffe_twin``
-     - PLANTED_RECORD
+     - passes (see below)
      - not run
 
 The ring-row bug needs the decision steps of two contexts back to back. Each context
@@ -1107,6 +1116,13 @@ in random traffic the spread stayed within the bound, so the earlier spread twin
 checked only the spread, passed with it. ``a_metric_update`` compares every stored metric
 with the least candidate sum and fails at once. The new bugs were planted by hand in copies of the tree
 under ``build``, with the twin run there by ``scripts/run_test.sh``.
+
+The filter twin missed the record row taken one stage early. The context pipeline of the
+shared filter holds its value between runs, so the early stage differs from the right one
+only when runs of two contexts come in consecutive cycles. That needs a symbol step of a
+single issue cycle (n equal to g_log), so a build with more than one column, and the filter
+harness runs one column. In its configuration the bug is therefore harmless, and neither
+the twin nor the formal task can see it.
 
 Mutants
 -------
