@@ -828,8 +828,10 @@ on a machine whose load stayed near 28, and give the wall-clock time of the whol
 with its process time in parentheses. The other rows come from one run of
 ``make formal FORMAL_JOBS=2`` at the same load, made before the merge that put code rows on
 the issue bus and a rotator input on ``fm_phase``. That run was stopped at the ``fm_acs``
-ownership tasks, so those rows show the earlier runs listed below the table. Every
-configuration is the small build's, with the pool shortened as stated.
+ownership tasks, so those rows show the earlier runs listed below the table. After the
+traffic model gained RLS and filter contexts, the ``fm_est`` and ``fm_smu`` ownership
+proofs were run again and pass (4.8 and 7.0 minutes). Every configuration is the small
+build's, with the pool shortened as stated.
 
 .. list-table::
    :header-rows: 1
