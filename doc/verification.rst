@@ -522,6 +522,14 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - large
      - windows 24, 16 and 32 on a per-survivor filter context, a shared filter context and
        an RLS context, two bursts each
+   * - ``top_sova_terminal_overwrite``
+     - large
+     - window 64, bursts of 40, 1 and 3 symbols back to back on two contexts with the
+       output held, so later FINALs run while the end blocks of the first burst wait
+   * - ``top_sova_terminal_reset``
+     - large
+     - window 64, a burst of 40 symbols waits in the held output while the next burst is
+       reset by CTRL.reset after its first step
 
 The register cases expect no output at all, so any beat that comes out fails them.
 

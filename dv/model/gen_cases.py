@@ -2410,6 +2410,81 @@ def case_sova_filter_rls() -> Case:
     case.counters(20)
     return case
 
+
+def terminal_cfg(slot_base: int) -> ContextConfig:
+    return sova_window_cfg(64, pre_len=0, tail_len=0, tb_depth=32, slot_base=slot_base)
+
+
+def case_sova_terminal_overwrite() -> Case:
+    case = Case("sova_terminal_overwrite", "large",
+                "SOVA window 64 with no preamble or tail: bursts of N = 40, 1 and 3 back to back "
+                "on two interleaved contexts while the output is held, so the later FINALs run "
+                "before the end blocks of the first burst have left", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 70)
+    configs = {1: terminal_cfg(0), 2: terminal_cfg(16)}
+    bursts = {}
+    for ctx, cfg in configs.items():
+        path = None
+        bursts[ctx] = []
+        for n_symbols in (40, 1, 3):
+            path, labels = make_labels(cfg, n_symbols, rng, preamble=path)
+            bursts[ctx].append((labels, channel_words(2, labels, SOVA_CHANNEL, 8, rng)))
+    sova_note(case, configs[1])
+    case.configure(configs)
+
+    # Both blocks of a 40-symbol burst start their traceback at N - 1, so both take their
+    # windows from the terminal window that the FINAL of the next bursts writes again.
+    case.hold()
+    for index in range(3):
+        for ctx, cfg in configs.items():
+            labels, words = bursts[ctx][index]
+            case.send(ctx, words, data_labels=data_part(cfg, labels))
+    case.wait_output()
+    case.idle(3000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in configs:
+        case.counters(ctx)
+    return case
+
+
+def case_sova_terminal_reset() -> Case:
+    case = Case("sova_terminal_reset", "large",
+                "SOVA window 64 with no preamble or tail: a burst of N = 40 waits for the held "
+                "output while the next burst of the context is reset after its first step, then "
+                "a third burst decodes", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 71)
+    cfg = terminal_cfg(0)
+    path, first = make_labels(cfg, 40, rng)
+    _, second = make_labels(cfg, 40, rng, preamble=path)
+    _, third = make_labels(cfg, 3, rng, preamble=path)
+    sova_note(case, cfg)
+    case.configure({1: cfg})
+
+    # The blocks of the first burst are decided and wait in the output, so the reset must
+    # leave them alone. The aborted burst ran step 0 only and sends its status beats. SYNC
+    # waits for the output, so nothing waits for it while the output is held.
+    case.hold()
+    case.send(1, channel_words(2, first, SOVA_CHANNEL, 8, rng), data_labels=data_part(cfg, first))
+    words = channel_words(2, second, SOVA_CHANNEL, 8, rng)
+    case.send(1, words[:2], last=False)
+    case.wait_output()
+    case.idle(1000)
+    case.write(case.ctx_addr(1, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.send(1, words[2:], last=True)
+    case.send(1, channel_words(2, third, SOVA_CHANNEL, 8, rng), data_labels=data_part(cfg, third))
+    case.idle(2000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(1, DROPPED))
+    case.read(case.ctx_addr(1, ERR), 0x10)
+    case.read(case.ctx_addr(1, CTRL))
+    case.counters(1)
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -2489,6 +2564,8 @@ CASES.update({
     "sova_disable_mid_burst": case_sova_disable_mid_burst,
     "sova_window_changes": case_sova_window_changes,
     "sova_filter_rls": case_sova_filter_rls,
+    "sova_terminal_overwrite": case_sova_terminal_overwrite,
+    "sova_terminal_reset": case_sova_terminal_reset,
 })
 
 
