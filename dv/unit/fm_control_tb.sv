@@ -17,6 +17,8 @@ module fm_control_tb;
   localparam int TakeLatency = 2;
   localparam int WatchdogCycles = 400000;
   localparam int ReportLimit = 40;
+  localparam int PromptCycles = 24;
+  localparam int DripCycles = 60;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -293,6 +295,7 @@ module fm_control_tb;
       geo.r = 0;
       geo.g = LanesLog - up;
       if (geo.g > GMaxLog) geo.g = GMaxLog;
+      if (cfg.ff_mode == FfSurvivor) geo.g = 0;
       if (geo.g > int'(cfg.n)) geo.g = int'(cfg.n);
       if (geo.g > int'(cfg.k) && geo.g < int'(cfg.n) &&
           int'(cfg.n) < 2 * int'(cfg.k) + (geo.g - int'(cfg.k))) begin
@@ -314,6 +317,11 @@ module fm_control_tb;
   endfunction
 
   // Issue bus checker
+  longint unsigned accept_cycle[Contexts][$];
+  burst_t started_log[Contexts][$];
+  bit prompt_check[Contexts];
+  int prompt_checks;
+  int prompt_waits;
   int step_cycle[Contexts];
   fm_step_e step_type[Contexts];
   int state_seen[Contexts][int];
@@ -396,12 +404,19 @@ module fm_control_tb;
           end
           check(expected[c].size() != 0, $sformatf("ctx %0d INIT with no burst sent", c));
           if (expected[c].size() != 0) current[c] = expected[c].pop_front();
+          started_log[c].push_back(current[c]);
+          if (started_log[c].size() > 2) void'(started_log[c].pop_front());
           running[c] = 1'b1;
           next_index[c] = 0;
           burst_beats_at_start[c] = beats_consumed[c];
           beats_consumed[c] += current[c].samples.size();
           burst_number[c]++;
           check(issue.init == init_value(c), "INIT values");
+          if (cfg.ff_mode != FfBypass && current[c].samples.size() >= 2) begin
+            check(issue.ahead == {24'(current[c].samples[1]), 24'(current[c].samples[0])},
+                  $sformatf("ctx %0d INIT look-ahead %012h, expected the first pair", c, issue.ahead
+                  ));
+          end
           last_best[c] = cfg.blind ? '0 : cfg.init_state;
           snapshot_metric[c] = '0;
           best_at[c].delete();
@@ -419,7 +434,8 @@ module fm_control_tb;
           check(issue.step == type_of(cfg, current[c].n, j), $sformatf(
                 "ctx %0d symbol %0d of %0d: step %s", c, j, current[c].n, issue.step.name()));
           check(int'(issue.ring_row) == j % 128, "ring row");
-          if (j < current[c].samples.size()) begin
+          // Filter modes take the rotator input from the filter, so only bypass uses sample
+          if (cfg.ff_mode == FfBypass && j < current[c].samples.size()) begin
             check(int'(issue.sample) == current[c].samples[2*j], $sformatf(
                   "ctx %0d symbol %0d sample %06h, expected %06h",
                   c,
@@ -440,6 +456,43 @@ module fm_control_tb;
                 2 * (j + 1 + int'(cfg.tail_len)) ||
                 accepted_beats[c] - burst_beats_at_start[c] >= current[c].samples.size(),
               $sformatf("ctx %0d symbol %0d issued before its lookahead arrived", c, j));
+
+          // Filter modes: the pair of symbol j + 1 (or TLAST) had arrived and rides on ahead,
+          // and the last symbol carries zeros
+          if (cfg.ff_mode != FfBypass) begin
+            fm_pair_t pair;
+            check(
+                accepted_beats[c] - burst_beats_at_start[c] >= 2 * (j + 2) ||
+                  accepted_beats[c] - burst_beats_at_start[c] >= current[c].samples.size(),
+                $sformatf("ctx %0d symbol %0d issued before the next pair arrived", c, j));
+            pair = '0;
+            if (j + 1 < current[c].n) begin
+              pair = {24'(current[c].samples[2*j+3]), 24'(current[c].samples[2*j+2])};
+            end
+            check(issue.ahead == pair, $sformatf(
+                  "ctx %0d symbol %0d look-ahead %012h, expected %012h", c, j, issue.ahead, pair));
+          end
+
+          // Spaced beats: the step issues soon after the last sample it needs
+          if (prompt_check[c]) begin
+            int needed;
+            longint unsigned ready_at;
+            needed = 2 * (j + 1 + int'(cfg.tail_len));
+            if (cfg.ff_mode != FfBypass && needed < 2 * (j + 2)) needed = 2 * (j + 2);
+            if (needed > current[c].samples.size()) needed = current[c].samples.size();
+            ready_at = free_at[c];
+            if (accept_cycle[c][burst_beats_at_start[c]+needed-1] > ready_at) begin
+              ready_at = accept_cycle[c][burst_beats_at_start[c]+needed-1];
+              prompt_waits++;
+            end
+            prompt_checks++;
+            check(cycle <= ready_at + PromptCycles, $sformatf(
+                  "ctx %0d symbol %0d issued %0d cycles after its last needed sample",
+                  c,
+                  j,
+                  cycle - ready_at
+                  ));
+          end
           next_index[c] = j + 1;
           symbol_steps[c]++;
         end
@@ -470,7 +523,8 @@ module fm_control_tb;
                 )].row) == int'(cfg.slot_base) + (int'(last_best[c]) >> geo.g), "FINAL row");
         end else begin
           done_event_t ev;
-          free_at[c] = cycle + longint'(StWrite) + longint'(1 << geo.outl);
+          free_at[c] = cycle + longint'(StWrite) + longint'(1 << geo.outl) +
+              longint'(cfg.ff_mode == FfSurvivor);
           if (geo.r == 0) begin
             check(
                 state_seen[c].size() == (1 << int'(cfg.n)), $sformatf(
@@ -590,6 +644,7 @@ module fm_control_tb;
       end
       if (s_axis_tvalid && s_axis_tready) begin
         accepted_beats[int'(s_axis_tuser)]++;
+        accept_cycle[int'(s_axis_tuser)].push_back(cycle);
       end
     end
   end
@@ -700,6 +755,37 @@ module fm_control_tb;
       lane[c].push_back(beat);
     end
     expected[c].push_back(b);
+  endtask
+
+  // A burst whose beats reach the driver DripCycles apart
+  int drips_running = 0;
+
+  task automatic send_burst_spaced(int c, int samples, int offset);
+    burst_t b;
+    fm_ctx_cfg_t cfg;
+    cfg = frozen[c] ? pending_cfg[c] : active_cfg[c];
+    b.n = samples / 2;
+    b.odd = samples[0];
+    b.short_burst = b.n < int'(cfg.pre_len) + int'(cfg.tail_len) + 1;
+    b.dropped = 1'b0;
+    for (int i = 0; i < samples; i++) begin
+      b.samples.push_back(((c << 18) ^ (i * 7919) ^ (burst_number[c] << 12) ^ 'h5A5) & 'hFFFFFF);
+    end
+    expected[c].push_back(b);
+    drips_running++;
+    fork
+      begin
+        repeat (offset) @(posedge clk);
+        for (int i = 0; i < samples; i++) begin
+          beat_t beat;
+          beat.data = b.samples[i];
+          beat.last = i == samples - 1;
+          lane[c].push_back(beat);
+          repeat (DripCycles) @(posedge clk);
+        end
+        drips_running--;
+      end
+    join_none
   endtask
 
   task automatic wait_cycles(int count);
@@ -1179,6 +1265,63 @@ module fm_control_tb;
       wait_idle(40000);
       check_burst_results(8, current[8], burst_number[8], 1'b0, 1'b1);
       ready_percent = 70;
+    end
+
+    // Front filter: per-survivor and shared, at full rate and with spaced beats
+    phase_name = "front filter";
+    begin
+      fm_ctx_cfg_t cfgs[5];
+      int big_n;
+      big_n   = (CFG.g_max == 8) ? 6 : 4;
+      cfgs[0] = make_cfg(2, 4, 2, 2, 0, 3, 2, 12, 300);  // mode 1, 16-state QPSK
+      cfgs[1] = make_cfg(2, big_n, 2, 2, 0, 4, 0, 20, 340);  // mode 2, no tail
+      cfgs[2] = make_cfg(1, 2, 1, 1, 0, 2, 0, 6, 400);  // mode 1, spaced beats
+      cfgs[3] = make_cfg(2, 4, 2, 2, 0, 1, 0, 8, 420);  // mode 2, spaced beats
+      cfgs[4] = make_cfg(1, 2, 1, 1, 0, 2, 0, 6, 440);  // bypass, spaced beats
+      for (int c = 0; c < 4; c++) begin
+        cfgs[c].ff_mode = (c % 2 == 0) ? FfSurvivor : FfShared;
+        cfgs[c].ff_len  = 5'(4 + c);
+        cfgs[c].ff_base = 6'(c);
+        cfgs[c].ff_mu   = 16'd300;
+      end
+      for (int c = 0; c < 5; c++) begin
+        configure(c, cfgs[c]);
+        ctx_enable[c] = 1'b1;
+        last_job_seen[c] = 1'b0;
+        status_log[c].delete();
+        saved_log[c].delete();
+        final_sent[c].delete();
+        jobs_seen[c].delete();
+      end
+      prompt_checks = 0;
+      prompt_waits  = 0;
+      send_burst(0, 2 * 60 + 1);
+      send_burst(1, 2 * 50);
+      send_burst(0, 2 * 9);
+      send_burst(1, 2 * 30 + 1);
+      wait_lanes_empty();
+      wait_idle(60000);
+      for (int c = 0; c < 2; c++) begin
+        check_burst_results(c, started_log[c][$-1], burst_number[c] - 1, 1'b0, 1'b1);
+        check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      end
+
+      // Spaced beats, the three contexts a third of the spacing apart so that their steps
+      // never wait for each other
+      for (int c = 2; c < 5; c++) begin
+        prompt_check[c] = 1'b1;
+        send_burst_spaced(c, 2 * 12 + int'(c == 3), (c - 2) * DripCycles / 3);
+      end
+      while (drips_running != 0) @(posedge clk);
+      wait_lanes_empty();
+      wait_idle(60000);
+      for (int c = 2; c < 5; c++) begin
+        check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+        prompt_check[c] = 1'b0;
+      end
+      check(prompt_checks >= 3 * 10 && prompt_waits >= 3 * 8, $sformatf(
+            "%0d spaced steps checked, %0d of them waited for a sample", prompt_checks, prompt_waits
+            ));
     end
 
     // Reset in mid-traffic, then a beat in the first cycle after reset

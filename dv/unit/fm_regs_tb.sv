@@ -244,6 +244,10 @@ module fm_regs_tb;
   int act_hi_m[Contexts];
   int frz_lo_m[Contexts];
   int frz_hi_m[Contexts];
+  int act_rls_lo_m[Contexts];
+  int act_rls_hi_m[Contexts];
+  int frz_rls_lo_m[Contexts];
+  int frz_rls_hi_m[Contexts];
   int act_block_m[Contexts];
   int frz_block_m[Contexts];
 
@@ -373,13 +377,29 @@ module fm_regs_tb;
     return lo1 < hi2 && lo2 < hi1;
   endfunction
 
-  // Does context c's range or filter block overlap one owned by another context
-  function automatic bit pool_conflict(int c, int lo, int hi, int block);
+  // RLS pool rows of a record, an empty range when it does not select RLS
+  function automatic int rls_lo_of(fm_ctx_cfg_t r);
+    return (BuildRls && r.est == EstRls) ? int'(r.rls_base) : 0;
+  endfunction
+
+  function automatic int rls_hi_of(fm_ctx_cfg_t r);
+    return (BuildRls && r.est == EstRls) ? int'(r.rls_base) + rows_of(r) : 0;
+  endfunction
+
+  // Does context c's slot range, RLS range or filter block overlap one owned by another
+  // context. An owner holds its active and its frozen ranges at once.
+  function automatic bit pool_conflict(int c, int lo, int hi, int block, int rls_lo = 0,
+                                       int rls_hi = 0);
     for (int j = 0; j < Contexts; j++) begin
       if (j == c) continue;
       if (act_valid_m[j] && (enable_m[j] || busy[j]) && overlaps(lo, hi, act_lo_m[j], act_hi_m[j]))
         return 1;
       if (frozen_m[j] && overlaps(lo, hi, frz_lo_m[j], frz_hi_m[j])) return 1;
+      if (act_valid_m[j] && (enable_m[j] || busy[j]) && overlaps(
+              rls_lo, rls_hi, act_rls_lo_m[j], act_rls_hi_m[j]
+          ))
+        return 1;
+      if (frozen_m[j] && overlaps(rls_lo, rls_hi, frz_rls_lo_m[j], frz_rls_hi_m[j])) return 1;
       if (block >= 0 && act_valid_m[j] && (enable_m[j] || busy[j]) && act_block_m[j] == block)
         return 1;
       if (block >= 0 && frozen_m[j] && frz_block_m[j] == block) return 1;
@@ -403,6 +423,10 @@ module fm_regs_tb;
       saved_m[c] = 0;
       act_block_m[c] = -1;
       frz_block_m[c] = -1;
+      act_rls_lo_m[c] = 0;
+      act_rls_hi_m[c] = 0;
+      frz_rls_lo_m[c] = 0;
+      frz_rls_hi_m[c] = 0;
       err_m[c] = '0;
       reasons_m[c] = '0;
       bursts_m[c] = '0;
@@ -661,7 +685,19 @@ module fm_regs_tb;
     wait_check(c, started);
     expect_reasons = record_reasons(r);
     if (!expect_reasons[6] && pool_conflict(
-            c, int'(r.slot_base), int'(r.slot_base) + rows_of(r), block_of(r)
+            c,
+            int'(r.slot_base),
+            int'(r.slot_base) + rows_of(
+                r
+            ),
+            block_of(
+                r
+            ),
+            rls_lo_of(
+                r
+            ),
+            rls_hi_of(
+                r)
         ))
       expect_reasons[6] = 1'b1;
     passed = expect_reasons == '0;
@@ -670,6 +706,8 @@ module fm_regs_tb;
       frz_lo_m[c] = int'(r.slot_base);
       frz_hi_m[c] = int'(r.slot_base) + rows_of(r);
       frz_block_m[c] = block_of(r);
+      frz_rls_lo_m[c] = rls_lo_of(r);
+      frz_rls_hi_m[c] = rls_hi_of(r);
     end else begin
       reasons_m[c] = expect_reasons;
       err_m[c][0] = 1'b1;
@@ -688,8 +726,14 @@ module fm_regs_tb;
     reg_write(c, WCtrl, 32'h1);
     wait_check(c, started);
     conflict = 0;
-    if (act_valid_m[c] && pool_conflict(c, act_lo_m[c], act_hi_m[c], act_block_m[c])) conflict = 1;
-    if (frozen_m[c] && pool_conflict(c, frz_lo_m[c], frz_hi_m[c], frz_block_m[c])) conflict = 1;
+    if (act_valid_m[c] && pool_conflict(
+            c, act_lo_m[c], act_hi_m[c], act_block_m[c], act_rls_lo_m[c], act_rls_hi_m[c]
+        ))
+      conflict = 1;
+    if (frozen_m[c] && pool_conflict(
+            c, frz_lo_m[c], frz_hi_m[c], frz_block_m[c], frz_rls_lo_m[c], frz_rls_hi_m[c]
+        ))
+      conflict = 1;
     passed = !conflict;
     if (passed) begin
       enable_m[c] = 1;
@@ -735,6 +779,8 @@ module fm_regs_tb;
       act_lo_m[c] = frz_lo_m[c];
       act_hi_m[c] = frz_hi_m[c];
       act_block_m[c] = frz_block_m[c];
+      act_rls_lo_m[c] = frz_rls_lo_m[c];
+      act_rls_hi_m[c] = frz_rls_hi_m[c];
     end
     @(negedge clk);
     check_active(c);
@@ -862,7 +908,7 @@ module fm_regs_tb;
     @(negedge clk);
     drop_ev_valid = 1'b0;
     dropped_m[c]  = sat_add(dropped_m[c], 1);
-    err_m[c][6] = 1'b1;
+    err_m[c][6]   = 1'b1;
     if (disabled) begin
       drop_count_m = sat_add(drop_count_m, 1);
       glb_m[1] = 1'b1;
@@ -1272,6 +1318,9 @@ module fm_regs_tb;
       frozen_m[c] = 0;
       act_lo_m[c] = frz_lo_m[c];
       act_hi_m[c] = frz_hi_m[c];
+      act_block_m[c] = frz_block_m[c];
+      act_rls_lo_m[c] = frz_rls_lo_m[c];
+      act_rls_hi_m[c] = frz_rls_hi_m[c];
       repeat (3) @(negedge clk);
       check_active(c);
       check_context(c);
@@ -1303,6 +1352,9 @@ module fm_regs_tb;
       frozen_m[c] = 0;
       act_lo_m[c] = frz_lo_m[c];
       act_hi_m[c] = frz_hi_m[c];
+      act_block_m[c] = frz_block_m[c];
+      act_rls_lo_m[c] = frz_rls_lo_m[c];
+      act_rls_hi_m[c] = frz_rls_hi_m[c];
       check(active_cfg[c].lock_thr == old[11:0], $sformatf(
             "offset %0d: active lock_thr %h, frozen value %h",
             offset,
@@ -1493,6 +1545,279 @@ module fm_regs_tb;
     take(c);
   endtask
 
+  // A context moves its slot or RLS range while it runs, and another context then commits
+  // or enables on the rows it left. The mover owns both ranges until its take.
+  task automatic pool_union_case(bit rls);
+    int x;
+    int y;
+    int old_slot;
+    int new_slot;
+    int free_slot;
+    int old_rls;
+    int new_rls;
+    int free_rls;
+    bit passed;
+    logic [31:0] est;
+    x = 1;
+    y = 2;
+    old_slot = (Contexts == 64) ? 200 : 60;
+    new_slot = old_slot + 8;
+    free_slot = old_slot + 16;
+    old_rls = 20;
+    new_rls = 40;
+    free_rls = 60;
+    est = rls ? 32'hF000_0032 : 32'h0000_0031;
+
+    // Commit then enable: x runs on the old rows and commits the new ones
+    write_legal(x, old_slot);
+    reg_write(x, WEst, est);
+    reg_write(x, WPool, 32'(old_slot) | 32'(old_rls) << 16);
+    commit(x, passed);
+    check(passed, "mover refused on free rows");
+    take(x);
+    enable(x, passed);
+    check(passed, "enable of the mover refused");
+    busy[x] = 1'b1;
+    reg_write(x, WPool, 32'(new_slot) | 32'(new_rls) << 16);
+    commit(x, passed);
+    check(passed, "move to free rows refused");
+
+    write_legal(y, rls ? free_slot : old_slot);
+    reg_write(y, WEst, est);
+    reg_write(y, WPool, 32'(rls ? free_slot : old_slot) | 32'(rls ? old_rls : free_rls) << 16);
+    commit(y, passed);
+    check(!passed && reasons_m[y][6], $sformatf(
+          "commit on the rows left by a running context passed (RLS %0d)", rls));
+    reg_write(y, WPool, 32'(rls ? free_slot : new_slot) | 32'(rls ? new_rls : free_rls) << 16);
+    commit(y, passed);
+    check(!passed && reasons_m[y][6], $sformatf(
+          "commit on the frozen rows of a running context passed (RLS %0d)", rls));
+
+    // Still refused once the mover is disabled, while its work is in flight
+    disable_ctx(x);
+    reg_write(y, WPool, 32'(rls ? free_slot : old_slot) | 32'(rls ? old_rls : free_rls) << 16);
+    commit(y, passed);
+    check(!passed && reasons_m[y][6], $sformatf(
+          "commit on the rows of a busy disabled context passed (RLS %0d)", rls));
+    busy[x] = 1'b0;
+    take(x);
+
+    // Enable: y holds the old rows while x is idle, then x runs and moves
+    reg_write(x, WPool, 32'(old_slot) | 32'(old_rls) << 16);
+    commit(x, passed);
+    check(passed, "mover refused on its old rows");
+    take(x);
+    commit(y, passed);
+    check(passed, "commit beside an idle context refused");
+    take(y);
+    enable(x, passed);
+    check(passed, "enable beside an idle context refused");
+    busy[x] = 1'b1;
+    reg_write(x, WPool, 32'(new_slot) | 32'(new_rls) << 16);
+    commit(x, passed);
+    check(passed, "move to free rows refused");
+    enable(y, passed);
+    check(!passed && !ctx_enable[y], $sformatf(
+          "enable on the rows left by a running context passed (RLS %0d)", rls));
+
+    // After the take the old rows are free
+    take(x);
+    enable(y, passed);
+    check(passed, $sformatf("enable on rows released by the take refused (RLS %0d)", rls));
+    disable_ctx(y);
+    disable_ctx(x);
+    busy[x] = 1'b0;
+  endtask
+
+  task automatic test_pool_union();
+    where = "pool union";
+    pool_union_case(1'b0);
+    if (BuildRls) pool_union_case(1'b1);
+  endtask
+
+  // Back-to-back AXI4-Lite traffic: valid held high on every request channel, the response
+  // readies held low for a while to fill the response queues, every response in order
+  int unsigned runs[5];
+  logic [4:0] handshakes_q = '0;
+
+  always @(posedge clk) begin
+    logic [4:0] handshakes;
+    handshakes = {
+      awvalid && awready, wvalid && wready, bvalid && bready, arvalid && arready, rvalid && rready
+    };
+    if (!rst_n) handshakes = '0;
+    for (int i = 0; i < 5; i++) begin
+      if (handshakes[i] && handshakes_q[i]) runs[i]++;
+    end
+    handshakes_q <= handshakes;
+  end
+
+  task automatic axil_run(logic [19:0] write_addr[$], logic [31:0] write_data[$],
+                          logic [19:0] read_addr[$], int unsigned hold,
+                          output logic [1:0] write_resp[$], output logic [31:0] read_data[$],
+                          output logic [1:0] read_resp[$]);
+    write_resp.delete();
+    read_data.delete();
+    read_resp.delete();
+    fork
+      begin
+        foreach (write_addr[i]) begin
+          awvalid = 1'b1;
+          awaddr  = write_addr[i];
+          while (!awready) @(negedge clk);
+          @(negedge clk);
+        end
+        awvalid = 1'b0;
+      end
+      begin
+        foreach (write_data[i]) begin
+          wvalid = 1'b1;
+          wdata  = write_data[i];
+          wstrb  = 4'hF;
+          while (!wready) @(negedge clk);
+          @(negedge clk);
+        end
+        wvalid = 1'b0;
+      end
+      begin
+        foreach (read_addr[i]) begin
+          arvalid = 1'b1;
+          araddr  = read_addr[i];
+          while (!arready) @(negedge clk);
+          @(negedge clk);
+        end
+        arvalid = 1'b0;
+      end
+      begin
+        bready = 1'b0;
+        repeat (hold) @(negedge clk);
+        bready = 1'b1;
+        while (write_resp.size() < write_addr.size()) begin
+          if (bvalid) write_resp.push_back(bresp);
+          @(negedge clk);
+        end
+        bready = 1'b0;
+      end
+      begin
+        rready = 1'b0;
+        repeat (hold) @(negedge clk);
+        rready = 1'b1;
+        while (read_resp.size() < read_addr.size()) begin
+          if (rvalid) begin
+            read_data.push_back(rdata);
+            read_resp.push_back(rresp);
+          end
+          @(negedge clk);
+        end
+        rready = 1'b0;
+      end
+    join
+  endtask
+
+  task automatic test_back_to_back();
+    int c;
+    int words[$];
+    logic [19:0] write_addr[$];
+    logic [31:0] write_data[$];
+    logic [19:0] read_addr[$];
+    logic [1:0] write_resp[$];
+    logic [31:0] read_data[$];
+    logic [1:0] read_resp[$];
+    logic [19:0] bad_addr;
+    int unsigned runs_before[5];
+    string names[5] = '{"AW", "W", "B", "AR", "R"};
+    where = "back to back";
+    c = -1;
+    foreach (ctx_list[i]) if (!frozen_m[ctx_list[i]]) c = ctx_list[i];
+    check(c >= 0, "no context without a frozen copy");
+    if (c < 0) return;
+    for (int w = 0; w < Words; w++) if (is_pending(w)) words.push_back(w);
+    bad_addr = ctx_addr(Contexts, 4);
+    runs_before = runs;
+
+    for (int round = 0; round < 8; round++) begin
+      int unsigned hold;
+      int bad_write;
+      int bad_read;
+      int chosen[$];
+      hold = (round % 2 == 0) ? 0 : $urandom_range(8, 20);
+      bad_write = $urandom_range(0, 9);
+      bad_read = $urandom_range(0, 9);
+      write_addr.delete();
+      write_data.delete();
+      read_addr.delete();
+      chosen.delete();
+
+      // Writes alone, reads alone, then both directions at once on disjoint words
+      if (round < 6 && round % 4 < 2) begin
+        for (int n = 0; n < 8; n++) begin
+          chosen.push_back(words[$urandom_range(0, words.size()-1)]);
+          write_addr.push_back(n == bad_write ? bad_addr : ctx_addr(c, chosen[n]));
+          write_data.push_back($urandom);
+        end
+        axil_run(write_addr, write_data, read_addr, hold, write_resp, read_data, read_resp);
+      end else if (round < 6) begin
+        for (int n = 0; n < 8; n++) begin
+          chosen.push_back(words[$urandom_range(0, words.size()-1)]);
+          read_addr.push_back(n == bad_read ? bad_addr : ctx_addr(c, chosen[n]));
+        end
+        axil_run(write_addr, write_data, read_addr, hold, write_resp, read_data, read_resp);
+      end else begin
+        for (int n = 0; n < 8; n++) begin
+          chosen.push_back(words[$urandom_range(0, words.size()/2-1)]);
+          write_addr.push_back(ctx_addr(c, chosen[n]));
+          write_data.push_back($urandom);
+        end
+        for (int n = 0; n < 8; n++) begin
+          chosen.push_back(words[$urandom_range(words.size()/2, words.size()-1)]);
+          read_addr.push_back(ctx_addr(c, chosen[8+n]));
+        end
+        bad_write = -1;
+        bad_read  = -1;
+        axil_run(write_addr, write_data, read_addr, hold, write_resp, read_data, read_resp);
+      end
+
+      // Model, in order
+      foreach (read_addr[n]) begin
+        if (n == bad_read) begin
+          check(read_resp[n] == Slverr, $sformatf(
+                "round %0d read %0d: resp %0d, expected SLVERR", round, n, read_resp[n]));
+        end else begin
+          int w;
+          w = chosen[write_addr.size()+n];
+          check(read_resp[n] == Okay && read_data[n] == expected_word(c, w), $sformatf(
+                "round %0d read %0d of word %0d: %h resp %0d, expected %h",
+                round,
+                n,
+                w,
+                read_data[n],
+                read_resp[n],
+                expected_word(
+                    c, w
+                )
+                ));
+        end
+      end
+      foreach (write_addr[n]) begin
+        if (n == bad_write) begin
+          check(write_resp[n] == Slverr, $sformatf(
+                "round %0d write %0d: resp %0d, expected SLVERR", round, n, write_resp[n]));
+        end else begin
+          int w;
+          w = chosen[n];
+          check(write_resp[n] == Okay, $sformatf(
+                "round %0d write %0d: resp %0d, expected OKAY", round, n, write_resp[n]));
+          pend[c][w] = write_data[n] & pending_mask(w);
+        end
+      end
+    end
+    for (int i = 0; i < 5; i++) begin
+      check(runs[i] > runs_before[i], $sformatf("no %s transfers in consecutive cycles", names[i]));
+    end
+    check_context(c);
+    glb_check();
+  endtask
+
   // Reset in mid-traffic, then accesses offered in the first cycle after reset
   task automatic test_reset_traffic();
     logic [31:0] data;
@@ -1589,12 +1914,14 @@ module fm_regs_tb;
     test_reasons();
     test_pool();
     test_ff_pool();
+    test_pool_union();
     test_freeze();
     test_events();
     test_saved();
     max_delay = 0;
     test_freeze();
     max_delay = 3;
+    test_back_to_back();
     test_reset_traffic();
 
     if (failures == 0 && checks > 0) begin
