@@ -1118,10 +1118,10 @@ script's own functions, so they leave out what the two register unit tests add.
 
 These figures predate the register slave with skid buffers and response queues. A third
 ``make coverage`` run, started with ``JOBS=3`` on a machine with load near 25, had
-finished 6 of the 100 Verilator tests after about 40 minutes when it was stopped together with
-the shell that ran it. It was not started again, because at that rate it would not have
-finished within the time available, so no line or branch figure has been measured on the
-new slave.
+finished 6 of the 100 Verilator tests after about 40 minutes when it was stopped
+together with the shell that ran it. It was not started again, because at that rate it
+would not have finished within the time available, so no line or branch figure has been
+measured on the new slave.
 
 .. list-table::
    :header-rows: 1
