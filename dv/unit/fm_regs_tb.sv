@@ -1643,7 +1643,7 @@ module fm_regs_tb;
   always @(posedge clk) begin
     logic [4:0] handshakes;
     handshakes = {
-      awvalid && awready, wvalid && wready, bvalid && bready, arvalid && arready, rvalid && rready
+      rvalid && rready, arvalid && arready, bvalid && bready, wvalid && wready, awvalid && awready
     };
     if (!rst_n) handshakes = '0;
     for (int i = 0; i < 5; i++) begin
