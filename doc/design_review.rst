@@ -394,8 +394,8 @@ and the stage table, and found them as stated.
        and the model already compared both ranges, and the specification sentence now
        says so.
      - ``fm_regs_check`` owner and candidate ranges, ``top_rls_pool_refused`` for the
-       overlap at commit and enable
-     - no directed test of this order yet
+       overlap at commit and enable, ``fm_regs_tb`` and ``fm_regs_small_tb`` for this order
+     - passes
    * - L2
      - f_0 was held whenever the front filter was in mode 1 or 2, even with a filter step
        of 0, where the filter does not adapt.
