@@ -13,7 +13,8 @@ root=${TEST_ROOT:-build/test}
 dir=$root/$name
 rm -rf "$dir"
 mkdir -p "$dir"
-build_timeout=${BUILD_TIMEOUT:-1200}
+# The register testbench takes over 20 minutes to compile on a loaded machine
+build_timeout=${BUILD_TIMEOUT:-2400}
 run_timeout=${TEST_TIMEOUT:-600}
 
 verdict() {
