@@ -1075,7 +1075,20 @@ old and new text and the test that must catch it, and ``make mutants`` applies e
 to a copy of the tree under ``build/mutants`` and runs that test there. The product is
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
-``fm_sova`` and ``fm_est_rls``, 42 in all. When an edit moves a line, its row follows it.
+``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all. When an edit moves a line,
+its row follows it. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
+``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
+``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
+``--tests fm_sova=fm_sova_win_tb``. In a run of those rows alone
+(``scripts/mutants.py run --ids M043,M044,M045,M046 --jobs 2``), ``fm_sova_win_tb``
+catches M043, M044 and M046.
+
+M045 survives. It widens ``win_label`` of ``fm_sova`` by two entries that nothing drives
+or reads, so no test can see it, and Yosys elaborates both versions of the module to the
+same 48,737 cells. The Yosys equivalence proof of the whole module has not finished on the
+shared machine (one run ran out of memory, the next was still running when it was
+stopped), so the row has no recorded proof and ``make mutants`` fails on it. It is listed
+in ``dv/known_issues.list``. It cannot be waived, because both waivers are used.
 
 Two rows are waived as equivalent with a written reason (M009 and M012, both in the
 phase detector's saturation). Two rows of ``fm_sova_update`` (M036 and M038) are marked
