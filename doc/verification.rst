@@ -1239,7 +1239,17 @@ old and new text and the test that must catch it, and ``make mutants`` applies e
 to a copy of the tree under ``build/mutants`` and runs that test there. The product is
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
-``fm_sova`` and ``fm_est_rls``, 42 in all. When an edit moves a line, its row follows it.
+``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all. When an edit moves a line,
+its row follows it. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
+``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
+``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
+``--tests fm_sova=fm_sova_win_tb``. In a run of those rows alone
+(``scripts/mutants.py run --ids M043,M044,M045,M046 --jobs 2``), ``fm_sova_win_tb``
+catches M043, M044 and M046.
+
+M045 widens ``win_label`` of ``fm_sova`` by two entries that nothing drives or reads, so
+no simulation can see it. Like M033 below, it is caught by a lint test of its own unit,
+``unit_lint_sova``, where Verilator ``-Wall`` fails on the width of the widened signal.
 
 Two rows are waived as equivalent with a written reason (M009 and M012, both in the
 phase detector's saturation). Two rows of ``fm_sova_update`` (M036 and M038) are marked

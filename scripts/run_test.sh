@@ -33,7 +33,8 @@ for item in "${items[@]}"; do
     *.f) filelists+=("$item") ;;
     *) files+=("$item") ;;
   esac
-  [[ $item == +define+* || -e $item ]] || verdict "fail (missing $item)"
+  # A pytest entry may name one test of its file (file::test)
+  [[ $item == +define+* || -e ${item%%::*} ]] || verdict "fail (missing $item)"
 done
 
 # Seed fixed per test so that a failure reproduces
