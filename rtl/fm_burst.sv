@@ -210,8 +210,9 @@ module fm_burst
                             (active_cfg[c].ff_mode == FfBypass || q_count[c] >= CountW'(2)));
       short_now = !abort_q[c] && end_here[c] && !data_seen_q[c] && !tail_seen_q[c] &&
           8'(remaining[c]) < 8'(train_left_q[c]) + 8'(tail_len) + 8'd1;
-      // FINAL overwrites the context's terminal soft-output window, so a burst aborted before
-      // its first symbol step waits until the previous burst's blocks have been sent.
+      // FINAL overwrites the terminal soft-output window that the previous burst's last blocks
+      // read as they leave. The first symbol step already waits for their done pulses, because
+      // it reuses their ring rows, so only a burst aborted before that step waits here.
       final_now = !done_wait_q[c] && (started_q[c] || jobs_q[c] == '0) &&
           (abort_q[c] || consumed_q[c] || (end_here[c] && remaining[c] == '0));
       sym_now = !abort_q[c] && !consumed_q[c] && !(end_here[c] && remaining[c] == '0) &&
@@ -861,7 +862,39 @@ module fm_burst
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       tb_done_valid |-> jobs_q[tb_done_ctx] != '0);
 
+  // Jobs of the context's previous burst that are still open. They can read the terminal
+  // window, which the FINAL of the next burst overwrites.
+  logic [Contexts-1:0][JobsW-1:0] old_jobs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_jobs_q <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        if (pick_valid && pick_ctx == CtxIdW'(c) && act_issue && cand_init[c]) begin
+          old_jobs_q[c] <= jobs_d[c];
+        end else if (tb_done_valid && tb_done_ctx == CtxIdW'(c) && old_jobs_q[c] != '0) begin
+          old_jobs_q[c] <= old_jobs_q[c] - 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < Contexts; c++) begin : g_assert
+    a_terminal_window_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        act_final && pick_ctx == CtxIdW'(c) |-> old_jobs_q[c] == '0);
+
+    // A new burst starts only once the previous one has handed over its last job.
+    a_init_after_jobs_out :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        act_issue && pick_ctx == CtxIdW'(c) && cand_init[c] |-> !due_q[c] &&
+        !(tb_valid && tb_req.ctx[CtxIdW-1:0] == CtxIdW'(c)));
+
+    a_depth_range :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        (act_issue && pick_ctx == CtxIdW'(c)) || done_wait_q[c] |-> depth_of[c] <= 7'd64);
+
     a_done_expected :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
         done.valid && done.ctx[CtxIdW-1:0] == CtxIdW'(c) && done.step != StepInit &&

@@ -567,6 +567,28 @@ module fm_smu
   assert property (@(posedge clk) disable iff (!rst_n)
       sova_final.valid |-> term_readers_q[sova_final.ctx[CtxIdW-1:0]] == '0);
 
+  // A block that reads the terminal window comes after the FINAL of its own burst. The flag is
+  // set by the capture and cleared by the burst's last job.
+  logic [Contexts-1:0] term_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      term_fresh_q <= '0;
+    end else begin
+      for (int x = 0; x < Contexts; x++) begin
+        if (sova_final.valid && sova_final.ctx[CtxIdW-1:0] == CtxIdW'(x)) begin
+          term_fresh_q[x] <= 1'b1;
+        end else if (job_in && tb_req.last && tb_req.ctx[CtxIdW-1:0] == CtxIdW'(x)) begin
+          term_fresh_q[x] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_terminal_window_captured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_in && job_in_reads |-> term_fresh_q[tb_req.ctx[CtxIdW-1:0]]);
+
   for (genvar c = 0; c < GMaxAll; c++) begin : g_sva_col
     if (c < Cols) begin : g_used
       a_ring_decision_steps :

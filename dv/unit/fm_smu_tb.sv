@@ -27,6 +27,8 @@ module fm_smu_tb;
   localparam int unsigned RateJobs = 16;
   localparam int unsigned RateSkip = 64;
   localparam int unsigned Walkers = 4;
+  localparam int unsigned DirectedStall = 200;
+  localparam int unsigned DirectedSpan = 500;
   localparam int unsigned RelLag = StRel - StSel;
   // Four walkers at two cycles per step plus start and parity wait per job. The walkers finish
   // their last jobs together, so the output of their last blocks drains after them.
@@ -123,6 +125,7 @@ module fm_smu_tb;
     int          win;           // soft-output window W, 0 for hard LLRs
     int          depth;         // block rule d = max(tb_depth, W - 1)
     int          term_time;     // first cycle at which the terminal window has landed
+    bit          term_fresh;    // window written since the last job with the end marker
   } context_t;
 
   context_t contexts[$];
@@ -229,8 +232,9 @@ module fm_smu_tb;
         term_model[cx.ctx][a][b] = int'(window.rel[a][b]);
       end
     end
-    final_at[at] = window;
-    cx.term_time = at + 1;
+    final_at[at]  = window;
+    cx.term_time  = at + 1;
+    cx.term_fresh = 1;
     windows_written++;
   endfunction
 
@@ -239,6 +243,13 @@ module fm_smu_tb;
     if (int'(jobs_waiting[i].req.ctx) == cx.ctx && jobs_waiting[i].reads_term) return 1;
     foreach (jobs_open[i])
     if (int'(jobs_open[i].req.ctx) == cx.ctx && jobs_open[i].reads_term) return 1;
+    return 0;
+  endfunction
+
+  // The next burst's FINAL comes after the last job of the burst before it has been handed over
+  function automatic bit last_waiting(context_t cx);
+    foreach (jobs_waiting[i])
+    if (int'(jobs_waiting[i].req.ctx) == cx.ctx && jobs_waiting[i].req.last) return 1;
     return 0;
   endfunction
 
@@ -325,7 +336,7 @@ module fm_smu_tb;
   endfunction
 
   // A traceback job over the last decision steps of the burst
-  function automatic void make_job(context_t cx, int last_sel);
+  function automatic void make_job(inout context_t cx, input int last_sel);
     job_t job;
     int   newest;
     int   avail;
@@ -346,6 +357,8 @@ module fm_smu_tb;
     if ($urandom_range(4) == 0) skip = 0;
     if ($urandom_range(2) == 0) skip = cx.depth;
     if (skip > avail - count) skip = avail - count;
+    // Blocks reading the window come after the FINAL of their burst, whose last job ends it
+    if (!cx.term_fresh && count > 0 && cx.win > skip + 1) count = 0;
     job.req = random_req();
     job.req.ctx = CtxW'(cx.ctx);
     job.req.n = 4'(cx.n);
@@ -374,7 +387,43 @@ module fm_smu_tb;
       if (job.reads_term) fail($sformatf("job %0d: depth %0d leaves a window cut", job.id, skip));
     end
     if (job.reads_term && job.not_before < cx.term_time) job.not_before = cx.term_time;
+    if (job.req.last) cx.term_fresh = 0;
     jobs_waiting.push_back(job);
+  endfunction
+
+  // A block of the context's newest steps that takes all its reliabilities from the window
+  function automatic int make_term_job(inout context_t cx, input int not_before);
+    job_t job;
+    int   skip;
+    skip = $urandom_range(8);
+    job.req = random_req();
+    job.req.ctx = CtxW'(cx.ctx);
+    job.req.n = 4'(cx.n);
+    job.req.k = 3'(cx.k);
+    job.req.g_log = cx.geom.g_log;
+    job.req.m_log = cx.cfg.m_log;
+    job.req.slot_base = cx.cfg.slot_base;
+    job.req.start_row = RingRowW'((cx.decisions - 1) % RingRows);
+    job.req.start_state = StateW'($urandom_range(cx.states - 1));
+    job.req.skip = 7'(skip);
+    job.req.count = 6'(BlockLen);
+    job.req.last = 1'b1;
+    job.req.sova_win = 7'(cx.win);
+    job.not_before = (not_before > cx.term_time) ? not_before : cx.term_time;
+    job.lowest_step = cx.decisions - skip - BlockLen;
+    job.id = job_ids++;
+    expect_job(cx, job);
+    checks++;
+    if (!job.reads_term || !cx.term_fresh) fail("testbench: directed block without its window");
+    cx.term_fresh = 0;
+    jobs_waiting.push_back(job);
+    return job.id;
+  endfunction
+
+  // Next cycle from at without a window capture
+  function automatic int free_final_cycle(int at);
+    while (final_at.exists(at)) at++;
+    return at;
   endfunction
 
   // Issue cycles and select cycles of one step, with its expected outputs
@@ -426,7 +475,8 @@ module fm_smu_tb;
       tail_at[t0+2].mask[col] = 1'b1;
       tail_at[t0+2].tail[col] = TailW'(tail_model[cx.ctx][state]);
       // A new terminal window only once no block reads the last one
-      if (!term_in_use(cx) && !final_at.exists(t0 + StFinal)) schedule_window(cx, t0 + StFinal);
+      if (!term_in_use(cx) && !last_waiting(cx) && !final_at.exists(t0 + StFinal))
+        schedule_window(cx, t0 + StFinal);
       cx.next_time = t0 + 1;
       return 1;
     end
@@ -548,6 +598,7 @@ module fm_smu_tb;
     cx.win = win;
     cx.depth = (win - 1 > tb_depth) ? win - 1 : tb_depth;
     cx.term_time = 0;
+    cx.term_fresh = 0;
     cx.geom = fm_geometry(cx.cfg, LanesLog, GmaxLog);
     cx.ctx = contexts.size();
     cx.n = n;
@@ -625,6 +676,47 @@ module fm_smu_tb;
   bit handed;
   fm_sym_t stalled_sym;
 
+  // Directed case: windows written while a block that reads one waits at the output
+  bit directed_phase;
+  int directed_start;
+  int directed_ctx;
+  int directed_first;
+  int directed_second;
+  int directed_gap;
+  int captures_stalled;
+  int captures_reading;
+
+  function automatic void start_directed();
+    context_t cx;
+    int at;
+    int other;
+    directed_ctx = -1;
+    foreach (contexts[c]) if (contexts[c].win == int'(SovaAges)) directed_ctx = c;
+    cx = contexts[directed_ctx];
+    if (!cx.term_fresh) schedule_window(cx, free_final_cycle(cycle + 1));
+    directed_first = make_term_job(cx, cycle);
+    contexts[directed_ctx] = cx;
+    at = cycle + 2;
+    other = 0;
+    while (at < cycle + int'(DirectedSpan)) begin
+      int x;
+      x  = (directed_ctx + 1 + other % (contexts.size() - 1)) % contexts.size();
+      cx = contexts[x];
+      schedule_window(cx, free_final_cycle(at));
+      contexts[x] = cx;
+      at += 3;
+      other++;
+    end
+  endfunction
+
+  // Sampled at the clock edge, after the inputs of the cycle have settled
+  always @(posedge clk) begin
+    if (directed_phase && sova_final.valid) begin
+      if (sym_valid && !sym_ready && dut.u_trace.out_term_q) captures_stalled++;
+      if (dut.term_rd_en) captures_reading++;
+    end
+  end
+
   initial begin
     if (Build.g_max == 1) begin
       add_context(4, 2, 2, 2, 0, 0, 24);
@@ -675,6 +767,12 @@ module fm_smu_tb;
     rate_last = -1;
     rate_done_pulses = 0;
     stall_seen_q = 0;
+    directed_phase = 0;
+    directed_first = -1;
+    directed_second = -1;
+    directed_gap = -1;
+    captures_stalled = 0;
+    captures_reading = 0;
     parity_waits = 0;
     walkers_together = 0;
     while (!all_done && cycle < Watchdog) begin
@@ -758,7 +856,11 @@ module fm_smu_tb;
           default: ready_percent = 0;
         endcase
       end
-      sym_ready = rate_phase || $urandom_range(99) < ready_percent;
+      if (directed_phase) begin
+        sym_ready = cycle >= directed_start + int'(DirectedStall) && $urandom_range(1) == 0;
+      end else begin
+        sym_ready = rate_phase || $urandom_range(99) < ready_percent;
+      end
 
       // Beats and their stability under backpressure
       if (stall_seen_q) begin
@@ -840,6 +942,17 @@ module fm_smu_tb;
                  beats_left[job.id]
                  ));
           end
+          // The same context's next window as soon as its block is done
+          if (directed_phase && job.id == directed_first) begin
+            context_t cx;
+            int at;
+            cx = contexts[directed_ctx];
+            at = free_final_cycle(cycle + 1);
+            directed_gap = at - cycle;
+            schedule_window(cx, at);
+            directed_second = make_term_job(cx, at + 1);
+            contexts[directed_ctx] = cx;
+          end
         end
       end
 
@@ -874,6 +987,14 @@ module fm_smu_tb;
         rate_phase = 1;
         all_done   = 0;
         make_rate_jobs(contexts[0]);
+      end
+
+      if (all_done && rate_phase && !directed_phase) begin
+        directed_phase = 1;
+        all_done = 0;
+        directed_start = cycle;
+        $display("%s: directed window case from cycle %0d", BuildName, cycle);
+        start_directed();
       end
 
       @(negedge clk);
@@ -923,6 +1044,14 @@ module fm_smu_tb;
         jobs_depth_rule == 0 || jobs_mixed == 0 || windows_written <= contexts.size() ||
         llr_zero_seen == 0)
       fail("coverage: a soft-output path was never taken");
+
+    $display(
+        "%s: directed blocks %0d and %0d of context %0d, %0d captures at a stalled window beat, %0d at a window read, next window %0d cycles after done",
+        BuildName, directed_first, directed_second, directed_ctx, captures_stalled,
+        captures_reading, directed_gap);
+    if (directed_second < 0 || captures_stalled == 0 || captures_reading == 0 ||
+        directed_gap < 1 || directed_gap > 2)
+      fail("coverage: directed window case incomplete");
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
