@@ -453,11 +453,15 @@ recomputed and hold.
        block of the previous burst still needed it, for example a CTRL.reset right after
        the next INIT, or a next burst of N = 1.
      - high
-     - The FINAL of a burst aborted before its first symbol step waits until the context
-       has no traceback job left. A normal next burst issues its FINAL after its first
-       symbol step, which waits until the previous burst's blocks have been sent.
-     - ``a_terminal_window_kept`` in ``fm_smu``
-     - STATUS_C3
+     - No change was needed. Every job of a burst is handed over before the next INIT,
+       the next burst's first symbol step waits until those jobs are done (after their
+       last beat is accepted), and a FINAL without a symbol step waits until the context
+       has no open job. A held output beat keeps the window values it read.
+       ``a_terminal_window_kept`` now checks every FINAL.
+     - ``a_terminal_window_kept`` in ``fm_burst``, ``fm_smu_tb`` (capture during a
+       stalled read-out), ``top_sova_terminal_overwrite``, ``top_sova_terminal_reset``
+     - passes, but no case reaches the hold of a burst aborted before its first symbol
+       step (listed)
    * - C4
      - With the ring written at StRel, nothing showed that a walker's first read of a step
        follows the write of that step's last select cycle.
