@@ -619,6 +619,14 @@ between 1 and 64 (1, 32, 33 and 64 among them), a burst with window 0 next to ru
 contexts, and bursts long enough for every window to send symbols that competitors have
 lowered.
 
+The unit test ``fm_smu_tb`` (both builds) drives the ring writes, traceback jobs and
+terminal windows of ``fm_smu`` directly and keeps its own model of the ring. For windows 0,
+1, 12, 24, 33, 47 and 64 it checks the reliabilities stored with each entry, the symbols
+that take theirs from the terminal window, and blocks that start d = max(tb_depth, W - 1)
+steps on. A directed case holds a block that reads the terminal window at a stalled output
+for 200 cycles while other contexts capture windows every three cycles and the same
+context captures its next window right after the block is done.
+
 The SOVA model is checked in ``model_selftest`` in five ways. The worked example must give
 +17 and +25. On eight small trellises with random survivor states, the competitors are
 compared with a plain sort of every candidate, and the block update with whole competitor
