@@ -1,12 +1,12 @@
 # One clock at 320 MHz, ASAP7 units in picoseconds
 
-set clock_period 3125
+set clk_period 3125
 set input_max 1000
 set input_min 50
 set output_max 1000
 set output_min 50
 
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -clock clk -max $input_max $data_inputs

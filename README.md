@@ -62,13 +62,12 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | above the one-step traceback limit of 107 Msym/s | 131.32 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
-at a 320 MHz clock in simulation. The clock itself is not shown. Neither build has finished
-`make synth` at the sign-off settings, the butterfly buffers of `fm_survivor_buf` are still
-inferred as a memory above the flow's 4,096-bit limit, and placement and routing have not
-been run.
-The best timing figure is still an earlier small-build run with the memory limit raised by
-hand (−2,851 ps at the WC corner before placement, on the survivor ring's read address,
-which has since been registered per group of tiles). `syn/README.rst` has the details.
+at a 320 MHz clock in simulation. The clock itself is shown for the small build only, and
+only before placement: `make synth FM_BUILD=small` on a commit before soft output was
+connected gives no failing path at the WC corner (worst setup slack +585 ps). The large build
+passes the flow's memory check but has not finished synthesis on the shared machine, no
+synthesis run includes the soft-output logic, and placement and routing have not been run.
+`syn/README.rst` has the details.
 
 ## Running the checks
 
