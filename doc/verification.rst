@@ -1248,8 +1248,9 @@ to a copy of the tree under ``build/mutants`` and runs that test there. The prod
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
 ``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all. When an edit moves a line,
-its row follows it. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
-``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
+its row follows it. M024 and M026 are marked removed because the register slave was
+rewritten and their lines are gone, which leaves 44 rows that run. The unit name
+``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
 ``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
 ``--tests fm_sova=fm_sova_win_tb``. In a run of those rows alone
 (``scripts/mutants.py run --ids M043,M044,M045,M046 --jobs 2``), ``fm_sova_win_tb``
