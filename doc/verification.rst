@@ -943,8 +943,10 @@ with its process time in parentheses. The other rows come from one run of
 the issue bus and a rotator input on ``fm_phase``. That run was stopped at the ``fm_acs``
 ownership tasks, so those rows show the earlier runs listed below the table. After the
 traffic model gained RLS and filter contexts, the ``fm_est`` and ``fm_smu`` ownership
-proofs were run again and pass (4.8 and 7.0 minutes). Every configuration is the small
-build's, with the pool shortened as stated.
+proofs were run again and pass (4.8 and 7.0 minutes). After the SOVA competitor stage was
+added to ``fm_acs``, its four tasks (the two spread tasks and the two ownership tasks) were
+run again together with ``make -j4`` and pass, the two-column ownership task in 24 minutes.
+Every configuration is the small build's, with the pool shortened as stated.
 
 .. list-table::
    :header-rows: 1
@@ -1014,13 +1016,13 @@ build's, with the pool shortened as stated.
      - 2 contexts, 16-row pool
      - bounded
      - 40
-     - not finished, earlier run B passed
+     - pass, 5.6 min, with the SOVA competitor stage in the ACS
    * - ``a_write_owner``, metric memory
      - ``fm_acs``
      - the same with two columns
      - bounded
      - 40
-     - not finished, never completed
+     - pass, 24 min, with the SOVA competitor stage in the ACS
    * - ``a_write_owner``, tap memory
      - ``fm_est``
      - 2 contexts, 16-row pool
