@@ -609,6 +609,16 @@ extra cycle between steps, and, for the spaced contexts, every step within 24 cy
 the last sample it needs. The bypass sample on the issue bus is checked in mode 0 only,
 because the filter modes take the rotator input from the filter.
 
+Its soft-output phases set ``sova_win``. Four contexts with windows 40, 33, 64 and 1 over
+tb_depth 12, 50, 16 and 20 check every traceback job against the block rule with
+d = max(tb_depth, sova_win - 1), and that the job carries the burst's window. Then, twice,
+the traceback stand-in holds the done pulses of one context (window 40, tail 2) after a
+full burst, the next burst sends one pair so that INIT runs and no symbol step can, and the
+burst is aborted, by ``ctx_reset`` and by clearing ``ctx_enable``. Every FINAL of a context
+with a window that follows no symbol step must issue only after the context's last job done
+pulse has been seen, the aborted FINAL must still be waiting 400 cycles later, and it must
+issue once the jobs are done.
+
 The unit test ``fm_sova_win_tb`` (both builds) drives ``fm_sova`` with issue, select and
 competitor buses and keeps every survivor's window in a register-exchange model of the
 Soft output rule written in the testbench. Winners, new labels, competitor sources, labels

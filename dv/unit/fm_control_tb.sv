@@ -327,6 +327,7 @@ module fm_control_tb;
   int state_seen[Contexts][int];
   int idle_cycles;
   bit count_idle;
+  int finals_without_step;
   int order_log[$];
 
   always @(posedge clk) begin
@@ -422,6 +423,14 @@ module fm_control_tb;
           best_at[c].delete();
         end else if (issue.step == StepFinal) begin
           check(running[c], "FINAL outside a burst");
+          // The terminal window that FINAL writes may still be read by the previous burst's
+          // blocks, so a FINAL that follows no symbol step waits for them.
+          if (cfg.sova_win != '0 && next_index[c] == 0) begin
+            check(open_jobs[c] == 0 && (last_job_done[c] < cycle || last_job_done[c] == 0),
+                  $sformatf(
+                  "ctx %0d FINAL without a symbol step while %0d jobs are open", c, open_jobs[c]));
+            finals_without_step++;
+          end
           if (!aborted_now[c]) begin
             check(next_index[c] == current[c].n && !current[c].short_burst, $sformatf(
                   "ctx %0d FINAL after %0d of %0d symbols", c, next_index[c], current[c].n));
@@ -588,6 +597,9 @@ module fm_control_tb;
   job_done_t job_done_pipe[$];
   fm_tb_req_t jobs_seen[Contexts][$];
   bit last_job_seen[Contexts];
+  int open_jobs[Contexts];
+  bit job_hold[Contexts];
+  longint unsigned last_job_done[Contexts];
 
   always @(posedge clk) begin
     tb_ready <= ($urandom_range(99) < ready_percent);
@@ -603,17 +615,21 @@ module fm_control_tb;
       end
       job_done_pipe.push_back(ev);
       jobs_seen[c].push_back(tb_req);
+      open_jobs[c]++;
       if (tb_req.last) begin
         check(status_seen[c], $sformatf("ctx %0d last job before its status record", c));
         status_seen[c]   = 1'b0;
         last_job_seen[c] = 1'b1;
       end
     end
-    if (job_done_pipe.size() != 0 && job_done_pipe[0].due <= cycle) begin
+    if (job_done_pipe.size() != 0 && job_done_pipe[0].due <= cycle &&
+        !job_hold[job_done_pipe[0].ctx]) begin
       job_done_t ev;
       ev = job_done_pipe.pop_front();
       tb_done_valid <= 1'b1;
       tb_done_ctx   <= CtxIdW'(ev.ctx);
+      open_jobs[ev.ctx]--;
+      last_job_done[ev.ctx] = cycle + 1;
     end
   end
 
@@ -757,6 +773,18 @@ module fm_control_tb;
     expected[c].push_back(b);
   endtask
 
+  // A burst of which only the first beats reach the driver, the rest wait for send_rest
+  beat_t withheld[Contexts][$];
+
+  task automatic send_burst_head(int c, int samples, int head);
+    send_burst(c, samples);
+    repeat (samples - head) withheld[c].push_front(lane[c].pop_back());
+  endtask
+
+  task automatic send_rest(int c);
+    while (withheld[c].size() != 0) lane[c].push_back(withheld[c].pop_front());
+  endtask
+
   // A burst whose beats reach the driver DripCycles apart
   int drips_running = 0;
 
@@ -827,7 +855,10 @@ module fm_control_tb;
                                         ref fm_tb_req_t jobs[$]);
     int first;
     int last_data;
+    int depth;
     jobs.delete();
+    depth = int'(cfg.tb_depth);
+    if (int'(cfg.sova_win) - 1 > depth) depth = int'(cfg.sova_win) - 1;
     first = int'(cfg.pre_len);
     last_data = b.n - int'(cfg.tail_len) - 1;
     if (b.short_burst || last_data < first) begin
@@ -844,7 +875,7 @@ module fm_control_tb;
       int e;
       j_last = start + BlockLen - 1;
       if (j_last > last_data) j_last = last_data;
-      e = j_last + int'(cfg.tb_depth);
+      e = j_last + depth;
       if (e > b.n - 1) e = b.n - 1;
       job = '0;
       job.ctx = CtxW'(c);
@@ -858,6 +889,7 @@ module fm_control_tb;
       job.skip = 7'(e - j_last);
       job.count = 6'(j_last - start + 1);
       job.last = j_last == last_data;
+      job.sova_win = cfg.sova_win;
       jobs.push_back(job);
     end
   endfunction
@@ -975,6 +1007,10 @@ module fm_control_tb;
       saved_log[c].delete();
       final_sent[c].delete();
       step_issue_cycle[c].delete();
+      withheld[c].delete();
+      open_jobs[c] = 0;
+      job_hold[c] = 1'b0;
+      last_job_done[c] = 0;
     end
     done_pipe.delete();
     final_pipe.delete();
@@ -1001,6 +1037,7 @@ module fm_control_tb;
     s_axis_tdata = '0;
     s_axis_tuser = '0;
     s_axis_tlast = 1'b0;
+    finals_without_step = 0;
     for (int c = 0; c < Contexts; c++) begin
       active_cfg[c] = '0;
       take_hold[c] = 1'b0;
@@ -1323,6 +1360,122 @@ module fm_control_tb;
             "%0d spaced steps checked, %0d of them waited for a sample", prompt_checks, prompt_waits
             ));
     end
+
+    // Soft-output windows: traceback depth max(tb_depth, sova_win - 1)
+    phase_name = "soft output depth";
+    begin
+      fm_ctx_cfg_t cfgs[4];
+      int lengths[4];
+      cfgs[0] = make_cfg(2, 4, 2, 2, 0, 3, 2, 12, 40);  // W 40 over tb 12, d 39
+      cfgs[1] = make_cfg(2, 4, 2, 2, 0, 2, 1, 50, 48);  // W 33 under tb 50, d 50
+      cfgs[2] = make_cfg(1, 3, 1, 1, 0, 0, 0, 16, 56);  // W 64, every block from N - 1
+      cfgs[3] = make_cfg(2, 4, 2, 2, 0, 2, 2, 20, 64);  // W 1, d 20
+      cfgs[0].sova_win = 7'd40;
+      cfgs[1].sova_win = 7'd33;
+      cfgs[2].sova_win = 7'd64;
+      cfgs[3].sova_win = 7'd1;
+      lengths[0] = 2 * 150;
+      lengths[1] = 2 * 121 + 1;
+      lengths[2] = 2 * 80;
+      lengths[3] = 2 * 90;
+      for (int i = 0; i < 4; i++) begin
+        configure(4 + i, cfgs[i]);
+        ctx_enable[4+i] = 1'b1;
+        last_job_seen[4+i] = 1'b0;
+        status_log[4+i].delete();
+        saved_log[4+i].delete();
+        final_sent[4+i].delete();
+        jobs_seen[4+i].delete();
+        send_burst(4 + i, lengths[i]);
+      end
+      wait_lanes_empty();
+      wait_idle(60000);
+      for (int c = 4; c < 8; c++) check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+    end
+
+    // A burst aborted after INIT and before its first symbol step, while the blocks of the
+    // burst before it are still open, by CTRL.reset and then by disable
+    phase_name = "soft output final hold";
+    for (int round = 0; round < 2; round++) begin
+      int c;
+      int earlier_drops;
+      int earlier_finals;
+      int aborted_id;
+      burst_t first_burst;
+      burst_t aborted_burst;
+      int guard;
+      c = 4;
+      earlier_finals = finals_without_step;
+      job_hold[c] = 1'b1;
+      last_job_seen[c] = 1'b0;
+      send_burst(c, 2 * 100);
+      guard = 0;
+      while (!last_job_seen[c] && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "every job of the first burst handed over");
+      last_job_seen[c] = 1'b0;
+      first_burst = current[c];
+      check_burst_results(c, first_burst, burst_number[c], 1'b0, 1'b1);
+      check(open_jobs[c] != 0, "jobs of the first burst still open");
+
+      // One pair of a burst with tail 2: INIT may run, no symbol step can
+      earlier_drops = drops_discard[c] + drops_disabled[c];
+      send_burst_head(c, 2 * 40, 2);
+      guard = 0;
+      while (!(running[c] && current[c].samples.size() == 80) && guard < 2000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 2000, $sformatf("round %0d: INIT of the next burst issued", round));
+      aborted_burst = current[c];
+      aborted_id = burst_number[c];
+      aborted_now[c] = 1'b1;
+      if (round == 0) begin
+        ctx_reset[c] = 1'b1;
+        @(posedge clk);
+        ctx_reset[c] = 1'b0;
+      end else begin
+        ctx_enable[c] = 1'b0;
+        wait_cycles(4);
+        ctx_enable[c] = 1'b1;
+      end
+      wait_cycles(400);
+      check(running[c] && status_log[c].size() == 0 && next_index[c] == 0, $sformatf(
+            "round %0d: FINAL of the aborted burst waits for the open jobs", round));
+      send_rest(c);
+      job_hold[c] = 1'b0;
+      guard = 0;
+      while ((running[c] || !last_job_seen[c]) && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, $sformatf("round %0d: aborted burst finished", round));
+      last_job_seen[c] = 1'b0;
+      check(finals_without_step == earlier_finals + 1, $sformatf(
+            "round %0d: %0d FINALs without a symbol step, expected one",
+            round,
+            finals_without_step - earlier_finals
+            ));
+      check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+      wait_lanes_empty();
+      wait_cycles(50);
+      check(drops_discard[c] + drops_disabled[c] - earlier_drops == 80, $sformatf(
+            "round %0d: dropped %0d samples of the aborted burst, expected 80",
+            round,
+            drops_discard[c] + drops_disabled[c] - earlier_drops
+            ));
+
+      // The next burst decodes
+      send_burst(c, 2 * 50);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      check(current[c].samples.size() == 100, "the burst after the abort decoded");
+    end
+    $display("soft output: %0d FINALs without a symbol step, none while a job was open",
+             finals_without_step);
 
     // Reset in mid-traffic, then a beat in the first cycle after reset
     phase_name = "block reset";
