@@ -459,9 +459,10 @@ recomputed and hold.
        has no open job. A held output beat keeps the window values it read.
        ``a_terminal_window_kept`` now checks every FINAL.
      - ``a_terminal_window_kept`` in ``fm_burst``, ``fm_smu_tb`` (capture during a
-       stalled read-out), ``top_sova_terminal_overwrite``, ``top_sova_terminal_reset``
-     - passes, but no case reaches the hold of a burst aborted before its first symbol
-       step (listed)
+       stalled read-out), ``top_sova_terminal_overwrite``, ``top_sova_terminal_reset``,
+       ``top_sova_final_hold_abort`` (a burst aborted before its first symbol step),
+       ``fm_control_tb`` (the hold at the ports of ``fm_control``)
+     - passes
    * - C4
      - With the ring written at StRel, nothing showed that a walker's first read of a step
        follows the write of that step's last select cycle.

@@ -71,6 +71,9 @@ RESET, which are decimal.
      - AXI4-Lite write with this response expected (2 is SLVERR)
    * - ``R addr data mask``
      - AXI4-Lite read, OKAY and ``(rdata & mask) == data`` expected
+   * - ``RR addr low high``
+     - AXI4-Lite read, OKAY and ``low <= rdata <= high`` expected, for a count whose
+       timing the specification leaves free
    * - ``RE addr rresp``
      - AXI4-Lite read with this response expected
    * - ``S ctx tdata tlast``
@@ -525,11 +528,28 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_sova_terminal_overwrite``
      - large
      - window 64, bursts of 40, 1 and 3 symbols back to back on two contexts with the
-       output held, so later FINALs run while the end blocks of the first burst wait
+       output held, so later FINALs run while the end blocks of the first burst wait.
+       BURSTS is read before the output is released and must be at least 2 on context 2
+       (its N = 1 FINAL ran) and 1 to 3 on context 1, whose progress depends on the output
+       space left by context 2
    * - ``top_sova_terminal_reset``
      - large
      - window 64, a burst of 40 symbols waits in the held output while the next burst is
-       reset by CTRL.reset after its first step
+       reset by CTRL.reset after its first step. BURSTS read before the output is released
+       must be 2 or 3, because the first burst and the aborted one have ended, and the third
+       burst may still wait for status-record room
+   * - ``top_sova_final_hold_abort``
+     - large
+     - window 64, tail 3: a burst of 128 DATA symbols waits in the held output, so its last
+       two blocks, which take their reliabilities from the terminal window, are still in
+       the traceback. The next burst sends one pair, which lets INIT run but no symbol step,
+       and is then aborted, by CTRL.reset on context 1 and by disable on context 3. Its FINAL
+       must not write the terminal window before those blocks have read it
+   * - ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``
+     - both
+     - windows 24 and 40 with LMS: CTRL.reset of a context after 70 symbols while the other
+       runs, then a burst from the saved state, then ``rst_n`` with both contexts in
+       mid-burst and fresh bursts after the new configuration
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
@@ -547,14 +567,17 @@ cycle is the one after the write response.
    * - ``rst_n``
      - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
      - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
-       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``,
+       ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``
      - sample, write and read in ``top_reset_first_cycle_large`` and
        ``top_reset_first_cycle_small``, a write in ``top_reset_mid_traffic`` and
        ``top_interleaved_8ctx_reset``, and a read in ``top_reset_output_waiting_large``
        and ``top_reset_output_waiting_small``
    * - CTRL.reset
      - ``top_reset_context_first_cycle`` (idle context)
-     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``
+     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``,
+       ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``,
+       ``top_sova_terminal_reset``, ``top_sova_final_hold_abort``
      - sample and read in ``top_reset_context_first_cycle``
 
 Three cases also run with ``+axil_back_to_back``: ``top_registers_large_back_to_back``,
@@ -719,6 +742,9 @@ Review findings
        ``top_sova_window_1``, ``top_sova_coded_k2``, ``top_sova_rsse_bpsk``
    * - SOVA windows of blocks that start at N - 1
      - ``top_sova_w64_n40``, ``top_sova_w33_n50``
+   * - C3 FINAL of a burst aborted before its first symbol step
+     - ``top_sova_final_hold_abort``, and the hold itself in ``fm_control_tb`` and
+       ``fm_control_small_tb``
 
 Cover points
 ------------

@@ -194,6 +194,15 @@ class Case:
             self.lines.append(f"RE {addr:05x} {expect:x}")
         return data
 
+    def read_range(self, addr: int, low: int, high: int) -> int:
+        """Read that must fall in low .. high where the specification leaves the exact value free"""
+        self.expect()
+        data, resp = self.model.read(addr)
+        assert resp == OKAY and low <= data <= high, \
+            f"{self.name}: read {addr:05x} gave {data}, outside {low} .. {high}"
+        self.lines.append(f"RR {addr:05x} {low:08x} {high:08x}")
+        return data
+
     def load(self, ctx: int, cfg: ContextConfig):
         """Pending registers of one context"""
         build = BUILDS[self.build]
@@ -2441,6 +2450,12 @@ def case_sova_terminal_overwrite() -> Case:
             case.send(ctx, words, data_labels=data_part(cfg, labels))
     case.wait_output()
     case.idle(3000)
+
+    # Nothing has left yet, so a count of 2 shows a later FINAL that ran while the first
+    # burst's end blocks were held. With this seed context 2 gets its 40 data beats into
+    # the output first, and how far context 1 gets depends on the output space left.
+    case.read_range(case.ctx_addr(1, BURSTS), 1, 3)
+    case.read_range(case.ctx_addr(2, BURSTS), 2, 3)
     case.release()
     case.sync()
     case.idle(SETTLE)
@@ -2475,6 +2490,10 @@ def case_sova_terminal_reset() -> Case:
     case.send(1, words[2:], last=True)
     case.send(1, channel_words(2, third, SOVA_CHANNEL, 8, rng), data_labels=data_part(cfg, third))
     case.idle(2000)
+
+    # The first burst and the aborted one must have ended while the output is still held.
+    # Whether the third has too depends on the status-record room, which is left free.
+    case.read_range(case.ctx_addr(1, BURSTS), 2, 3)
     case.release()
     case.sync()
     case.idle(SETTLE)
@@ -2482,6 +2501,133 @@ def case_sova_terminal_reset() -> Case:
     case.read(case.ctx_addr(1, ERR), 0x10)
     case.read(case.ctx_addr(1, CTRL))
     case.counters(1)
+    return case
+
+
+def final_hold_phase(case: Case, ctx: int, cfg: ContextConfig, rng, abort: str):
+    """A burst aborted after its INIT while the end blocks of the burst before it are held.
+
+    The first burst has 128 DATA symbols, so with the output held its first two blocks fill
+    the output and the two blocks that take their windows from the terminal window stay in
+    the traceback. One pair of the next burst lets INIT run, but its first step needs the
+    pairs of the tail_len symbols after it as well, so the abort finds no symbol step. The
+    FINAL of the abort must then wait, or it would write the terminal window again before
+    those blocks have read it."""
+    path, first = make_labels(cfg, 131, rng)
+    _, second = make_labels(cfg, 60, rng, preamble=path)
+    _, third = make_labels(cfg, 40, rng, preamble=path)
+    case.hold()
+    case.send(ctx, channel_words(2, first, SOVA_CHANNEL, 8, rng),
+              data_labels=data_part(cfg, first))
+    case.wait_output()
+    case.idle(6000)
+    words = channel_words(2, second, SOVA_CHANNEL, 8, rng)
+    case.send(ctx, words[:2], last=False)
+    case.idle(2000)
+    case.read(case.ctx_addr(ctx, BURSTS))
+    if abort == "reset":
+        case.write(case.ctx_addr(ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    else:
+        case.enable(ctx, False)
+        case.enable(ctx, True)
+    case.send(ctx, words[2:], last=True)
+    case.send(ctx, channel_words(2, third, SOVA_CHANNEL, 8, rng),
+              data_labels=data_part(cfg, third))
+    case.idle(3000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(ctx, DROPPED))
+    case.read(case.ctx_addr(ctx, ERR), 0x10)
+    case.counters(ctx)
+
+
+def case_sova_final_hold_abort() -> Case:
+    case = Case("sova_final_hold_abort", "large",
+                "SOVA window 64, tail 3: a burst of 128 DATA symbols waits in the held output "
+                "while the next burst is aborted after its INIT and before its first symbol "
+                "step, by CTRL.reset on context 1 and by disable on context 3", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 72)
+    configs = {1: sova_window_cfg(64, pre_len=0, tail_len=3, tb_depth=32, slot_base=0),
+               3: sova_window_cfg(64, pre_len=0, tail_len=3, tb_depth=32, slot_base=16)}
+    sova_note(case, configs[1])
+    case.configure(configs)
+    final_hold_phase(case, 1, configs[1], rng, "reset")
+    final_hold_phase(case, 3, configs[3], rng, "disable")
+    return case
+
+
+def case_sova_reset_mid_burst(build: str) -> Case:
+    case = Case(f"sova_reset_mid_burst_{build}", build,
+                "SOVA contexts reset in mid-burst: CTRL.reset of one context while another runs, "
+                "then a burst from the saved state, then a block reset with both contexts in "
+                "mid-burst and fresh SOVA bursts after it", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + (73 if build == "large" else 74))
+    first_ctx, second_ctx = (2, 40) if build == "large" else (2, 5)
+
+    def configs():
+        lms = dict(est=EST_LMS, mu=mu_word(0.01), g1=g1_word(0.05), lock_thr=40)
+        return {first_ctx: sova_window_cfg(24, llr_shift=5, pre_len=8, tail_len=3, tb_depth=12,
+                                           from_saved=True, slot_base=0, **lms),
+                second_ctx: sova_window_cfg(40, pre_len=6, tail_len=2, tb_depth=16,
+                                            slot_base=16, **lms)}
+
+    cfgs = configs()
+    a, b = cfgs[first_ctx], cfgs[second_ctx]
+    for cfg in cfgs.values():
+        sova_note(case, cfg)
+    case.configure(cfgs)
+    path, first = make_labels(a, 100, rng)
+    _, aborted = make_labels(a, 160, rng, preamble=path)
+    _, after = make_labels(a, 120, rng, preamble=path)
+    _, other = make_labels(b, 200, rng)
+    case.burst(first_ctx, channel_words(2, first, SOVA_CHANNEL, 9, rng),
+               data_labels=data_part(a, first))
+    case.sync()
+    case.idle(SETTLE)
+    case.saved_state(first_ctx)
+
+    # CTRL.reset after 70 symbols, with blocks of the burst already out
+    words = channel_words(2, aborted, SOVA_CHANNEL, 9, rng)
+    stalled_send(case, first_ctx, a, words, 70)
+    case.send(second_ctx, channel_words(2, other, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(b, other))
+    case.write(case.ctx_addr(first_ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.send(first_ctx, words[140:], last=True)
+    case.send(first_ctx, channel_words(2, after, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(a, after))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(first_ctx, DROPPED))
+    case.read(case.ctx_addr(first_ctx, ERR), 0x10)
+    for ctx in cfgs:
+        case.counters(ctx)
+
+    # Block reset with both contexts in mid-burst. Beats that left before it are compared,
+    # the rest are discarded with the expectations.
+    _, cut_a = make_labels(a, 200, rng, preamble=path)
+    _, cut_b = make_labels(b, 200, rng)
+    case.send(first_ctx, channel_words(2, cut_a, SOVA_CHANNEL, 9, rng))
+    case.send(second_ctx, channel_words(2, cut_b, SOVA_CHANNEL, 9, rng))
+    case.idle(2500)
+    case.reset(20)
+    case.read(case.ctx_addr(first_ctx, BURSTS))
+    case.read(case.ctx_addr(first_ctx, TRELLIS))
+    case.read(REG_GLB_ERR)
+
+    cfgs = configs()
+    a, b = cfgs[first_ctx], cfgs[second_ctx]
+    path, fresh_a = make_labels(a, 150, rng)
+    _, fresh_b = make_labels(b, 150, rng)
+    case.configure(cfgs)
+    case.send(first_ctx, channel_words(2, fresh_a, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(a, fresh_a))
+    case.send(second_ctx, channel_words(2, fresh_b, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(b, fresh_b))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in cfgs:
+        case.counters(ctx)
     return case
 
 
@@ -2566,6 +2712,9 @@ CASES.update({
     "sova_filter_rls": case_sova_filter_rls,
     "sova_terminal_overwrite": case_sova_terminal_overwrite,
     "sova_terminal_reset": case_sova_terminal_reset,
+    "sova_final_hold_abort": case_sova_final_hold_abort,
+    "sova_reset_mid_burst_large": lambda: case_sova_reset_mid_burst("large"),
+    "sova_reset_mid_burst_small": lambda: case_sova_reset_mid_burst("small"),
 })
 
 

@@ -33,6 +33,8 @@ package fm_tb_pkg;
     bit [31:0]   mask;
     bit [1:0]    resp;
     bit          check_data;
+    bit          check_range;
+    bit [31:0]   high;
     int unsigned ctx;
     bit          tuser;
     bit          tlast;
@@ -52,6 +54,8 @@ package fm_tb_pkg;
     bit [31:0] mask;
     bit [1:0]  resp;
     bit        check_data;
+    bit        check_range;
+    bit [31:0] high;
     int        line;
   } fm_access_t;
 
@@ -252,6 +256,14 @@ package fm_tb_pkg;
             cmd.check_data = 1'b1;
             line_ok &= fields == 3 && field[0] <= 32'hfffff;
           end
+          "RR": begin
+            cmd.kind = CmdRead;
+            cmd.addr = field[0][19:0];
+            cmd.data = field[1];
+            cmd.high = field[2];
+            cmd.check_range = 1'b1;
+            line_ok &= fields == 3 && field[0] <= 32'hfffff && field[1] <= field[2];
+          end
           "RE": begin
             cmd.kind = CmdRead;
             cmd.addr = field[0][19:0];
@@ -430,6 +442,15 @@ package fm_tb_pkg;
                      access.mask,
                      access.data
                      ));
+      else if (access.check_range && (seen < access.data || seen > access.high))
+        fm_log::fail($sformatf(
+                     "line %0d: read %05x: data %08x, expected %08x to %08x",
+                     access.line,
+                     access.addr,
+                     seen,
+                     access.data,
+                     access.high
+                     ));
       else fm_log::pass();
       checks++;
     endfunction
@@ -571,7 +592,7 @@ package fm_tb_pkg;
     endtask
 
     task read(bit [19:0] addr, bit check_data, bit [31:0] data, bit [31:0] mask, bit [1:0] expected,
-              int line);
+              int line, bit check_range = 1'b0, bit [31:0] high = '0);
       bit early;
       int unsigned lag;
       bit [1:0] resp;
@@ -606,6 +627,10 @@ package fm_tb_pkg;
             $sformatf(
             "line %0d: read %05x: data %08x mask %08x, expected %08x", line, addr, seen, mask, data
             ));
+      else if (check_range && (seen < data || seen > high))
+        fm_log::fail(
+            $sformatf(
+            "line %0d: read %05x: data %08x, expected %08x to %08x", line, addr, seen, data, high));
       else fm_log::pass();
       checks++;
     endtask
@@ -1090,7 +1115,9 @@ package fm_tb_pkg;
       fm_access_t request;
       if (!axil.back_to_back) begin
         if (cmd.kind == CmdWrite) axil.write(cmd.addr, cmd.data, cmd.resp, cmd.line);
-        else axil.read(cmd.addr, cmd.check_data, cmd.data, cmd.mask, cmd.resp, cmd.line);
+        else
+          axil.read(cmd.addr, cmd.check_data, cmd.data, cmd.mask, cmd.resp, cmd.line,
+                    cmd.check_range, cmd.high);
         return;
       end
       request = '{
@@ -1099,6 +1126,8 @@ package fm_tb_pkg;
           mask: cmd.mask,
           resp: cmd.resp,
           check_data: cmd.check_data,
+          check_range: cmd.check_range,
+          high: cmd.high,
           line: cmd.line
       };
       axil.post(request, cmd.kind == CmdWrite);
