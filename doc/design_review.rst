@@ -363,7 +363,7 @@ the worked example of the specification were recomputed and hold.
      - low
      - Not fixed. The architecture states the per-job bound and this case as its limit.
        Handing each job to the first free walker would remove it.
-     - ``fm_smu_tb`` (rate with full blocks only)
+     - ``fm_smu_tb`` (rate with full blocks only), ``top_throughput_walker_mix``
      - open
 
 RLS review

@@ -214,6 +214,21 @@ step per cycle (review R9), so the case fails whenever traceback limits it that 
      - ``throughput_large_tcm4`` with SOVA window 32, which leaves the traceback start at
        tb_depth 64
      - 107
+   * - ``throughput_walker_mix``
+     - large build, 12 contexts of 4-state TCM 8-PSK with tb_depth 64 (400 symbols each)
+       and 4 contexts sending 100 bursts of one DATA symbol each
+     - 107
+
+The walker mix puts one-step traceback jobs of short bursts between the full blocks of
+96 walked steps, the order in which round-robin walkers can put every full block on one
+walker (review V3). The architecture gives 5.6 cycles per symbol, or 57 Msym/s, for that
+order, and at most 1.54 cycles per symbol whenever the blocks spread over the walkers,
+which is faster than the input can deliver symbols. The target is the 107 Msym/s of the
+TCM case, so a traceback that stays in the V3 order for long fails it, while one that
+keeps up with the input passes. With round-robin walkers the case measured 111.71 Msym/s
+(``top_throughput_walker_mix``), so this mix does not keep traceback in that order. The
+testbench cannot force the job order itself, and the worst case stays listed as a known
+issue.
 
 Running a case
 --------------
@@ -550,6 +565,9 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - windows 24 and 40 with LMS: CTRL.reset of a context after 70 symbols while the other
        runs, then a burst from the saved state, then ``rst_n`` with both contexts in
        mid-burst and fresh bursts after the new configuration
+   * - ``top_throughput_walker_mix``
+     - large
+     - the traceback mix of review V3 at full input rate, 107 Msym/s target
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
@@ -745,6 +763,8 @@ Review findings
    * - C3 FINAL of a burst aborted before its first symbol step
      - ``top_sova_final_hold_abort``, and the hold itself in ``fm_control_tb`` and
        ``fm_control_small_tb``
+   * - V3 round-robin walkers with full blocks between short jobs
+     - ``top_throughput_walker_mix``
 
 Cover points
 ------------

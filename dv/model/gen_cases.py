@@ -593,6 +593,33 @@ def case_throughput_large_tcm4() -> Case:
     return case
 
 
+def case_throughput_walker_mix() -> Case:
+    case = Case("throughput_walker_mix", "large",
+                "traceback mix at the full input rate: 12 contexts of 4-state TCM 8-PSK with "
+                "tb_depth 64 send full blocks of 96 walked steps, while 4 contexts send bursts "
+                "of one DATA symbol whose one-step jobs fall between those blocks")
+    rng = np.random.default_rng(ch.SEED_CASES + 75)
+    long_configs = {ctx: tcm4_cfg(slot_base=ctx, tb_depth=64) for ctx in range(12)}
+    short_configs = {ctx: tcm4_cfg(slot_base=ctx, tb_depth=64, pre_len=0, tail_len=0)
+                     for ctx in range(12, 16)}
+    long_sent = {ctx: make_labels(cfg, 400, rng)[1] for ctx, cfg in long_configs.items()}
+    case.configure({**long_configs, **short_configs})
+    for ctx, cfg in long_configs.items():
+        labels = long_sent[ctx]
+        case.send(ctx, channel_words(3, labels, [1.0], 16, rng,
+                                     phase=ch.wiener_phase(len(labels), rng, start=0.1)),
+                  data_labels=data_part(cfg, labels))
+    for ctx, cfg in short_configs.items():
+        for _ in range(WALKER_MIX_SHORT_BURSTS):
+            labels = make_labels(cfg, 1, rng)[1]
+            case.send(ctx, channel_words(3, labels, [1.0], 16, rng), data_labels=labels)
+    case.sync()
+    return case
+
+
+WALKER_MIX_SHORT_BURSTS = 100
+
+
 def case_small_tcm8psk_k0() -> Case:
     case = Case("small_tcm8psk_k0", "small",
                 "K=0 corner on the small build: 4-state TCM 8-PSK with only the code trellis, "
@@ -2639,6 +2666,7 @@ CASES = {
     "throughput_large_1ctx": lambda: case_throughput_large(1),
     "throughput_small_16state": case_throughput_small,
     "throughput_large_tcm4": case_throughput_large_tcm4,
+    "throughput_walker_mix": case_throughput_walker_mix,
     "tcm8psk_phase": case_tcm8psk_phase,
     "small_tcm8psk_k0": case_small_tcm8psk_k0,
     "tcm_tables_large": case_tcm_tables_large,
