@@ -568,6 +568,10 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_throughput_walker_mix``
      - large
      - the traceback mix of review V3 at full input rate, 107 Msym/s target
+   * - ``top_stats_tcm_wiener``, ``top_stats_dfse_rayleigh``, ``top_stats_lms_acquisition``,
+       ``top_stats_rls_against_lms``, ``top_stats_llr_calibration``
+     - large
+     - bursts of the statistical workloads, see Statistical figures
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
@@ -1579,6 +1583,40 @@ Decisions and reliabilities come from the block traceback and the windows of the
 interface specification. Note that an LLR is a scaled metric difference with no noise
 estimate in it, so the error rate at one magnitude falls as the SNR rises, and a decoder
 downstream must scale the LLRs by its own SNR estimate.
+
+Replays on the RTL
+~~~~~~~~~~~~~~~~~~
+
+Five top-level cases tie the statistical workloads to the RTL. Each draws a few bursts
+from the setup functions of ``dv/model/stats.py`` with a named seed of one point of the
+statistical run, sends them through the burst model, and checks while it is generated
+that the model's data beats carry exactly the decisions of the batch decode that the
+statistics use, and in the LLR case also its reliabilities. The testbench then requires
+every beat bit for bit. Symbol-spaced samples
+go on the even T/2 places with zero on the odd ones, which the bypass ignores, and a
+per-burst start value (true phase, true taps) is committed before the burst that takes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - workload
+     - bursts
+   * - ``stats_tcm_wiener``
+     - 4-state TCM 8-PSK, Wiener phase, step 0.2, 9 dB
+     - 4 of 300 symbols
+   * - ``stats_dfse_rayleigh``
+     - 4-state DFSE QPSK, three Rayleigh taps, LMS step 0.125, 25 dB
+     - 12 of 61 symbols
+   * - ``stats_lms_acquisition``
+     - blind 256-state 16-QAM DFSE, step 0.01, center-tap start, 30 dB
+     - first 250 symbols of 2 bursts
+   * - ``stats_rls_against_lms``
+     - 64-state QPSK on four static taps, 20 dB, once with RLS and once with LMS
+     - 2 of 300 symbols on each estimator
+   * - ``stats_llr_calibration``
+     - window 32, 16-state 16-QAM at 14 dB and 16-state QPSK on five taps at 7 dB
+     - 3 of 300 symbols on each setup
 
 Measured figures
 ~~~~~~~~~~~~~~~~

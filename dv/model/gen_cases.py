@@ -2658,6 +2658,173 @@ def case_sova_reset_mid_burst(build: str) -> Case:
     return case
 
 
+# Statistical workloads replayed on the RTL
+# Each replay draws its bursts from the seed of one point of the make stats run, named here.
+REPLAY_SEED_TCM_9DB = ch.SEED_WIENER_PHASE * 100 + 3
+REPLAY_SEED_DFSE_25DB = ch.SEED_CHANNEL_B * 100 + 3
+REPLAY_SEED_LMS_ACQUISITION = ch.SEED_ACQUISITION * 100 + 1
+REPLAY_SEED_RLS_AGAINST_LMS = ch.SEED_ACQUISITION * 100 + 2
+REPLAY_SEED_LLR_QAM16_14DB = ch.SEED_NOISE * 100 + 1
+REPLAY_SEED_LLR_QPSK_7DB = ch.SEED_NOISE * 100 + 11
+
+
+def symbol_words(samples) -> list[int]:
+    """T/2 words of symbol-spaced samples: each sample on the even place, zero on the odd one"""
+    words = []
+    for value in samples:
+        words += [sample_word(int(value.real), int(value.imag)), 0]
+    return words
+
+
+def replay_bursts(case: Case, ctx: int, configs, samples):
+    """One burst per configuration, each committed before its burst so that INIT takes it"""
+    for cfg, burst in zip(configs, samples):
+        case.configure({ctx: cfg})
+        case.burst(ctx, symbol_words(burst), data_labels=[])
+        case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+
+
+def check_replay(case: Case, ctx: int, expected):
+    """The model's data beats must repeat the decisions of the statistical run"""
+    decided = case.decided.get(ctx, [])
+    for index, labels in enumerate(expected):
+        got = decided[index] if index < len(decided) else []
+        assert list(got) == [int(v) for v in labels], \
+            f"{case.name}: burst {index} of context {ctx} differs from the statistical decode"
+
+
+def check_replay_soft(case: Case, ctx: int, reliability, m_log: int):
+    """The LLR magnitudes of the data beats must be the reliabilities of the statistical run"""
+    beats = [int(line.split()[2], 16) for line in case.lines
+             if line.startswith(f"O {ctx:x} ") and line.split()[3] == "0"]
+    expected = [r for burst in reliability for r in burst]
+    assert len(beats) == len(expected), f"{case.name}: {len(beats)} data beats of context {ctx}"
+    for beat, bits in zip(beats, expected):
+        for bit in range(m_log):
+            llr = (beat >> (4 + 6 * bit)) & 0x3F
+            assert min(llr, 64 - llr) == int(bits[bit]), \
+                f"{case.name}: LLR of context {ctx} differs from the statistical decode"
+
+
+# stats imports this module, so each replay imports it where it is used
+def case_stats_tcm_wiener() -> Case:
+    import stats
+    case = Case("stats_tcm_wiener", "large",
+                "bursts of the SER workload: 4-state TCM 8-PSK, Wiener phase of 0.00125 rad^2 "
+                "per symbol, loop step 0.2, 9 dB, each burst started at its true phase")
+    rng = np.random.default_rng(REPLAY_SEED_TCM_9DB)
+    cfg, labels, clean, taps, start, energy = stats.tcm_setup(4, 300, rng)
+    samples = stats.batch_samples(clean, ch.noise_std(cfg.m_log, 9.0, energy), rng)
+    configs = []
+    for b in range(len(samples)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        burst_cfg.init_phase = int(start[b])
+        configs.append(burst_cfg)
+    replay_bursts(case, 9, configs, samples)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps, start)
+    check_replay(case, 9, decided)
+    return case
+
+
+def case_stats_dfse_rayleigh() -> Case:
+    import stats
+    case = Case("stats_dfse_rayleigh", "large",
+                "bursts of the SER workload: 4-state DFSE QPSK on three Rayleigh taps at a "
+                "Doppler of 0.001, LMS step 0.125, 25 dB, each burst started from its true taps")
+    rng = np.random.default_rng(REPLAY_SEED_DFSE_25DB)
+    cfg, labels, clean, taps, start, energy = stats.dfse_setup(12, 61, rng)
+    samples = stats.batch_samples(clean, ch.noise_std(cfg.m_log, 25.0, energy), rng)
+    configs = []
+    for b in range(len(samples)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        configs.append(burst_cfg)
+    replay_bursts(case, 3, configs, samples)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps, start)
+    check_replay(case, 3, decided)
+    return case
+
+
+def case_stats_lms_acquisition() -> Case:
+    import stats
+    case = Case("stats_lms_acquisition", "large",
+                "the first 250 symbols of two bursts of the LMS acquisition workload: blind "
+                "256-state 16-QAM DFSE (K=2, L=4) at 30 dB, step 0.01, center-tap start")
+    words = stats.lms_acquisition_samples(2, 250, 30, REPLAY_SEED_LMS_ACQUISITION)
+    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, l=4, est=EST_LMS, blind=True, mu=mu_word(0.01),
+                        pre_len=0, tail_len=0, tb_depth=32, bm_shift=4, slot_base=64)
+    cfg.init_taps = [(0, 0), (0, 0), (8192, 0)] + [(0, 0)] * 5
+    samples = words[..., 0] + 1j * words[..., 1]
+    replay_bursts(case, 20, [cfg, cfg], samples)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples.astype(complex),
+                                  np.tile(np.array(cfg.init_taps), (2, 1, 1)),
+                                  np.zeros(2, dtype=np.int64))
+    check_replay(case, 20, decided)
+    return case
+
+
+def case_stats_rls_against_lms() -> Case:
+    import stats
+    case = Case("stats_rls_against_lms", "large",
+                "two bursts of the RLS against LMS workload: 64-state QPSK on four static taps "
+                "at 20 dB, 64 training symbols from one tap, decoded by an RLS and an LMS context")
+    samples, channels, preamble = stats.estimator_setup(2, 300, 20, REPLAY_SEED_RLS_AGAINST_LMS)
+    configs = {}
+    for ctx, name, slot_base in ((30, "RLS", 0), (31, "LMS", 32)):
+        cfg = stats.estimator_cfg(name)
+        cfg.known[: cfg.pre_len] = list(preamble)
+        cfg.slot_base, cfg.rls_base = slot_base, 0
+        configs[ctx] = cfg
+    case.configure(configs)
+    for burst in samples:
+        for ctx in configs:
+            case.send(ctx, symbol_words(burst), data_labels=[])
+    case.sync()
+    case.idle(SETTLE)
+    for ctx, cfg in configs.items():
+        case.counters(ctx)
+        taps = np.tile(np.array(cfg.init_taps), (len(samples), 1, 1))
+        decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps,
+                                      np.zeros(len(samples), dtype=np.int64))
+        check_replay(case, ctx, decided)
+    return case
+
+
+def case_stats_llr_calibration() -> Case:
+    import stats
+    case = Case("stats_llr_calibration", "large",
+                "bursts of the LLR calibration workload with window 32: 16-state 16-QAM at "
+                "14 dB (llr_shift 3) and 16-state QPSK on five taps at 7 dB (llr_shift 6)",
+                SOVA_FEATURES)
+    setups = {5: (stats.llr_qam16_setup, 14.0, REPLAY_SEED_LLR_QAM16_14DB, 0),
+              6: (stats.llr_qpsk_setup, 7.0, REPLAY_SEED_LLR_QPSK_7DB, 16)}
+    bursts = {}
+    configs = {}
+    for ctx, (setup, snr, seed, slot_base) in setups.items():
+        cfg, channel = setup()
+        labels, samples, taps = stats.soft_samples(cfg, channel, snr, 3, 300, seed)
+        cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[0]]
+        cfg.slot_base = slot_base
+        configs[ctx] = cfg
+        bursts[ctx] = (samples, taps)
+        sova_note(case, cfg)
+    case.configure(configs)
+    for b in range(3):
+        for ctx in configs:
+            case.send(ctx, symbol_words(bursts[ctx][0][b]), data_labels=[])
+    case.sync()
+    case.idle(SETTLE)
+    for ctx, cfg in configs.items():
+        case.counters(ctx)
+        decided, reliability = stats.soft_decode(cfg, *bursts[ctx])
+        check_replay(case, ctx, decided)
+        check_replay_soft(case, ctx, reliability, cfg.m_log)
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -2741,6 +2908,11 @@ CASES.update({
     "sova_terminal_overwrite": case_sova_terminal_overwrite,
     "sova_terminal_reset": case_sova_terminal_reset,
     "sova_final_hold_abort": case_sova_final_hold_abort,
+    "stats_tcm_wiener": case_stats_tcm_wiener,
+    "stats_dfse_rayleigh": case_stats_dfse_rayleigh,
+    "stats_lms_acquisition": case_stats_lms_acquisition,
+    "stats_rls_against_lms": case_stats_rls_against_lms,
+    "stats_llr_calibration": case_stats_llr_calibration,
     "sova_reset_mid_burst_large": lambda: case_sova_reset_mid_burst("large"),
     "sova_reset_mid_burst_small": lambda: case_sova_reset_mid_burst("small"),
 })
