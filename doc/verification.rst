@@ -71,6 +71,9 @@ RESET, which are decimal.
      - AXI4-Lite write with this response expected (2 is SLVERR)
    * - ``R addr data mask``
      - AXI4-Lite read, OKAY and ``(rdata & mask) == data`` expected
+   * - ``RR addr low high``
+     - AXI4-Lite read, OKAY and ``low <= rdata <= high`` expected, for a count whose
+       timing the specification leaves free
    * - ``RE addr rresp``
      - AXI4-Lite read with this response expected
    * - ``S ctx tdata tlast``
@@ -211,6 +214,21 @@ step per cycle (review R9), so the case fails whenever traceback limits it that 
      - ``throughput_large_tcm4`` with SOVA window 32, which leaves the traceback start at
        tb_depth 64
      - 107
+   * - ``throughput_walker_mix``
+     - large build, 12 contexts of 4-state TCM 8-PSK with tb_depth 64 (400 symbols each)
+       and 4 contexts sending 100 bursts of one DATA symbol each
+     - 107
+
+The walker mix puts one-step traceback jobs of short bursts between the full blocks of
+96 walked steps, the order in which round-robin walkers can put every full block on one
+walker (review V3). The architecture gives 5.6 cycles per symbol, or 57 Msym/s, for that
+order, and at most 1.54 cycles per symbol whenever the blocks spread over the walkers,
+which is faster than the input can deliver symbols. The target is the 107 Msym/s of the
+TCM case, so a traceback that stays in the V3 order for long fails it, while one that
+keeps up with the input passes. With round-robin walkers the case measured 111.71 Msym/s
+(``top_throughput_walker_mix``), so this mix does not keep traceback in that order. The
+testbench cannot force the job order itself, and the worst case stays listed as a known
+issue.
 
 Running a case
 --------------
@@ -525,11 +543,35 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_sova_terminal_overwrite``
      - large
      - window 64, bursts of 40, 1 and 3 symbols back to back on two contexts with the
-       output held, so later FINALs run while the end blocks of the first burst wait
+       output held, so later FINALs run while the end blocks of the first burst wait.
+       BURSTS is read before the output is released and must be at least 2 on context 2
+       (its N = 1 FINAL ran) and 1 to 3 on context 1, whose progress depends on the output
+       space left by context 2
    * - ``top_sova_terminal_reset``
      - large
      - window 64, a burst of 40 symbols waits in the held output while the next burst is
-       reset by CTRL.reset after its first step
+       reset by CTRL.reset after its first step. BURSTS read before the output is released
+       must be 2 or 3, because the first burst and the aborted one have ended, and the third
+       burst may still wait for status-record room
+   * - ``top_sova_final_hold_abort``
+     - large
+     - window 64, tail 3: a burst of 128 DATA symbols waits in the held output, so its last
+       two blocks, which take their reliabilities from the terminal window, are still in
+       the traceback. The next burst sends one pair, which lets INIT run but no symbol step,
+       and is then aborted, by CTRL.reset on context 1 and by disable on context 3. Its FINAL
+       must not write the terminal window before those blocks have read it
+   * - ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``
+     - both
+     - windows 24 and 40 with LMS: CTRL.reset of a context after 70 symbols while the other
+       runs, then a burst from the saved state, then ``rst_n`` with both contexts in
+       mid-burst and fresh bursts after the new configuration
+   * - ``top_throughput_walker_mix``
+     - large
+     - the traceback mix of review V3 at full input rate, 107 Msym/s target
+   * - ``top_stats_tcm_wiener``, ``top_stats_dfse_rayleigh``, ``top_stats_lms_acquisition``,
+       ``top_stats_rls_against_lms``, ``top_stats_llr_calibration``
+     - large
+     - bursts of the statistical workloads, see Statistical figures
 
 The register cases expect no output at all, so any beat that comes out fails them.
 
@@ -547,14 +589,17 @@ cycle is the one after the write response.
    * - ``rst_n``
      - ``top_reset_first_cycle_large``, ``top_reset_first_cycle_small``
      - ``top_reset_mid_traffic``, ``top_interleaved_8ctx_reset``,
-       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``
+       ``top_reset_output_waiting_large``, ``top_reset_output_waiting_small``,
+       ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``
      - sample, write and read in ``top_reset_first_cycle_large`` and
        ``top_reset_first_cycle_small``, a write in ``top_reset_mid_traffic`` and
        ``top_interleaved_8ctx_reset``, and a read in ``top_reset_output_waiting_large``
        and ``top_reset_output_waiting_small``
    * - CTRL.reset
      - ``top_reset_context_first_cycle`` (idle context)
-     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``
+     - ``top_reset_context_mid_burst``, ``top_reset_context_first_cycle``,
+       ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``,
+       ``top_sova_terminal_reset``, ``top_sova_final_hold_abort``
      - sample and read in ``top_reset_context_first_cycle``
 
 Three cases also run with ``+axil_back_to_back``: ``top_registers_large_back_to_back``,
@@ -608,6 +653,16 @@ the next pair or TLAST has arrived, one survivor per issue cycle in mode 1 with 
 extra cycle between steps, and, for the spaced contexts, every step within 24 cycles of
 the last sample it needs. The bypass sample on the issue bus is checked in mode 0 only,
 because the filter modes take the rotator input from the filter.
+
+Its soft-output phases set ``sova_win``. Four contexts with windows 40, 33, 64 and 1 over
+tb_depth 12, 50, 16 and 20 check every traceback job against the block rule with
+d = max(tb_depth, sova_win - 1), and that the job carries the burst's window. Then, twice,
+the traceback stand-in holds the done pulses of one context (window 40, tail 2) after a
+full burst, the next burst sends one pair so that INIT runs and no symbol step can, and the
+burst is aborted, by ``ctx_reset`` and by clearing ``ctx_enable``. Every FINAL of a context
+with a window that follows no symbol step must issue only after the context's last job done
+pulse has been seen, the aborted FINAL must still be waiting 400 cycles later, and it must
+issue once the jobs are done.
 
 The unit test ``fm_sova_win_tb`` (both builds) drives ``fm_sova`` with issue, select and
 competitor buses and keeps every survivor's window in a register-exchange model of the
@@ -709,6 +764,11 @@ Review findings
        ``top_sova_window_1``, ``top_sova_coded_k2``, ``top_sova_rsse_bpsk``
    * - SOVA windows of blocks that start at N - 1
      - ``top_sova_w64_n40``, ``top_sova_w33_n50``
+   * - C3 FINAL of a burst aborted before its first symbol step
+     - ``top_sova_final_hold_abort``, and the hold itself in ``fm_control_tb`` and
+       ``fm_control_small_tb``
+   * - V3 round-robin walkers with full blocks between short jobs
+     - ``top_throughput_walker_mix``
 
 Cover points
 ------------
@@ -1523,6 +1583,40 @@ Decisions and reliabilities come from the block traceback and the windows of the
 interface specification. Note that an LLR is a scaled metric difference with no noise
 estimate in it, so the error rate at one magnitude falls as the SNR rises, and a decoder
 downstream must scale the LLRs by its own SNR estimate.
+
+Replays on the RTL
+~~~~~~~~~~~~~~~~~~
+
+Five top-level cases tie the statistical workloads to the RTL. Each draws a few bursts
+from the setup functions of ``dv/model/stats.py`` with a named seed of one point of the
+statistical run, sends them through the burst model, and checks while it is generated
+that the model's data beats carry exactly the decisions of the batch decode that the
+statistics use, and in the LLR case also its reliabilities. The testbench then requires
+every beat bit for bit. Symbol-spaced samples
+go on the even T/2 places with zero on the odd ones, which the bypass ignores, and a
+per-burst start value (true phase, true taps) is committed before the burst that takes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - workload
+     - bursts
+   * - ``stats_tcm_wiener``
+     - 4-state TCM 8-PSK, Wiener phase, step 0.2, 9 dB
+     - 4 of 300 symbols
+   * - ``stats_dfse_rayleigh``
+     - 4-state DFSE QPSK, three Rayleigh taps, LMS step 0.125, 25 dB
+     - 12 of 61 symbols
+   * - ``stats_lms_acquisition``
+     - blind 256-state 16-QAM DFSE, step 0.01, center-tap start, 30 dB
+     - first 250 symbols of 2 bursts
+   * - ``stats_rls_against_lms``
+     - 64-state QPSK on four static taps, 20 dB, once with RLS and once with LMS
+     - 2 of 300 symbols on each estimator
+   * - ``stats_llr_calibration``
+     - window 32, 16-state 16-QAM at 14 dB and 16-state QPSK on five taps at 7 dB
+     - 3 of 300 symbols on each setup
 
 Measured figures
 ~~~~~~~~~~~~~~~~

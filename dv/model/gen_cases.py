@@ -194,6 +194,15 @@ class Case:
             self.lines.append(f"RE {addr:05x} {expect:x}")
         return data
 
+    def read_range(self, addr: int, low: int, high: int) -> int:
+        """Read that must fall in low .. high where the specification leaves the exact value free"""
+        self.expect()
+        data, resp = self.model.read(addr)
+        assert resp == OKAY and low <= data <= high, \
+            f"{self.name}: read {addr:05x} gave {data}, outside {low} .. {high}"
+        self.lines.append(f"RR {addr:05x} {low:08x} {high:08x}")
+        return data
+
     def load(self, ctx: int, cfg: ContextConfig):
         """Pending registers of one context"""
         build = BUILDS[self.build]
@@ -582,6 +591,33 @@ def case_throughput_large_tcm4() -> Case:
                   data_labels=data_part(cfg, labels))
     case.sync()
     return case
+
+
+def case_throughput_walker_mix() -> Case:
+    case = Case("throughput_walker_mix", "large",
+                "traceback mix at the full input rate: 12 contexts of 4-state TCM 8-PSK with "
+                "tb_depth 64 send full blocks of 96 walked steps, while 4 contexts send bursts "
+                "of one DATA symbol whose one-step jobs fall between those blocks")
+    rng = np.random.default_rng(ch.SEED_CASES + 75)
+    long_configs = {ctx: tcm4_cfg(slot_base=ctx, tb_depth=64) for ctx in range(12)}
+    short_configs = {ctx: tcm4_cfg(slot_base=ctx, tb_depth=64, pre_len=0, tail_len=0)
+                     for ctx in range(12, 16)}
+    long_sent = {ctx: make_labels(cfg, 400, rng)[1] for ctx, cfg in long_configs.items()}
+    case.configure({**long_configs, **short_configs})
+    for ctx, cfg in long_configs.items():
+        labels = long_sent[ctx]
+        case.send(ctx, channel_words(3, labels, [1.0], 16, rng,
+                                     phase=ch.wiener_phase(len(labels), rng, start=0.1)),
+                  data_labels=data_part(cfg, labels))
+    for ctx, cfg in short_configs.items():
+        for _ in range(WALKER_MIX_SHORT_BURSTS):
+            labels = make_labels(cfg, 1, rng)[1]
+            case.send(ctx, channel_words(3, labels, [1.0], 16, rng), data_labels=labels)
+    case.sync()
+    return case
+
+
+WALKER_MIX_SHORT_BURSTS = 100
 
 
 def case_small_tcm8psk_k0() -> Case:
@@ -2441,6 +2477,12 @@ def case_sova_terminal_overwrite() -> Case:
             case.send(ctx, words, data_labels=data_part(cfg, labels))
     case.wait_output()
     case.idle(3000)
+
+    # Nothing has left yet, so a count of 2 shows a later FINAL that ran while the first
+    # burst's end blocks were held. With this seed context 2 gets its 40 data beats into
+    # the output first, and how far context 1 gets depends on the output space left.
+    case.read_range(case.ctx_addr(1, BURSTS), 1, 3)
+    case.read_range(case.ctx_addr(2, BURSTS), 2, 3)
     case.release()
     case.sync()
     case.idle(SETTLE)
@@ -2475,6 +2517,10 @@ def case_sova_terminal_reset() -> Case:
     case.send(1, words[2:], last=True)
     case.send(1, channel_words(2, third, SOVA_CHANNEL, 8, rng), data_labels=data_part(cfg, third))
     case.idle(2000)
+
+    # The first burst and the aborted one must have ended while the output is still held.
+    # Whether the third has too depends on the status-record room, which is left free.
+    case.read_range(case.ctx_addr(1, BURSTS), 2, 3)
     case.release()
     case.sync()
     case.idle(SETTLE)
@@ -2482,6 +2528,300 @@ def case_sova_terminal_reset() -> Case:
     case.read(case.ctx_addr(1, ERR), 0x10)
     case.read(case.ctx_addr(1, CTRL))
     case.counters(1)
+    return case
+
+
+def final_hold_phase(case: Case, ctx: int, cfg: ContextConfig, rng, abort: str):
+    """A burst aborted after its INIT while the end blocks of the burst before it are held.
+
+    The first burst has 128 DATA symbols, so with the output held its first two blocks fill
+    the output and the two blocks that take their windows from the terminal window stay in
+    the traceback. One pair of the next burst lets INIT run, but its first step needs the
+    pairs of the tail_len symbols after it as well, so the abort finds no symbol step. The
+    FINAL of the abort must then wait, or it would write the terminal window again before
+    those blocks have read it."""
+    path, first = make_labels(cfg, 131, rng)
+    _, second = make_labels(cfg, 60, rng, preamble=path)
+    _, third = make_labels(cfg, 40, rng, preamble=path)
+    case.hold()
+    case.send(ctx, channel_words(2, first, SOVA_CHANNEL, 8, rng),
+              data_labels=data_part(cfg, first))
+    case.wait_output()
+    case.idle(6000)
+    words = channel_words(2, second, SOVA_CHANNEL, 8, rng)
+    case.send(ctx, words[:2], last=False)
+    case.idle(2000)
+    case.read(case.ctx_addr(ctx, BURSTS))
+    if abort == "reset":
+        case.write(case.ctx_addr(ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    else:
+        case.enable(ctx, False)
+        case.enable(ctx, True)
+    case.send(ctx, words[2:], last=True)
+    case.send(ctx, channel_words(2, third, SOVA_CHANNEL, 8, rng),
+              data_labels=data_part(cfg, third))
+    case.idle(3000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(ctx, DROPPED))
+    case.read(case.ctx_addr(ctx, ERR), 0x10)
+    case.counters(ctx)
+
+
+def case_sova_final_hold_abort() -> Case:
+    case = Case("sova_final_hold_abort", "large",
+                "SOVA window 64, tail 3: a burst of 128 DATA symbols waits in the held output "
+                "while the next burst is aborted after its INIT and before its first symbol "
+                "step, by CTRL.reset on context 1 and by disable on context 3", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + 72)
+    configs = {1: sova_window_cfg(64, pre_len=0, tail_len=3, tb_depth=32, slot_base=0),
+               3: sova_window_cfg(64, pre_len=0, tail_len=3, tb_depth=32, slot_base=16)}
+    sova_note(case, configs[1])
+    case.configure(configs)
+    final_hold_phase(case, 1, configs[1], rng, "reset")
+    final_hold_phase(case, 3, configs[3], rng, "disable")
+    return case
+
+
+def case_sova_reset_mid_burst(build: str) -> Case:
+    case = Case(f"sova_reset_mid_burst_{build}", build,
+                "SOVA contexts reset in mid-burst: CTRL.reset of one context while another runs, "
+                "then a burst from the saved state, then a block reset with both contexts in "
+                "mid-burst and fresh SOVA bursts after it", SOVA_FEATURES)
+    rng = np.random.default_rng(ch.SEED_CASES + (73 if build == "large" else 74))
+    first_ctx, second_ctx = (2, 40) if build == "large" else (2, 5)
+
+    def configs():
+        lms = dict(est=EST_LMS, mu=mu_word(0.01), g1=g1_word(0.05), lock_thr=40)
+        return {first_ctx: sova_window_cfg(24, llr_shift=5, pre_len=8, tail_len=3, tb_depth=12,
+                                           from_saved=True, slot_base=0, **lms),
+                second_ctx: sova_window_cfg(40, pre_len=6, tail_len=2, tb_depth=16,
+                                            slot_base=16, **lms)}
+
+    cfgs = configs()
+    a, b = cfgs[first_ctx], cfgs[second_ctx]
+    for cfg in cfgs.values():
+        sova_note(case, cfg)
+    case.configure(cfgs)
+    path, first = make_labels(a, 100, rng)
+    _, aborted = make_labels(a, 160, rng, preamble=path)
+    _, after = make_labels(a, 120, rng, preamble=path)
+    _, other = make_labels(b, 200, rng)
+    case.burst(first_ctx, channel_words(2, first, SOVA_CHANNEL, 9, rng),
+               data_labels=data_part(a, first))
+    case.sync()
+    case.idle(SETTLE)
+    case.saved_state(first_ctx)
+
+    # CTRL.reset after 70 symbols, with blocks of the burst already out
+    words = channel_words(2, aborted, SOVA_CHANNEL, 9, rng)
+    stalled_send(case, first_ctx, a, words, 70)
+    case.send(second_ctx, channel_words(2, other, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(b, other))
+    case.write(case.ctx_addr(first_ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.send(first_ctx, words[140:], last=True)
+    case.send(first_ctx, channel_words(2, after, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(a, after))
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(first_ctx, DROPPED))
+    case.read(case.ctx_addr(first_ctx, ERR), 0x10)
+    for ctx in cfgs:
+        case.counters(ctx)
+
+    # Block reset with both contexts in mid-burst. Beats that left before it are compared,
+    # the rest are discarded with the expectations.
+    _, cut_a = make_labels(a, 200, rng, preamble=path)
+    _, cut_b = make_labels(b, 200, rng)
+    case.send(first_ctx, channel_words(2, cut_a, SOVA_CHANNEL, 9, rng))
+    case.send(second_ctx, channel_words(2, cut_b, SOVA_CHANNEL, 9, rng))
+    case.idle(2500)
+    case.reset(20)
+    case.read(case.ctx_addr(first_ctx, BURSTS))
+    case.read(case.ctx_addr(first_ctx, TRELLIS))
+    case.read(REG_GLB_ERR)
+
+    cfgs = configs()
+    a, b = cfgs[first_ctx], cfgs[second_ctx]
+    path, fresh_a = make_labels(a, 150, rng)
+    _, fresh_b = make_labels(b, 150, rng)
+    case.configure(cfgs)
+    case.send(first_ctx, channel_words(2, fresh_a, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(a, fresh_a))
+    case.send(second_ctx, channel_words(2, fresh_b, SOVA_CHANNEL, 9, rng),
+              data_labels=data_part(b, fresh_b))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in cfgs:
+        case.counters(ctx)
+    return case
+
+
+# Statistical workloads replayed on the RTL
+# Each replay draws its bursts from the seed of one point of the make stats run, named here.
+REPLAY_SEED_TCM_9DB = ch.SEED_WIENER_PHASE * 100 + 3
+REPLAY_SEED_DFSE_25DB = ch.SEED_CHANNEL_B * 100 + 3
+REPLAY_SEED_LMS_ACQUISITION = ch.SEED_ACQUISITION * 100 + 1
+REPLAY_SEED_RLS_AGAINST_LMS = ch.SEED_ACQUISITION * 100 + 2
+REPLAY_SEED_LLR_QAM16_14DB = ch.SEED_NOISE * 100 + 1
+REPLAY_SEED_LLR_QPSK_7DB = ch.SEED_NOISE * 100 + 11
+
+
+def symbol_words(samples) -> list[int]:
+    """T/2 words of symbol-spaced samples: each sample on the even place, zero on the odd one"""
+    words = []
+    for value in samples:
+        words += [sample_word(int(value.real), int(value.imag)), 0]
+    return words
+
+
+def replay_bursts(case: Case, ctx: int, configs, samples):
+    """One burst per configuration, each committed before its burst so that INIT takes it"""
+    for cfg, burst in zip(configs, samples):
+        case.configure({ctx: cfg})
+        case.burst(ctx, symbol_words(burst), data_labels=[])
+        case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+
+
+def check_replay(case: Case, ctx: int, expected):
+    """The model's data beats must repeat the decisions of the statistical run"""
+    decided = case.decided.get(ctx, [])
+    for index, labels in enumerate(expected):
+        got = decided[index] if index < len(decided) else []
+        assert list(got) == [int(v) for v in labels], \
+            f"{case.name}: burst {index} of context {ctx} differs from the statistical decode"
+
+
+def check_replay_soft(case: Case, ctx: int, reliability, m_log: int):
+    """The LLR magnitudes of the data beats must be the reliabilities of the statistical run"""
+    beats = [int(line.split()[2], 16) for line in case.lines
+             if line.startswith(f"O {ctx:x} ") and line.split()[3] == "0"]
+    expected = [r for burst in reliability for r in burst]
+    assert len(beats) == len(expected), f"{case.name}: {len(beats)} data beats of context {ctx}"
+    for beat, bits in zip(beats, expected):
+        for bit in range(m_log):
+            llr = (beat >> (4 + 6 * bit)) & 0x3F
+            assert min(llr, 64 - llr) == int(bits[bit]), \
+                f"{case.name}: LLR of context {ctx} differs from the statistical decode"
+
+
+# stats imports this module, so each replay imports it where it is used
+def case_stats_tcm_wiener() -> Case:
+    import stats
+    case = Case("stats_tcm_wiener", "large",
+                "bursts of the SER workload: 4-state TCM 8-PSK, Wiener phase of 0.00125 rad^2 "
+                "per symbol, loop step 0.2, 9 dB, each burst started at its true phase")
+    rng = np.random.default_rng(REPLAY_SEED_TCM_9DB)
+    cfg, labels, clean, taps, start, energy = stats.tcm_setup(4, 300, rng)
+    samples = stats.batch_samples(clean, ch.noise_std(cfg.m_log, 9.0, energy), rng)
+    configs = []
+    for b in range(len(samples)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        burst_cfg.init_phase = int(start[b])
+        configs.append(burst_cfg)
+    replay_bursts(case, 9, configs, samples)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps, start)
+    check_replay(case, 9, decided)
+    return case
+
+
+def case_stats_dfse_rayleigh() -> Case:
+    import stats
+    case = Case("stats_dfse_rayleigh", "large",
+                "bursts of the SER workload: 4-state DFSE QPSK on three Rayleigh taps at a "
+                "Doppler of 0.001, LMS step 0.125, 25 dB, each burst started from its true taps")
+    rng = np.random.default_rng(REPLAY_SEED_DFSE_25DB)
+    cfg, labels, clean, taps, start, energy = stats.dfse_setup(12, 61, rng)
+    samples = stats.batch_samples(clean, ch.noise_std(cfg.m_log, 25.0, energy), rng)
+    configs = []
+    for b in range(len(samples)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        configs.append(burst_cfg)
+    replay_bursts(case, 3, configs, samples)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps, start)
+    check_replay(case, 3, decided)
+    return case
+
+
+def case_stats_lms_acquisition() -> Case:
+    import stats
+    case = Case("stats_lms_acquisition", "large",
+                "the first 250 symbols of two bursts of the LMS acquisition workload: blind "
+                "256-state 16-QAM DFSE (K=2, L=4) at 30 dB, step 0.01, center-tap start")
+    words = stats.lms_acquisition_samples(2, 250, 30, REPLAY_SEED_LMS_ACQUISITION)
+    cfg = ContextConfig(m_log=4, n=8, k=4, z=4, l=4, est=EST_LMS, blind=True, mu=mu_word(0.01),
+                        pre_len=0, tail_len=0, tb_depth=32, bm_shift=4, slot_base=64)
+    cfg.init_taps = [(0, 0), (0, 0), (8192, 0)] + [(0, 0)] * 5
+    samples = words[..., 0] + 1j * words[..., 1]
+    replay_bursts(case, 20, [cfg, cfg], samples)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples.astype(complex),
+                                  np.tile(np.array(cfg.init_taps), (2, 1, 1)),
+                                  np.zeros(2, dtype=np.int64))
+    check_replay(case, 20, decided)
+    return case
+
+
+def case_stats_rls_against_lms() -> Case:
+    import stats
+    case = Case("stats_rls_against_lms", "large",
+                "two bursts of the RLS against LMS workload: 64-state QPSK on four static taps "
+                "at 20 dB, 64 training symbols from one tap, decoded by an RLS and an LMS context")
+    samples, channels, preamble = stats.estimator_setup(2, 300, 20, REPLAY_SEED_RLS_AGAINST_LMS)
+    configs = {}
+    for ctx, name, slot_base in ((30, "RLS", 0), (31, "LMS", 32)):
+        cfg = stats.estimator_cfg(name)
+        cfg.known[: cfg.pre_len] = list(preamble)
+        cfg.slot_base, cfg.rls_base = slot_base, 0
+        configs[ctx] = cfg
+    case.configure(configs)
+    for burst in samples:
+        for ctx in configs:
+            case.send(ctx, symbol_words(burst), data_labels=[])
+    case.sync()
+    case.idle(SETTLE)
+    for ctx, cfg in configs.items():
+        case.counters(ctx)
+        taps = np.tile(np.array(cfg.init_taps), (len(samples), 1, 1))
+        decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps,
+                                      np.zeros(len(samples), dtype=np.int64))
+        check_replay(case, ctx, decided)
+    return case
+
+
+def case_stats_llr_calibration() -> Case:
+    import stats
+    case = Case("stats_llr_calibration", "large",
+                "bursts of the LLR calibration workload with window 32: 16-state 16-QAM at "
+                "14 dB (llr_shift 3) and 16-state QPSK on five taps at 7 dB (llr_shift 6)",
+                SOVA_FEATURES)
+    setups = {5: (stats.llr_qam16_setup, 14.0, REPLAY_SEED_LLR_QAM16_14DB, 0),
+              6: (stats.llr_qpsk_setup, 7.0, REPLAY_SEED_LLR_QPSK_7DB, 16)}
+    bursts = {}
+    configs = {}
+    for ctx, (setup, snr, seed, slot_base) in setups.items():
+        cfg, channel = setup()
+        labels, samples, taps = stats.soft_samples(cfg, channel, snr, 3, 300, seed)
+        cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[0]]
+        cfg.slot_base = slot_base
+        configs[ctx] = cfg
+        bursts[ctx] = (samples, taps)
+        sova_note(case, cfg)
+    case.configure(configs)
+    for b in range(3):
+        for ctx in configs:
+            case.send(ctx, symbol_words(bursts[ctx][0][b]), data_labels=[])
+    case.sync()
+    case.idle(SETTLE)
+    for ctx, cfg in configs.items():
+        case.counters(ctx)
+        decided, reliability = stats.soft_decode(cfg, *bursts[ctx])
+        check_replay(case, ctx, decided)
+        check_replay_soft(case, ctx, reliability, cfg.m_log)
     return case
 
 
@@ -2493,6 +2833,7 @@ CASES = {
     "throughput_large_1ctx": lambda: case_throughput_large(1),
     "throughput_small_16state": case_throughput_small,
     "throughput_large_tcm4": case_throughput_large_tcm4,
+    "throughput_walker_mix": case_throughput_walker_mix,
     "tcm8psk_phase": case_tcm8psk_phase,
     "small_tcm8psk_k0": case_small_tcm8psk_k0,
     "tcm_tables_large": case_tcm_tables_large,
@@ -2566,6 +2907,14 @@ CASES.update({
     "sova_filter_rls": case_sova_filter_rls,
     "sova_terminal_overwrite": case_sova_terminal_overwrite,
     "sova_terminal_reset": case_sova_terminal_reset,
+    "sova_final_hold_abort": case_sova_final_hold_abort,
+    "stats_tcm_wiener": case_stats_tcm_wiener,
+    "stats_dfse_rayleigh": case_stats_dfse_rayleigh,
+    "stats_lms_acquisition": case_stats_lms_acquisition,
+    "stats_rls_against_lms": case_stats_rls_against_lms,
+    "stats_llr_calibration": case_stats_llr_calibration,
+    "sova_reset_mid_burst_large": lambda: case_sova_reset_mid_burst("large"),
+    "sova_reset_mid_burst_small": lambda: case_sova_reset_mid_burst("small"),
 })
 
 
