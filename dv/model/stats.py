@@ -20,15 +20,17 @@ import channels as ch
 from fm_float import FLOAT_ARITH, decode_batch, float_engine, half_regressor
 from fm_model import (BLOCK_LEN, EST_FIXED, EST_LMS, EST_RLS, INT_ARITH, LARGE, LLR_MAX,
                       STEP_DATA, STEP_TRAIN, ContextConfig, Engine, sova_reliability)
-from gen_cases import (FF_PATHS, FF_TIMING, MULTIPATH5, RLS_DELTA, TCM4_SUBSET, encode, ff_qpsk16,
-                       g1_word, invariant_rotations, make_labels, mu_word, phase_word, q13)
+from gen_cases import (FF_PATHS, FF_TIMING, MULTIPATH5, RLS_DELTA, TCM4_SUBSET, blind_tcm4_bursts,
+                       encode, ff_qpsk16, g1_word, invariant_rotations, make_labels, mu_word,
+                       phase_word, q13)
 
 SER_TARGET = 1e-3
 SER_GAP_DB = 0.3
 ACQUISITION_MARGIN = 1.2
 # Long enough for every burst of the acquisition run to acquire in the floating-point model
 LMS_ACQUISITION_SYMBOLS = 60000
-PHASE_OFFSET = np.deg2rad(60)
+# The slowest of 4,000 blind bursts on other seeds acquired after 2,716 symbols
+PHASE_ACQUISITION_SYMBOLS = 5000
 
 
 @dataclass
@@ -127,19 +129,7 @@ def ser_figure(name, setup, snrs, n_bursts, n_symbols, seed) -> Figure:
 
 # Acquisition
 def phase_acquisition(n_bursts, n_symbols, seed) -> Figure:
-    rng = np.random.default_rng(seed)
-    cfg = ContextConfig(m_log=3, n=2, k=1, z=2, nu=2, l=0, est=EST_FIXED, blind=True,
-                        g1=g1_word(0.1), pre_len=0, tail_len=0, tb_depth=32, bm_shift=3)
-    cfg.subset[:8] = TCM4_SUBSET
-    labels = np.zeros((n_bursts, n_symbols), dtype=np.int64)
-    true_phase = np.zeros((n_bursts, n_symbols))
-    for b in range(n_bursts):
-        x = [int(v) for v in rng.integers(0, 2, n_symbols)]
-        p = [int(v) for v in rng.integers(0, 2, n_symbols)]
-        labels[b] = encode(cfg, x, p, start_state=int(rng.integers(0, 4)))
-        true_phase[b] = ch.wiener_phase(n_symbols, rng, start=PHASE_OFFSET)
-    clean = ch.symbols(3, labels.reshape(-1)).reshape(labels.shape) * np.exp(1j * true_phase)
-    samples = batch_samples(clean, ch.noise_std(3, 15), rng)
+    cfg, _, true_phase, samples = blind_tcm4_bursts(n_bursts, n_symbols, seed)
     taps = np.tile(np.array([(8192, 0)] + [(0, 0)] * 7), (n_bursts, 1, 1))
 
     # Phase error modulo the smallest rotation the code cannot see
@@ -168,7 +158,59 @@ def phase_acquisition(n_bursts, n_symbols, seed) -> Figure:
     figure = acquisition_figure(title, times, n_symbols)
     figure.value += (f", locked a rotation away: float {rotated['float']}, bit-exact "
                      f"{rotated['exact']}")
+    # A float burst near the end would leave the mean at the mercy of the burst length
+    if figure.passed is not None and times["float"].max() > n_symbols // 2:
+        figure.value += ", slowest float burst past half the burst, bursts too short"
+        figure.passed = None
     return figure
+
+
+class OpenLoop:
+    """Arithmetic that keeps every survivor's phase and records the detector output"""
+
+    def __init__(self, arith):
+        self.arith = arith
+        self.phi = None
+
+    def __getattr__(self, name):
+        return getattr(self.arith, name)
+
+    def phase_step(self, theta, omega, phi, g1, g2):
+        self.phi = phi
+        return theta, omega
+
+
+def phase_detector_curve(offsets_deg, n_bursts, n_symbols, seed) -> Figure:
+    """Mean detector output of the best survivor, in degrees (phi / 144), with the loop
+    held open at a fixed channel phase offset"""
+    cfg, labels, _, _ = blind_tcm4_bursts(n_bursts, n_symbols, seed)
+    rng = np.random.default_rng([seed, 1])
+    clean = ch.symbols(3, labels.reshape(-1)).reshape(labels.shape)
+    noise = ch.add_noise(np.zeros(labels.shape, dtype=complex), ch.noise_std(3, 15), rng)
+    taps = np.tile(np.array([(8192, 0)] + [(0, 0)] * 7), (n_bursts, 1, 1))
+    # The start of every burst is left out while the blind survivors settle
+    settle = 50
+    rows, gap = [], 0.0
+    for offset in offsets_deg:
+        samples = ch.quantize(clean * np.exp(1j * np.deg2rad(offset)) + noise)
+        means = {}
+        for name, arith in ARITH.items():
+            loop = OpenLoop(arith)
+            total = []
+
+            def trace(engine, j):
+                if j >= settle:
+                    best = engine.best_state[-1]
+                    total.append(loop.phi[np.arange(n_bursts), best])
+
+            run_engine(loop, cfg, samples, taps, np.zeros(n_bursts, dtype=np.int64), trace)
+            means[name] = float(np.rad2deg(np.mean(total) / 144))
+        gap = max(gap, abs(means["exact"] - means["float"]))
+        rows.append(f"{offset:g}: {means['exact']:+.2f} {means['float']:+.2f}")
+    return Figure(f"phase detector with the loop open, 4-state TCM 8-PSK, 15 dB, offset in "
+                  f"degrees: mean output bit-exact, float ({n_bursts} bursts of {n_symbols})",
+                  "; ".join(rows) + f"; largest difference {gap:.2f} degrees",
+                  "none, for comparison", True, True)
 
 
 def acquisition_times(arith, cfg, samples, init_taps, error, threshold, kinds=None):
@@ -487,7 +529,10 @@ FIGURES = {
         "SER, 4-state DFSE QPSK, Rayleigh 3 taps, fD T 0.001, LMS 0.125", dfse_setup,
         [16.0, 19.0, 22.0, 25.0, 28.0, 31.0], 1000 if quick else 5000, 61,
         ch.SEED_CHANNEL_B * 100),
-    "phase_acquisition": lambda quick: phase_acquisition(100, 1500, ch.SEED_ACQUISITION * 100),
+    "phase_acquisition": lambda quick: phase_acquisition(100, PHASE_ACQUISITION_SYMBOLS,
+                                                         ch.SEED_ACQUISITION * 100),
+    "phase_detector_curve": lambda quick: phase_detector_curve(
+        range(0, 95, 5), 50 if quick else 200, 300, ch.SEED_ACQUISITION * 100 + 3),
     "lms_acquisition": lambda quick: lms_acquisition(
         20 if quick else 100, LMS_ACQUISITION_SYMBOLS, 30, ch.SEED_ACQUISITION * 100 + 1),
     "rls_against_lms": lambda quick: rls_against_lms(
