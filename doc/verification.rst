@@ -1477,7 +1477,7 @@ Blind phase acquisition
 
 The setup is the second example of the same section: 4-state TCM 8-PSK on the Wiener
 phase of section V-B, a phase offset of 60 degrees at the start, Es/N0 15 dB, step 0.1
-and threshold π/8, over 100 bursts of 5,000 symbols. The error is the phase of the best
+and threshold π/8, over 100 bursts of 6,000 symbols. The error is the phase of the best
 survivor minus the channel phase, taken after every step.
 
 A blind receiver can only find the carrier phase up to the rotations that take every
@@ -1495,7 +1495,7 @@ it returns exactly the half turn for this code. The threshold, Es/N0, step, burs
 and 20 % margin of the requirements are unchanged, and so is the rule that every
 floating-point burst must acquire.
 
-In our run 9 floating-point and 8 bit-exact bursts of the 100 lock half a turn away.
+In our run 20 floating-point and 19 bit-exact bursts of the 100 lock half a turn away.
 Before the phase error was taken modulo the half turn, such bursts never came within π/8,
 so the figure was not measured.
 
@@ -1503,11 +1503,10 @@ Most of the acquisition time is spent at a false lock. With the loop held open a
 channel phase offset between 0 and 90 degrees, the mean detector output of the best
 survivor has stable zeros not only at the channel phase but also at offsets of about 37
 and 67 degrees, where a code path through the rotated symbols fits almost as well as the
-true one. The pull back
-toward such a point is under 2 degrees of detector output, against 17 degrees at 20 degrees
-from the true lock. A start 60 degrees off lies in the reach of the 67-degree point, so most
-bursts settle there first and leave after a random time, pushed by the noise and the
-Wiener phase. The acquisition times therefore have a long tail. ``make stats
+true one. The pull back toward such a point is under 2 degrees of detector output, against
+17 degrees at 20 degrees from the true lock. A start 60 degrees off lies in the reach of
+the 67-degree point, so most bursts settle there first and leave after a random time,
+pushed by the noise and the Wiener phase. The acquisition times therefore have a long tail. ``make stats
 STATS_ARGS="--only phase_detector_curve"`` prints the detector curve of both models from 0
 to 90 degrees, and the two differ by at most 0.03 degrees.
 
@@ -1535,11 +1534,13 @@ The miss came from the burst length, not from the fixed-point loop, so the loop
 arithmetic was left as it was. On two other seeds, 2,000 bursts of 4,000 symbols (seed 7)
 and 2,000 bursts of 5,000 symbols (seed 8) gave bit-exact means of 365.9 and 354.2
 symbols against 370.2 and 362.1 in floating point, and 48 bit-exact and 46
-floating-point bursts of the 4,000 needed more than 1,500 symbols. Since the slowest of
-them took 2,716 symbols, the bursts are now 5,000 symbols long. The figure is reported
-as not measured if the slowest floating-point burst needs more than half the burst.
-These runs call ``phase_acquisition`` of ``dv/model/stats.py`` with the burst count,
-length and seed.
+floating-point bursts of the 4,000 needed more than 1,500 symbols. The slowest of them
+took 2,716 symbols, so the bursts are now 6,000 symbols long, and the figure is reported
+as not measured if the slowest floating-point burst needs more than half the burst. By
+that rule both of these runs were too short (their slowest floating-point bursts took
+2,491 of 4,000 and 2,654 of 5,000 symbols), but every burst acquired in both models, so
+their means still compare the two. These runs call ``phase_acquisition`` of
+``dv/model/stats.py`` with the burst count, length and seed.
 
 ``top_phase_false_lock`` replays the 1,500-symbol burst that held the false lock on the
 RTL, bit for bit. Its generator checks in the bit-exact model that the phase stays more
@@ -1573,7 +1574,7 @@ Measured figures
 
 The SER rows were measured with ``make stats STATS_ARGS=--quick``. The phase row is
 ``make stats STATS_ARGS="--only phase_acquisition"``, which runs the same 100 bursts in
-both modes and took 26 seconds, and the detector curve row is ``make stats
+both modes and took 28 seconds, and the detector curve row is ``make stats
 STATS_ARGS="--only phase_detector_curve"`` (33 seconds). The LMS row is the full run of ``make stats
 STATS_ARGS="--only lms_acquisition"``, and the two comparisons are the full run of
 ``make stats STATS_ARGS="--only rls_against_lms --only filter_against_bypass"``. The LLR
@@ -1594,10 +1595,10 @@ most of it in the LMS figure. The full LMS run took 24 minutes under that load.
    * - SER 1e-3, 4-state DFSE QPSK, Rayleigh multipath
      - bit-exact within 0.3 dB of floating point
      - 28.69 dB against 28.55 dB
-   * - blind phase acquisition to π/8 modulo a half turn, 100 bursts of 5,000 symbols
+   * - blind phase acquisition to π/8 modulo a half turn, 100 bursts of 6,000 symbols
      - bit-exact mean at most 20 % above floating point, every burst acquiring
-     - 372.6 against 372.9 symbols (0.1 % below), every burst acquired in both models, the
-       slowest floating-point burst at symbol 1,389
+     - 354.6 against 355.7 symbols (0.3 % below), every burst acquired in both models, the
+       slowest floating-point burst at symbol 1,273
    * - phase detector with the loop open, 200 bursts of 300 symbols, offsets 0 to 90 degrees
      - none
      - stable zeros at 0 and at about 37 and 67 degrees in both models, which differ by at

@@ -29,8 +29,9 @@ SER_GAP_DB = 0.3
 ACQUISITION_MARGIN = 1.2
 # Long enough for every burst of the acquisition run to acquire in the floating-point model
 LMS_ACQUISITION_SYMBOLS = 60000
-# The slowest of 4,000 blind bursts on other seeds acquired after 2,716 symbols
-PHASE_ACQUISITION_SYMBOLS = 5000
+# The slowest of 4,000 blind bursts on other seeds acquired after 2,716 symbols, and the
+# figure wants the slowest float burst within half the burst
+PHASE_ACQUISITION_SYMBOLS = 6000
 
 
 @dataclass

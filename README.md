@@ -90,7 +90,7 @@ The statistical targets are measured on the models by `make stats`. The last run
 |---|---|---|
 | SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB (`--quick`) |
 | SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | 0.14 dB (`--quick`) |
-| blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts of 5,000 symbols (error taken modulo the half turn that the code cannot see) | at most 20% above floating point, every burst acquiring | 372.6 against 372.9 symbols, every burst acquired in both models (`make stats STATS_ARGS="--only phase_acquisition"`) |
+| blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts of 6,000 symbols (error taken modulo the half turn that the code cannot see) | at most 20% above floating point, every burst acquiring | 354.6 against 355.7 symbols, every burst acquired in both models (`make stats STATS_ARGS="--only phase_acquisition"`) |
 | LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`--only lms_acquisition`) |
 
 `doc/verification.rst` also gives RLS against LMS acquisition, the front filter against
