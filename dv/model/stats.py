@@ -117,7 +117,8 @@ def ser_figure(name, setup, snrs, n_bursts, n_symbols, seed) -> Figure:
         exact.append(point["exact"][0] / point["exact"][1])
         floating.append(point["float"][0] / point["float"][1])
         print(f"  {name} Es/N0 {snr:5.1f} dB: SER exact {exact[-1]:.2e}, float {floating[-1]:.2e}"
-              f" ({point['exact'][1]} symbols)", flush=True)
+              f" ({point['exact'][0]} and {point['float'][0]} errors in {point['exact'][1]} symbols)",
+              flush=True)
     at_exact = crossing(snrs, exact, SER_TARGET)
     at_float = crossing(snrs, floating, SER_TARGET)
     target = f"bit-exact within {SER_GAP_DB} dB of float at SER {SER_TARGET:g}"
@@ -525,10 +526,11 @@ LLR_SETUPS = [
 FIGURES = {
     "tcm_ser": lambda quick: ser_figure(
         "SER, 4-state TCM 8-PSK, Wiener phase 0.00125 rad^2, step 0.2", tcm_setup,
-        [6.0, 7.0, 8.0, 9.0, 10.0, 11.0], 200 if quick else 1000, 300, ch.SEED_WIENER_PHASE * 100),
+        [6.0, 7.0, 8.0, 9.0, 10.0, 11.0], 200 if quick else 3000, 300, ch.SEED_WIENER_PHASE * 100),
     "dfse_ser": lambda quick: ser_figure(
         "SER, 4-state DFSE QPSK, Rayleigh 3 taps, fD T 0.001, LMS 0.125", dfse_setup,
-        [16.0, 19.0, 22.0, 25.0, 28.0, 31.0], 1000 if quick else 5000, 61,
+        [16.0, 19.0, 22.0, 25.0, 28.0, 31.0] if quick else
+        [22.0, 24.0, 26.0, 27.0, 28.0, 29.0, 30.0, 31.0, 32.0], 1000 if quick else 20000, 61,
         ch.SEED_CHANNEL_B * 100),
     "phase_acquisition": lambda quick: phase_acquisition(100, PHASE_ACQUISITION_SYMBOLS,
                                                          ch.SEED_ACQUISITION * 100),
