@@ -170,8 +170,9 @@ Stage numbers are counted from the issue cycle and live in ``fm_pkg``.
 
 The select bus carries ``win_pos``, the winner's place in the butterfly group: the
 source's column when G is at least U, and the predecessor digit y otherwise.
-``fm_survivor_buf`` keeps the source states of a group from the read stage until the
-last select cycle of the group and returns the winner's state for each select lane.
+``fm_survivor_buf`` keeps the source states of a group from the read stage (stage 5 for
+``fm_sova``, see Soft output) until the last select cycle of the group and returns the
+winner's state for each select lane.
 ``fm_sova`` uses it with a later winner read and extra reads per lane (see Soft output).
 
 ``fm_acs`` sends the end-of-step record ``fm_done_t`` two cycles after the select cycle
@@ -616,8 +617,36 @@ Window unit
 last 64 symbols on its path, 64 × (4 + 20) = 1,536 bits in the large build and
 64 × (3 + 15) = 1,152 bits in the small build. The window memory is one ``fm_ram_1r1w``
 per column with both banks in it, addressed {bank, row} like the other slot memories.
-Every issue cycle reads the windows of its sources at StRead, and they travel the source
-delay line of ``fm_survivor_buf`` into the butterfly buffers.
+
+Only the read enable and the address {bank, row} of each column leave the issue cycle.
+They wait in flops until stage 5 (StFinal - 1), where the window memory is read, so every
+window comes out at StFinal. The windows of an ordinary cycle then enter the source delay
+line of ``fm_survivor_buf`` (``InStage`` = StFinal), wait seven stages in its line RAM of
+eight words and fill the butterfly buffers at StSel - 1 like the states of the other units.
+A FINAL cycle reads the terminal survivor's window the same way, and the read data leaves
+on ``fm_sova_final_t`` with its context at StFinal. Every FINAL cycle has its own read
+cycle, so FINAL cycles that follow each other closely need no hold memory.
+
+Reading five stages late is safe because no window that a step reads is written before the
+same context's next step. A step writes only the other bank, its next step issues at least
+StWrite + 2^out cycles after its last issue cycle, and that step's first write comes at
+StRel of its first select cycle, long after stage 5 of the last read. A FINAL issues after
+the last write of the burst's last step, so it also reads the finished window. The rows of
+different contexts never overlap, so their reads and writes never meet on one word. The
+delay is the same for every issue cycle, so one-cycle groups that follow each other fill
+the buffers in the same order and in the same cycles as before. A survivor that spans
+R > 1 issue cycles is read in each of them and fills the same buffer entry R times with
+the same window, as it did when the read was at StRead.
+
+The read stays at stage 5 and does not move up to StSel - 2, where the windows could go
+straight into the buffers. The terminal window must reach ``fm_smu`` at StFinal, because
+``fm_burst`` can send a block that reads it a few cycles later
+(``a_terminal_window_captured`` in ``fm_smu``). With the ordinary reads at StSel - 2, a
+FINAL would have to share a column's read port with the read of a cycle issued seven
+cycles earlier. At full load every read cycle of a column is taken, and a second FINAL
+close behind the first pushes the clash further, so there is no free cycle to give it.
+Moving the read further would need a second read port on the window memory or a later
+terminal write in ``fm_smu`` and ``fm_burst``.
 
 The buffers keep labels and reliabilities apart. Labels go to three 16-entry buffers that
 rotate, reliabilities to two. The competitors' label windows are read at StSova, two
@@ -633,6 +662,14 @@ windows of 192 bits in the small build. For this ``fm_survivor_buf`` has the par
 ``a_read_copy`` checks that an extra read returns the state that the same position held
 at the select cycle.
 
+The buffers stay in flops. Every lane can take its winner and its four competitors from
+any of the 16 positions in the same cycle, and up to eight positions are filled per cycle.
+A RAM per position would answer every lane that names the position with one word, but the
+winners and the competitors read different buffers of the rotation, so it would need two
+read ports. Its words (two or three windows, at most 2,560 bits) also stay below the 4,096
+bits at which the RAM wrapper uses a macro, so it would keep the same flops and the same
+read multiplexers.
+
 In each lane the new symbol takes, for every bit x, the smallest D_b of the competitors
 whose label at this step differs from the winner's in bit x, or 31 when there is none.
 ``fm_sova_update`` shifts it into the winner's window, compares every competitor's label
@@ -646,17 +683,6 @@ the window at step j, to ``fm_smu`` on ``fm_rel_t``. Bits at or above m_log leav
 INIT writes label 0 with every reliability 31, so the places before the burst never
 differ between paths and lower nothing. Contexts with ``sova_win`` = 0 neither read nor
 write the window memory, and their lanes of ``fm_rel_t`` carry 31.
-
-A FINAL cycle reads the terminal survivor's window like a source. FINAL cycles of
-different contexts can follow each other closely, so the window waits for StFinal in an
-8-word hold memory instead of a register that the next FINAL would overwrite, and leaves
-on ``fm_sova_final_t`` with its context.
-
-The windows travel the source delay line from StRead to the buffers, although no stage
-before the buffers uses them. Reading the window memory just before the buffer stage,
-with only the address delayed, would save most of the delay-line flops given under Cost
-below. The read bank is not written before the context's next step, so the late read
-would be safe, but it is not built.
 
 Ring and terminal window
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -705,7 +731,10 @@ Cost
 ~~~~
 
 The figures below are counted from the register and memory widths in the RTL. They are
-not synthesis results, and no ``make synth`` run contains SOVA yet.
+not synthesis results, and no ``make synth`` run contains SOVA yet. In ``make synth`` the
+RAM wrapper keeps an array of up to 4,096 bits in flops and tiles a larger one onto
+register-file macros, so each column's label line (8 × 260 bits large, 8 × 196 small) is
+flops and its reliability line (8 × 1,284 bits large, 8 × 964 small) is macros.
 
 .. list-table:: SOVA storage
    :header-rows: 1
@@ -718,20 +747,24 @@ not synthesis results, and no ``make synth`` run contains SOVA yet.
      - ``fm_sova``
      - 8 columns × 1,024 rows × 1,536 bits = 12,582,912 bits
      - 1 column × 256 rows × 1,152 bits = 294,912 bits
-   * - FINAL hold memory, 8 words
+   * - read enable and address, issue to stage 5
      - ``fm_sova``
-     - 12,288 bits
-     - 9,216 bits
-   * - windows on the source delay line
-     - ``fm_sova``
-     - 197,632 flops
-     - 18,560 flops
+     - 8 columns × 5 stages × 11 bits = 440 flops
+     - 1 column × 5 stages × 9 bits = 45 flops
+   * - windows on the source delay line, StFinal to StSel - 1
+     - ``fm_survivor_buf``
+     - 8 columns × 8 words × (260 + 1,284) bits = 98,816 bits
+     - 1 column × 8 words × (196 + 964) bits = 9,280 bits
    * - butterfly buffers (three label, two reliability, 16 entries each)
-     - ``fm_sova``
+     - ``fm_survivor_buf``
      - 53,248 flops
      - 39,936 flops
+   * - buffer read multiplexers, 16 to 1, per lane
+     - ``fm_survivor_buf``
+     - winner 1,536 bits and four competitors of 256 bits
+     - winner 1,152 bits and three competitors of 192 bits
    * - winner output registers
-     - ``fm_sova``
+     - ``fm_survivor_buf``
      - 12,288 flops
      - 1,152 flops
    * - window update, every lane
@@ -750,6 +783,10 @@ not synthesis results, and no ``make synth`` run contains SOVA yet.
      - ``fm_smu``
      - 20 of 28 bits per entry
      - 15 of 21 bits per entry
+
+Reading at StRead, the line held 16 words per column (197,632 bits large, 18,560 small),
+and FINAL windows waited in an 8-word hold memory (12,288 bits large, 9,216 small) that
+the read at stage 5 no longer needs.
 
 Memories
 --------
@@ -787,9 +824,6 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - soft-output windows
      - ``fm_sova``
      - 8 columns × 2 banks × 512 rows × 1,536 bits
-   * - FINAL window hold
-     - ``fm_sova``
-     - 8 words × 1,536 bits
    * - terminal reliabilities
      - ``fm_smu``
      - 64 contexts × 63 ages × 4 × 5 bits
