@@ -482,11 +482,14 @@ recomputed and hold.
      - Reading the windows at StRead puts them on the source delay line up to the
        butterfly buffers, although no earlier stage uses them.
      - medium
-     - Not done. The windows still travel the delay line, 197,632 flops in the large
-       build and 18,560 in the small build, counted from the register widths. Reading the
-       window memory just before the buffer stage would remove most of them.
-     - ``make synth`` (not run with SOVA)
-     - open, listed
+     - The window memory is read at stage 5 with only the address carried from the issue
+       cycle, and the FINAL hold memory is gone. The windows still wait seven stages in
+       the line, 98,816 bits in the large build and 9,280 in the small build (197,632 and
+       18,560 before), counted from the widths. A read just before the buffer stage would
+       clash with the read of a FINAL, whose window must reach ``fm_smu`` at StFinal.
+     - ``fm_sova_win_tb``, ``fm_sova_win_small_tb``, the ``top_sova_*`` cases,
+       ``a_read_not_written`` in ``fm_sova``, ``make synth`` (not run with SOVA)
+     - partly fixed, listed
    * - C7
      - The traceback figures depended on tb_depth alone. With SOVA a block walks d + 32
        steps with d = max(tb_depth, W - 1), so tb_depth 16 with W = 64 costs 1.52 cycles

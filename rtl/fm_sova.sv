@@ -1,7 +1,9 @@
 // Per-survivor SOVA window with copy-on-select.
 // Every survivor slot holds the labels and reliabilities of the last 64 symbols on its path in
-// its column memory, and sources wait for the select stage in butterfly buffers. A destination
-// takes its winner's window and its competitors' label windows at StSova, runs the
+// its column memory. The memory is read at stage 5 with only the address carried from the issue
+// cycle, so a FINAL's terminal window leaves straight from the read at StFinal, and source
+// windows wait for the select stage in the line and butterfly buffers of fm_survivor_buf. A
+// destination takes its winner's window and its competitors' label windows at StSova, runs the
 // register-exchange update and writes the new window to the other bank. The symbol that leaves
 // the window goes to the ring at StRel.
 module fm_sova
@@ -25,9 +27,7 @@ module fm_sova
   localparam int unsigned RowBits = $clog2(RowsPerBank);
   localparam int unsigned Depth = 2 * RowsPerBank;
   localparam int unsigned AddrW = RowBits + 1;
-  localparam int unsigned FinalDepth = 8;
-  localparam int unsigned FinalPtrW = $clog2(FinalDepth);
-  localparam int unsigned FinalWait = StFinal - StRead - 1;
+  localparam int unsigned ReadStage = StFinal - 1;
   localparam logic [RelW-1:0] RelMax = '1;
 
   typedef logic [Ages-1:0][Bits-1:0] labels_t;
@@ -43,34 +43,49 @@ module fm_sova
   // Symbols before the burst: label 0 and no competitor yet
   localparam window_t InitWindow = '{label: '0, rel: '1};
 
-  // Issue side
+  // Issue side, carried to the read stage
 
-  logic    [Cols-1:0] rd_en;
-  addr_t   [Cols-1:0] rd_addr;
-  window_t [Cols-1:0] rd_data;
-  logic    [Cols-1:0] valid_s1;
-  logic               issue_final;
-  logic               final_s1;
+  logic    [     Cols-1:0]           issue_en;
+  addr_t   [     Cols-1:0]           issue_addr;
+  logic    [ReadStage-1:0][Cols-1:0] en_q;
+  addr_t   [ReadStage-1:0][Cols-1:0] addr_q;
+  logic    [     Cols-1:0]           rd_en;
+  addr_t   [     Cols-1:0]           rd_addr;
+  window_t [     Cols-1:0]           rd_data;
+  logic    [     Cols-1:0]           valid_out;
+  logic                              issue_final;
+  logic    [  StFinal-1:0]           final_q;
+  logic    [  StFinal-1:0][CtxW-1:0] final_ctx_q;
 
   assign issue_final = issue.valid && issue.step == StepFinal;
 
   // Contexts without a window read nothing.
   always_comb begin
     for (int c = 0; c < Cols; c++) begin
-      rd_en[c]   = issue.valid && issue.src[c].valid && issue.cfg.sova_win != '0;
-      rd_addr[c] = {issue.bank, issue.src[c].row[RowBits-1:0]};
+      issue_en[c]   = issue.valid && issue.src[c].valid && issue.cfg.sova_win != '0;
+      issue_addr[c] = {issue.bank, issue.src[c].row[RowBits-1:0]};
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= '0;
-      final_s1 <= 1'b0;
+      en_q      <= '0;
+      valid_out <= '0;
+      final_q   <= '0;
     end else begin
-      valid_s1 <= rd_en;
-      final_s1 <= issue_final;
+      en_q      <= {en_q[ReadStage-2:0], issue_en};
+      valid_out <= rd_en;
+      final_q   <= {final_q[StFinal-2:0], issue_final};
     end
   end
+
+  always_ff @(posedge clk) begin
+    addr_q      <= {addr_q[ReadStage-2:0], issue_addr};
+    final_ctx_q <= {final_ctx_q[StFinal-2:0], issue.ctx};
+  end
+
+  assign rd_en   = en_q[ReadStage-1];
+  assign rd_addr = addr_q[ReadStage-1];
 
   // Column memories
 
@@ -94,63 +109,23 @@ module fm_sova
   end
 
   // Terminal window of a FINAL cycle
-  //
-  // FINAL cycles can follow each other closely, so the window waits for StFinal in a small
-  // line memory instead of a register that the next FINAL cycle would overwrite.
-  window_t                 final_window;
-  window_t                 final_out;
-  logic    [FinalPtrW-1:0] final_ptr_q;
-  logic    [FinalWait-1:0] final_wait_q;
-  logic    [     CtxW-1:0] final_ctx_q   [StFinal];
-  logic                    final_valid_q;
+  window_t final_window;
 
   always_comb begin
     final_window = '0;
     for (int c = 0; c < Cols; c++) begin
-      final_window = final_window | (rd_data[c] & {$bits(window_t) {valid_s1[c]}});
+      final_window = final_window | (rd_data[c] & {$bits(window_t) {valid_out[c]}});
     end
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      final_ptr_q   <= '0;
-      final_wait_q  <= '0;
-      final_valid_q <= 1'b0;
-    end else begin
-      final_ptr_q   <= final_ptr_q + 1'b1;
-      final_wait_q  <= FinalWait'({final_wait_q, final_s1});
-      final_valid_q <= final_wait_q[FinalWait-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    final_ctx_q[0] <= issue.ctx;
-    for (int s = 1; s < StFinal; s++) begin
-      final_ctx_q[s] <= final_ctx_q[s-1];
-    end
-  end
-
-  fm_ram_1r1w #(
-      .Depth (FinalDepth),
-      .data_t(window_t)
-  ) u_final (
-      .clk    (clk),
-      .rd_en  (final_wait_q[FinalWait-1]),
-      .rd_addr(final_ptr_q - FinalPtrW'(FinalWait)),
-      .rd_data(final_out),
-      .wr_en  (final_s1),
-      .wr_addr(final_ptr_q),
-      .wr_data(final_window)
-  );
 
   always_comb begin
     sova_final = '0;
-    sova_final.valid = final_valid_q;
+    sova_final.valid = final_q[StFinal-1];
     sova_final.ctx = final_ctx_q[StFinal-1];
     sova_final.rel = '1;
     for (int a = 0; a < Ages; a++) begin
-      sova_final.label[a][Bits-1:0] = final_out.label[a];
-      sova_final.rel[a][Bits-1:0]   = final_out.rel[a];
+      sova_final.label[a][Bits-1:0] = final_window.label[a];
+      sova_final.rel[a][Bits-1:0]   = final_window.rel[a];
     end
   end
 
@@ -181,7 +156,7 @@ module fm_sova
   fm_survivor_buf #(
       .CFG      (CFG),
       .state_t  (labels_t),
-      .InStage  (StRead),
+      .InStage  (StFinal),
       .Buffers  (3),
       .WinDelay (StSova - StSel - 1),
       .Reads    (Bits),
@@ -201,7 +176,7 @@ module fm_sova
   fm_survivor_buf #(
       .CFG     (CFG),
       .state_t (rels_t),
-      .InStage (StRead),
+      .InStage (StFinal),
       .WinDelay(StSova - StSel - 1)
   ) u_rel_buf (
       .clk       (clk),
@@ -356,29 +331,16 @@ module fm_sova
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [StFinal-1:0] issue_final_pipe;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_final_pipe <= '0;
-    end else begin
-      issue_final_pipe <= {issue_final_pipe[StFinal-2:0], issue_final};
-    end
-  end
-
   initial begin
-    assert (FinalWait + 1 < FinalDepth && Bits <= LabelW)
-    else $fatal(1, "fm_sova: FINAL line too short");
+    assert (ReadStage >= 2 && Bits <= LabelW)
+    else $fatal(1, "fm_sova: read stage or label width out of range");
   end
 
   a_final_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) final_s1 && valid_s1 != '0 |-> $onehot(
-      valid_s1
-  ));
-
-  a_final_at_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sova_final.valid == issue_final_pipe[StFinal-1]);
+      sova_final.valid && valid_out != '0 |-> $onehot(
+      valid_out
+  ));
 
   for (genvar c = 0; c < GMaxAll; c++) begin : g_sva_col
     if (c < Cols) begin : g_used
@@ -400,6 +362,11 @@ module fm_sova
 
       a_write_known :
       assert property (@(posedge clk) disable iff (!rst_n) wr_en[c] |-> !$isunknown(wr_addr[c]));
+
+      // The late read relies on no step writing a window that is still to be read.
+      a_read_not_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_en[c] && wr_en[c] |-> rd_addr[c] != wr_addr[c]);
     end else begin : g_unused
       a_no_issue_beyond_build :
       assert property (@(posedge clk) disable iff (!rst_n) issue.valid |-> !issue.src[c].valid);
