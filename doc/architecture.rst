@@ -390,18 +390,47 @@ Decision ring
 ~~~~~~~~~~~~~
 
 The ring keeps one entry per survivor slot and step for the last 128 steps of every
-context. Each column has its own ring, and each column ring is split by step parity into
-two banks, so even steps and odd steps sit in different RAMs. Inside a bank the address
-is {row, ring row >> 1}. A bank is further split in depth into groups of 2,048 entries,
-each a ``fm_ram_1r1w`` of its own.
+context. Inside a column the address is {row, ring row}, and the ring is split by step
+parity into two banks, so even steps and odd steps sit in different RAMs and two walkers
+can read two steps in one cycle. Inside a bank the address is {row, ring row >> 1}.
 
-Every group has its own copy of the read address, write address, write data and enables,
-each loaded one cycle before the RAM sees it. No logic sits between these registers and
-the RAM pins, and the largest group (16 tiles of ``fakeregfile_128x64``) is what one
-register can drive. This replaces the single read address net that drove every tile of
-the ring from the traceback logic. The write side keeps ``ring_wr_addr`` (column,
-{row, ring row}) as the logical address of each write, one stage ahead of the group
-registers.
+The ASAP7 register files are 64 bits wide and have no write mask, so a RAM word can only
+hold entries that are written in the same cycle. In the large build the columns are
+therefore paired: columns 2p and 2p + 1 share one RAM per bank, and a word holds the
+entry of column 2p in its low 28 bits and the entry of column 2p + 1 above it (56 of 64
+bits). One select cycle writes both halves, so every write is a whole word. This works
+because the two lanes of a pair always carry destinations of the same row:
+
+* With g ≤ k the G destinations of a select cycle are t·U + x for G consecutive x, so they
+  all have row t·U/G + x/G.
+* With g > k a select cycle holds 2^(g-k) whole butterflies. ``fm_column`` gives the U
+  destinations of one butterfly an aligned block of U ≥ 2 columns with the same bits above
+  k, and they share the row t >> (g - k).
+* With G = 1 only lane 0 is valid. The word is written with a zero upper half, and
+  column 1 of the context's rows is never read because every state of the context is in
+  column 0.
+
+A context owns its rows in every column, so a word never holds entries of two contexts,
+and the zero half of a G = 1 context overwrites nothing that anybody reads. The assertions
+``a_pair_same_row`` and ``a_pair_lanes`` in ``fm_smu`` check the pairing on every select
+cycle. The small build has a single column and one lane, so no two of its entries are
+written in the same cycle. Its ring keeps one entry per word.
+
+A pair RAM of a bank is split in depth into groups of 2,048 words, each a
+``fm_ram_1r1w`` of its own. Every RAM has one read and one write port, and in each cycle a
+bank sees at most one read (one walker per bank, see below) and each pair RAM at most one
+write. A read returns the word of the pair, and the low column bit, registered with the
+read, picks the half.
+
+Every group has its own read address, write address, write data and enables, each loaded
+one cycle before the RAM sees it. No logic sits between these registers and the RAM pins.
+The address and data registers load only in the cycles where their own group is read or
+written, so every copy has its own enable and synthesis cannot merge the copies into one
+flop driving every tile of the ring (the small netlist showed one write address bit with
+132 loads before this). A group of the large build is 16 ``fakeregfile_128x64`` tiles, so
+each copy drives 16 macro pins plus the tile row decode. The write side keeps
+``ring_wr_addr`` (column, {row, ring row}) as the logical address of each column's write,
+one stage ahead of the group registers.
 
 An entry is written once, when the reliabilities of its select cycle arrive from
 ``fm_sova`` at StRel (StSel + 4). Until then the decisions of the select cycle wait in a
@@ -417,6 +446,10 @@ job and reads it back as the head (StSel + 5 and 6), and the first read address 
 RAM pins in cycle StSel + 7. A read therefore follows the last write of its step by two
 cycles. The assertion ``a_read_after_write`` in ``fm_smu`` compares every read at the
 RAM pins with every write still on its way, from the select bus to the group registers.
+Pairing adds no case to this, because both halves of a word come from the same select
+cycle of one context, so a read of either column waits for that step's record like
+before. The RAM wrapper's ``a_no_collision`` also fires if a read and a write ever meet
+on one word.
 
 Traceback walkers
 ~~~~~~~~~~~~~~~~~
@@ -433,9 +466,16 @@ it again, and a walker that would start on its partner's parity waits one turn (
 cycles). Together the four walkers read two ring steps per cycle and no bank ever sees
 two reads in a cycle.
 
-Jobs go to the walkers round robin, and each walker fills one of its own two block
-buffers. The output side reads the buffers in the same round-robin order, so blocks
-leave in job order whatever the walk lengths, and the done pulses stay in job order.
+A job goes to a walker that is free. The head job starts on a walker of the pair in
+turn that is idle, whose next block buffer is empty and whose first read does not hit its
+partner's bank, taking member 0 before member 1. If neither member of that pair can take
+it, the head waits one cycle for the other pair. Each walker fills its own two block
+buffers alternately. When a job starts, the number of its walker is pushed into an order
+queue of eight entries (four walkers with two buffers each), and the output side reads
+the buffer of the walker at the head of that queue, each walker's buffers in the order
+they were filled. Blocks therefore leave in job order whatever the walk lengths, so the
+blocks of every context stay in order and the done pulses stay in job order. The oldest
+job never waits for a younger one, so the output side cannot deadlock.
 
 A job of skip s and count c walks s + c steps, which take 2·(s + c) cycles on one walker
 plus three cycles to start and at most two cycles of parity wait. The block rule walks
@@ -465,15 +505,15 @@ state, so the cost per symbol depends only on d:
      - 1.54
 
 The cycles per symbol are the walker cycles per block divided by four walkers and by 32
-symbols. This bound holds for a steady mix of full blocks. Jobs go to the walkers round
-robin and leave in the same order, so a round of four jobs lasts as long as its longest
-job. When short jobs of other contexts (for example bursts of one DATA symbol) fall
-between the full blocks of one 4-state TCM context, every full block lands on the same
-walker and a round of 35 symbols takes 197 cycles, 5.6 cycles per symbol. The ring then
-fills and input is held back. No target of the requirements is affected, because the
-36 Msym/s case has 8-cycle steps, but the per-job bound (2·(s + c) + 5 cycles on one
-walker) is the guarantee, and handing each job to the first free walker would remove
-this limit. The worst-case step rate of any configuration is set by the input, because a
+symbols. This bound holds for a steady mix of full blocks. With round-robin assignment a
+mix of full blocks of one 4-state TCM context and short jobs of other contexts (for
+example bursts of one DATA symbol) put every full block on the same walker, and a round
+of 35 symbols took 197 cycles (5.6 cycles per symbol). With the free-walker rule a full
+block starts on whichever walker is idle, so several full blocks walk at once. What limits
+such a mix now is the buffering, because a walker whose two buffers wait behind an older
+block cannot start. ``fm_smu_tb`` measures this mix.
+
+The worst-case step rate of any configuration is set by the input, because a
 symbol takes two T/2 beats of the one input stream, so no configuration delivers more
 than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-state TCM
 8-PSK in the large build) reach that rate when enough of them run together. At 1.54
@@ -526,15 +566,21 @@ reads.
    * - data
      - 14,680,064
      - 344,064
+   * - words
+     - 4 pairs × 2 banks × 16 groups × 2,048 words × 56 bits
+     - 1 column × 2 banks × 4 groups × 2,048 words × 21 bits
    * - macro
-     - 33,554,432
-     - 1,048,576
+     - 16,777,216 (2,048 tiles)
+     - 1,048,576 (128 tiles)
+   * - macro filled
+     - 88%
+     - 33%
 
-Each group of 2,048 entries is tiled onto 16 ``fakeregfile_128x64`` macros whatever its
-width, so every entry occupies 64 bits of macro and the ring uses 44% of its macro bits
-in the large build and 33% in the small build. A narrower entry saves no area until
-several ring rows are packed into one macro word, which needs a write mask or a narrower
-tile and a byte select in the walker loop.
+Before the columns were paired, every entry of the large build took a 64-bit word of its
+own, which needed 4,096 tiles (33,554,432 macro bits, 44% filled). The small build is
+unchanged. Packing three of its 21-bit entries into a word would mean holding two entries
+of every slot in flops until the third is written, with a bypass for walkers that read
+them first, and that is not built.
 
 The entry holds no runner-up digit or metric difference. One runner-up per state cannot
 give every label bit its own competitor, and the register exchange has already used the
@@ -688,8 +734,14 @@ pre_len = tail_len = 0, N = 40, W = 64 and tb_depth 32, both blocks start at e =
 every symbol takes the terminal window: symbols 0 to 31 at ages 39 to 8 and symbols 32
 to 39 at ages 7 to 0.
 
-The output side selects one of the 63 ages after the RAM read and drives the LLRs to
-egress without a register in between. No synthesis run has timed this path.
+The output side has two stages. The first holds the symbol fields while the block
+buffers and the terminal window are read. The second is the ``sym`` register towards
+egress, loaded with the label, the age picked from the 63 of the terminal word (or the
+block reliabilities) and the signed LLRs. The second stage loads whenever it is empty or
+egress takes its beat, and the first stage moves on only when the second takes its
+symbol, so no RAM is read again while its data waits. The done pulse of a job follows the
+acceptance of its last beat from the second stage, and an empty job retires only when
+both stages are empty, so done pulses keep job order.
 
 The terminal window of a context must stay until the last block that reads it has been
 sent. Those blocks leave after the burst's status record, and the first symbol step of
@@ -783,7 +835,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
      - ``fm_smu``
-     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 28 bits
+     - 4 column pairs × 2 step-parity banks × 16 groups × 2,048 words × 2 entries of 28 bits
    * - soft-output windows
      - ``fm_sova``
      - 8 columns × 2 banks × 512 rows × 1,536 bits
