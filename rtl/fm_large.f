@@ -20,6 +20,7 @@ rtl/fm_ffe_shared.sv
 rtl/fm_ffe.sv
 rtl/fm_phase.sv
 rtl/fm_smu_trace.sv
+rtl/fm_smu_ring.sv
 rtl/fm_smu.sv
 rtl/fm_sova_select.sv
 rtl/fm_sova_update.sv

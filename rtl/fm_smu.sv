@@ -3,7 +3,8 @@
 // rebuilt at select from the winner's tail and the winning label. Each select lane of a TRAIN,
 // DATA or TAIL step also stores its decision, together with the final reliabilities of the
 // symbol leaving its soft-output window, in the ring of its column, which is banked by step
-// parity and split into groups that each have their own registered ports. The traceback
+// parity and split into groups that each have their own registered ports, two entries to a
+// word (fm_smu_ring). The traceback
 // walkers follow the path back from a start state and hand the block to egress, taking the
 // last symbols of a burst's soft output from the terminal window that FINAL leaves here.
 module fm_smu
@@ -36,11 +37,8 @@ module fm_smu
   localparam int unsigned TailAddrW = RowBits + 1;
   localparam int unsigned RingAddrW = RowBits + RingRowW;
   localparam int unsigned BankAddrW = RingAddrW - 1;
-  localparam int unsigned BankDepth = 1 << BankAddrW;
-  localparam int unsigned GroupDepth = (BankDepth < RingGroupDepth) ? BankDepth : RingGroupDepth;
-  localparam int unsigned GroupAddrW = $clog2(GroupDepth);
-  localparam int unsigned Groups = BankDepth / GroupDepth;
-  localparam int unsigned GroupSelW = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned Shares = (Cols > 1) ? 2 : 1;  // columns per ring word
+  localparam int unsigned RingRams = Cols / Shares;
   localparam int unsigned DigitW = $clog2(int'(CFG.m_max));
   localparam int unsigned TailStage = 2;
   localparam int unsigned RelLag = StRel - StSel;  // ring write waits for the reliabilities
@@ -52,8 +50,6 @@ module fm_smu
   typedef logic [TailAddrW-1:0] tail_addr_t;
   typedef logic [RingAddrW-1:0] ring_addr_t;
   typedef logic [BankAddrW-1:0] bank_addr_t;
-  typedef logic [GroupAddrW-1:0] group_addr_t;
-  typedef logic [GroupSelW-1:0] group_sel_t;
 
   // One decision of the ring, sized to the build's largest label
   typedef struct packed {
@@ -251,64 +247,33 @@ module fm_smu
   logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0]           ring_label;
   logic        [RingBanks-1:0][     Cols-1:0][LabelW-1:0][RelW-1:0] ring_rel;
 
-  // Every group has its own registered copy of both ports, so that no address, data or enable
-  // net drives more than one group's tiles. Writes land one cycle after the logical address.
-  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_rd_en_q;
-  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_rd_addr_q;
-  logic        [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_wr_en_q;
-  group_addr_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_wr_addr_q;
-  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_wr_data_q;
-  ring_entry_t [RingBanks-1:0][     Cols-1:0][Groups-1:0]           group_rd_data;
-  group_sel_t  [RingBanks-1:0]                                      read_group_q;
-  group_sel_t  [RingBanks-1:0]                                      data_group_q;
+  ring_entry_t [RingBanks-1:0][     Cols-1:0]                       ring_rd_entry;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      group_rd_en_q <= '0;
-      group_wr_en_q <= '0;
-    end else begin
-      for (int b = 0; b < RingBanks; b++) begin
-        for (int c = 0; c < Cols; c++) begin
-          for (int g = 0; g < Groups; g++) begin
-            group_rd_en_q[b][c][g] <= trace_rd_valid[b] && trace_rd_col[b] == ColW'(c) &&
-                (Groups == 1 || GroupSelW'(trace_rd_addr[b] >> GroupAddrW) == GroupSelW'(g));
-            group_wr_en_q[b][c][g] <= ring_wr_en[c] && ring_wr_row[0] == 1'(b) &&
-                (Groups == 1 || GroupSelW'(ring_wr_addr[c] >> (GroupAddrW + 1)) == GroupSelW'(g));
-          end
-        end
-      end
-    end
-  end
+  fm_smu_ring #(
+      .CFG    (CFG),
+      .entry_t(ring_entry_t)
+  ) u_ring (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_en   (ring_wr_en),
+      .wr_addr (ring_wr_addr),
+      .wr_entry(ring_wr_entry),
+      .rd_valid(trace_rd_valid),
+      .rd_col  (trace_rd_col),
+      .rd_addr (trace_rd_addr),
+      .rd_entry(ring_rd_entry)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int b = 0; b < RingBanks; b++) begin
-      read_group_q[b] <= GroupSelW'(trace_rd_addr[b] >> GroupAddrW);
-      data_group_q[b] <= read_group_q[b];
-      for (int c = 0; c < Cols; c++) begin
-        for (int g = 0; g < Groups; g++) begin
-          group_rd_addr_q[b][c][g] <= GroupAddrW'(trace_rd_addr[b]);
-          group_wr_addr_q[b][c][g] <= GroupAddrW'(ring_wr_addr[c] >> 1);
-          group_wr_data_q[b][c][g] <= ring_wr_entry[c];
-        end
-      end
-    end
-  end
-
-  // Read data of the group read in each bank
   always_comb begin
     ring_y     = '0;
     ring_label = '0;
     ring_rel   = '0;
     for (int b = 0; b < RingBanks; b++) begin
       for (int c = 0; c < Cols; c++) begin
-        for (int g = 0; g < Groups; g++) begin
-          if (Groups == 1 || data_group_q[b] == GroupSelW'(g)) begin
-            ring_y[b][c]     = LabelW'(group_rd_data[b][c][g].decision.y);
-            ring_label[b][c] = LabelW'(group_rd_data[b][c][g].decision.label);
-            for (int r = 0; r < DigitW; r++) begin
-              ring_rel[b][c][r] = group_rd_data[b][c][g].rel[r];
-            end
-          end
+        ring_y[b][c]     = LabelW'(ring_rd_entry[b][c].decision.y);
+        ring_label[b][c] = LabelW'(ring_rd_entry[b][c].decision.label);
+        for (int x = 0; x < DigitW; x++) begin
+          ring_rel[b][c][x] = ring_rd_entry[b][c].rel[x];
         end
       end
     end
@@ -379,23 +344,6 @@ module fm_smu
         .wr_addr(tail_wr_addr[c]),
         .wr_data(tail_wr_data[c])
     );
-
-    for (genvar b = 0; b < RingBanks; b++) begin : g_bank
-      for (genvar g = 0; g < Groups; g++) begin : g_group
-        fm_ram_1r1w #(
-            .Depth (GroupDepth),
-            .data_t(ring_entry_t)
-        ) u_ring (
-            .clk    (clk),
-            .rd_en  (group_rd_en_q[b][c][g]),
-            .rd_addr(group_rd_addr_q[b][c][g]),
-            .rd_data(group_rd_data[b][c][g]),
-            .wr_en  (group_wr_en_q[b][c][g]),
-            .wr_addr(group_wr_addr_q[b][c][g]),
-            .wr_data(group_wr_data_q[b][c][g])
-        );
-      end
-    end
   end
 
   // Traceback
@@ -474,7 +422,8 @@ module fm_smu
                                       input logic [BankAddrW-1:0] rd_addr,
                                       input logic [ColW-1:0] col, input logic [RowBits-1:0] row,
                                       input logic [RingRowW-1:0] ring_row);
-    return ring_row[0] == bank && rd_col == col && rd_addr == {row, ring_row[RingRowW-1:1]};
+    return ring_row[0] == bank && 32'(rd_col) / Shares == 32'(col) / Shares &&
+        rd_addr == {row, ring_row[RingRowW-1:1]};
   endfunction
 
   always_comb begin
@@ -616,9 +565,34 @@ module fm_smu
     end
   end
 
-  for (genvar b = 0; b < RingBanks; b++) begin : g_sva_bank
-    a_one_group_read :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(group_rd_en_q[b]));
+  // Both lanes of a pair write one row, and a pair has one lane only where the context has
+  // one column
+  if (Shares > 1) begin : g_sva_pairs
+    logic [GMaxAll-1:1] upper_lanes_valid;
+
+    always_comb begin
+      for (int c = 1; c < GMaxAll; c++) begin
+        upper_lanes_valid[c] = sel.lane[c].valid;
+      end
+    end
+
+    for (genvar p = 0; p < RingRams; p++) begin : g_pair
+      a_pair_same_row :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sel_decide && sel.lane[2*p].valid && sel.lane[2*p+1].valid |->
+          sel.lane[2*p].row == sel.lane[2*p+1].row);
+
+      if (p == 0) begin : g_first
+        a_pair_lanes :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            sel_decide && sel.lane[0].valid != sel.lane[1].valid |->
+            sel.lane[0].valid && upper_lanes_valid == '0);
+      end else begin : g_other
+        a_pair_lanes :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            sel_decide |-> sel.lane[2*p].valid == sel.lane[2*p+1].valid);
+      end
+    end
   end
 
   for (genvar c = 0; c < Cols; c++) begin : g_sva_ring

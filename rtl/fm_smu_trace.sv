@@ -2,9 +2,10 @@
 // A walk reads one ring entry per step, and the entry's predecessor digit gives the next state,
 // whose address is registered in front of the ring, so a walker takes one step every other
 // cycle. Two pairs of walkers take turns on the ring, and the walkers of a pair always read
-// opposite step-parity banks, which gives two steps per cycle. Jobs go to the walkers round
-// robin, each walker fills its own two-block buffer newest first, and the output side reads
-// the blocks oldest first in the same order, so blocks leave in job order. With a soft-output
+// opposite step-parity banks, which gives two steps per cycle. A job goes to a free walker of
+// the pair in turn, each walker fills its own two-block buffer newest first, and the output
+// side reads the blocks oldest first in the order the jobs started, so blocks leave in job
+// order. With a soft-output
 // window W the entry of step j also carries the final reliabilities of symbol j - W + 1, which
 // go to that symbol's place in a second buffer, and the symbols of the last W - 1 steps of a
 // burst take theirs from the terminal window as they leave.
@@ -50,6 +51,8 @@ module fm_smu_trace
   localparam int unsigned WinW = 7;
   localparam int unsigned SpanW = StepW + 1;
   localparam int unsigned AgeW = $clog2(SovaAges - 1);
+  localparam int unsigned OrderDepth = Walkers * Halves;
+  localparam int unsigned OrderPtrW = $clog2(OrderDepth);
   localparam logic signed [LlrW-1:0] LlrZero = LlrW'(31);
   localparam logic signed [LlrW-1:0] LlrOne = -LlrW'(31);
 
@@ -131,7 +134,6 @@ module fm_smu_trace
   logic [Walkers-1:0] fill_half_q;
   logic [Walkers-1:0] walk_half_q;
   logic turn_q;  // pair whose read data is back this cycle
-  logic [WalkerW-1:0] next_walker_q;
 
   // Blocks per walker and half
   logic [Walkers-1:0][Halves-1:0] half_full_q;
@@ -159,9 +161,11 @@ module fm_smu_trace
   logic [PairSize-1:0] start_member;
   logic start_read;
   logic [StepW-1:0] start_total;
-  logic start_free;
-  logic start_clash;
-  logic [WalkerW-1:0] partner;
+  logic [PairSize-1:0] member_free;
+  logic [PairSize-1:0] member_clash;
+  logic [PairSize-1:0] member_takes;
+  logic start_pick;
+  logic [WalkerW-1:0] start_walker;
 
   // Next read address per pair member
   logic [StateW-1:0] addr_state[PairSize];
@@ -197,20 +201,28 @@ module fm_smu_trace
     end
   end
 
-  // Start of a job on the next walker in turn. A walker that would read the bank of its
-  // partner's next read waits for the pair's next turn, after which the parities differ.
+  // Start of a job on a free walker of the pair in turn, member 0 first. A walker that would
+  // read the bank of its partner's next read cannot take it, and if neither member can, the
+  // job waits for the other pair's turn.
   assign start_total = StepW'(head.skip) + StepW'(head.count);
-  assign partner = next_walker_q ^ WalkerW'(1);
-  assign start_free = head_valid_q && next_walker_q[1] == turn_q && !busy_q[next_walker_q] &&
-      !half_full_q[next_walker_q][fill_half_q[next_walker_q]];
-  assign start_clash = busy_q[partner] && walk_q[partner].step != walk_q[partner].total - StepW'(1)
-      && walk_q[partner].ring[0] == !head.start_row[0];
-  assign start = start_free && !(start_clash && start_total != '0);
+
+  always_comb begin
+    for (int s = 0; s < PairSize; s++) begin
+      member_free[s] = !busy_q[{turn_q, 1'(s)}] &&
+          !half_full_q[{turn_q, 1'(s)}][fill_half_q[{turn_q, 1'(s)}]];
+      member_clash[s] = pair_next[1-s] && pair_walk[1-s].ring[0] == !head.start_row[0];
+      member_takes[s] = member_free[s] && !(member_clash[s] && start_total != '0);
+    end
+  end
+
+  assign start = head_valid_q && |member_takes;
+  assign start_pick = !member_takes[0];
+  assign start_walker = {turn_q, start_pick};
   assign start_read = start && start_total != '0;
 
   always_comb begin
     for (int s = 0; s < PairSize; s++) begin
-      start_member[s] = start && next_walker_q[0] == 1'(s);
+      start_member[s] = start && start_pick == 1'(s);
     end
   end
 
@@ -249,11 +261,10 @@ module fm_smu_trace
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q        <= '0;
-      fill_half_q   <= '0;
-      walk_half_q   <= '0;
-      turn_q        <= 1'b0;
-      next_walker_q <= '0;
+      busy_q      <= '0;
+      fill_half_q <= '0;
+      walk_half_q <= '0;
+      turn_q      <= 1'b0;
     end else begin
       turn_q <= !turn_q;
       for (int s = 0; s < PairSize; s++) begin
@@ -264,9 +275,6 @@ module fm_smu_trace
         end else if (pair_last[s]) begin
           busy_q[{turn_q, 1'(s)}] <= 1'b0;
         end
-      end
-      if (start) begin
-        next_walker_q <= next_walker_q + WalkerW'(1);
       end
     end
   end
@@ -351,9 +359,41 @@ module fm_smu_trace
     );
   end
 
-  // Output side, walkers in job order
+  // Walkers in the order their jobs started
+  logic [WalkerW-1:0] order_q[OrderDepth];
+  logic [OrderPtrW-1:0] order_wr_q;
+  logic [OrderPtrW-1:0] order_rd_q;
+  logic [OrderPtrW:0] order_count_q;
+  logic order_pop;
+  logic [WalkerW-1:0] out_walker;
 
-  logic [WalkerW-1:0] out_walker_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wr_q    <= '0;
+      order_rd_q    <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (start) begin
+        order_wr_q <= order_wr_q + OrderPtrW'(1);
+      end
+      if (order_pop) begin
+        order_rd_q <= order_rd_q + OrderPtrW'(1);
+      end
+      order_count_q <= order_count_q + (OrderPtrW + 1)'(start) - (OrderPtrW + 1)'(order_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      order_q[order_wr_q] <= start_walker;
+    end
+  end
+
+  assign out_walker = order_q[order_rd_q];
+
+  // Output side: a read stage for the block buffers and the terminal window, then the
+  // symbol register towards egress
+
   logic [Walkers-1:0] rd_half_q;
   logic [ CountW-1:0] out_index_q;
   logic               out_valid_q;
@@ -367,7 +407,10 @@ module fm_smu_trace
   logic [   AgeW-1:0] out_age_q;
 
   logic               out_free;
+  logic               out_move;
   logic               out_accept;
+  logic               sym_valid_q;
+  logic               sym_final_q;
   logic               rd_half;
   logic               half_ready;
   logic [ CountW-1:0] half_count;
@@ -383,12 +426,13 @@ module fm_smu_trace
   logic               term_now;
   logic [   AgeW-1:0] term_age;
 
-  assign out_accept   = out_valid_q && sym_ready;
-  assign out_free     = !out_valid_q || sym_ready;
-  assign rd_half      = rd_half_q[out_walker_q];
-  assign half_ready   = half_full_q[out_walker_q][rd_half];
-  assign half_count   = half_count_q[out_walker_q][rd_half];
-  assign half_last    = half_last_q[out_walker_q][rd_half];
+  assign out_move     = out_valid_q && (!sym_valid_q || sym_ready);
+  assign out_free     = !out_valid_q || out_move;
+  assign out_accept   = sym_valid_q && sym_ready;
+  assign rd_half      = rd_half_q[out_walker];
+  assign half_ready   = order_count_q != '0 && half_full_q[out_walker][rd_half];
+  assign half_count   = half_count_q[out_walker][rd_half];
+  assign half_last    = half_last_q[out_walker][rd_half];
   assign more_symbols = out_index_q != half_count;
   assign last_symbol  = out_index_q == half_count - CountW'(1);
   assign load_symbol  = half_ready && out_free && more_symbols;
@@ -399,21 +443,22 @@ module fm_smu_trace
   logic [SpanW-1:0] reach;
 
   assign reach        = SpanW'(out_index_q) + SpanW'(half_win);
-  assign half_total   = half_total_q[out_walker_q][rd_half];
-  assign half_win     = half_win_q[out_walker_q][rd_half];
+  assign half_total   = half_total_q[out_walker][rd_half];
+  assign half_win     = half_win_q[out_walker][rd_half];
   assign term_now     = half_win != '0 && reach > SpanW'(half_total);
   assign term_age     = AgeW'(half_total - StepW'(1) - StepW'(out_index_q));
   assign term_rd_en   = load_symbol && term_now;
-  assign term_rd_ctx  = half_ctx_q[out_walker_q][rd_half];
+  assign term_rd_ctx  = half_ctx_q[out_walker][rd_half];
 
-  // A block with neither symbols nor marker waits for an empty output register, so done
+  // A block with neither symbols nor marker waits for both output stages to empty, so done
   // pulses stay in job order.
-  assign retire_empty = half_ready && !out_valid_q && !more_symbols && !half_last;
+  assign retire_empty = half_ready && !out_valid_q && !sym_valid_q && !more_symbols && !half_last;
   assign release_half = (load_symbol && last_symbol && !half_last) || load_marker || retire_empty;
+  assign order_pop    = release_half;
 
   always_comb begin
     for (int w = 0; w < Walkers; w++) begin
-      buf_rd_en[w] = load_symbol && out_walker_q == WalkerW'(w);
+      buf_rd_en[w] = load_symbol && out_walker == WalkerW'(w);
     end
   end
 
@@ -421,11 +466,10 @@ module fm_smu_trace
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      half_full_q  <= '0;
-      out_walker_q <= '0;
-      rd_half_q    <= '0;
-      out_index_q  <= '0;
-      out_valid_q  <= 1'b0;
+      half_full_q <= '0;
+      rd_half_q   <= '0;
+      out_index_q <= '0;
+      out_valid_q <= 1'b0;
     end else begin
       for (int w = 0; w < Walkers; w++) begin
         for (int h = 0; h < Halves; h++) begin
@@ -434,15 +478,14 @@ module fm_smu_trace
             half_full_q[w][h] <= 1'b1;
           end else if (pair_last[w%PairSize] && turn_q == 1'(w >> 1) && walk_half_q[w] == 1'(h)) begin
             half_full_q[w][h] <= 1'b1;
-          end else if (release_half && out_walker_q == WalkerW'(w) && rd_half_q[w] == 1'(h)) begin
+          end else if (release_half && out_walker == WalkerW'(w) && rd_half_q[w] == 1'(h)) begin
             half_full_q[w][h] <= 1'b0;
           end
         end
       end
       if (release_half) begin
-        rd_half_q[out_walker_q] <= !rd_half;
-        out_walker_q            <= out_walker_q + WalkerW'(1);
-        out_index_q             <= '0;
+        rd_half_q[out_walker] <= !rd_half;
+        out_index_q           <= '0;
       end else if (load_symbol) begin
         out_index_q <= out_index_q + CountW'(1);
       end
@@ -454,19 +497,19 @@ module fm_smu_trace
 
   always_ff @(posedge clk) begin
     if (start) begin
-      half_count_q[next_walker_q][fill_half_q[next_walker_q]] <= CountW'(head.count);
-      half_last_q[next_walker_q][fill_half_q[next_walker_q]]  <= head.last;
-      half_ctx_q[next_walker_q][fill_half_q[next_walker_q]]   <= head.ctx;
-      half_m_log_q[next_walker_q][fill_half_q[next_walker_q]] <= head.m_log;
-      half_total_q[next_walker_q][fill_half_q[next_walker_q]] <= start_total;
-      half_win_q[next_walker_q][fill_half_q[next_walker_q]]   <= head.sova_win;
+      half_count_q[start_walker][fill_half_q[start_walker]] <= CountW'(head.count);
+      half_last_q[start_walker][fill_half_q[start_walker]]  <= head.last;
+      half_ctx_q[start_walker][fill_half_q[start_walker]]   <= head.ctx;
+      half_m_log_q[start_walker][fill_half_q[start_walker]] <= head.m_log;
+      half_total_q[start_walker][fill_half_q[start_walker]] <= start_total;
+      half_win_q[start_walker][fill_half_q[start_walker]]   <= head.sova_win;
     end
     if (load_symbol || load_marker) begin
       out_marker_q <= load_marker;
       out_final_q  <= load_marker || (last_symbol && !half_last);
-      out_ctx_q    <= half_ctx_q[out_walker_q][rd_half];
-      out_m_log_q  <= half_m_log_q[out_walker_q][rd_half];
-      out_buf_q    <= out_walker_q;
+      out_ctx_q    <= half_ctx_q[out_walker][rd_half];
+      out_m_log_q  <= half_m_log_q[out_walker][rd_half];
+      out_buf_q    <= out_walker;
       out_soft_q   <= half_win != '0;
       out_term_q   <= term_now;
       out_age_q    <= term_age;
@@ -478,39 +521,57 @@ module fm_smu_trace
   assign out_rel = out_term_q ? term_rel[out_age_q] : rel_rd_data[out_buf_q];
 
   // Symbol with its LLRs, +R for a decided 0 and -R for a 1, or hard without a window
+  fm_sym_t out_sym;
+
   always_comb begin
-    sym        = '0;
-    sym.marker = out_marker_q;
-    sym.ctx    = out_ctx_q;
+    out_sym        = '0;
+    out_sym.marker = out_marker_q;
+    out_sym.ctx    = out_ctx_q;
     if (!out_marker_q) begin
       for (int b = 0; b < LabelW; b++) begin
         if (b < int'(out_m_log_q)) begin
-          sym.label[b] = buf_rd_data[out_buf_q][b];
+          out_sym.label[b] = buf_rd_data[out_buf_q][b];
           if (!out_soft_q) begin
-            sym.llr[b] = buf_rd_data[out_buf_q][b] ? LlrOne : LlrZero;
+            out_sym.llr[b] = buf_rd_data[out_buf_q][b] ? LlrOne : LlrZero;
           end else if (buf_rd_data[out_buf_q][b]) begin
-            sym.llr[b] = -LlrW'(out_rel[b]);
+            out_sym.llr[b] = -LlrW'(out_rel[b]);
           end else begin
-            sym.llr[b] = LlrW'(out_rel[b]);
+            out_sym.llr[b] = LlrW'(out_rel[b]);
           end
         end
       end
     end
   end
 
-  assign sym_valid = out_valid_q;
+  // Symbol register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_valid_q <= 1'b0;
+    end else if (!sym_valid_q || sym_ready) begin
+      sym_valid_q <= out_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_move) begin
+      sym         <= out_sym;
+      sym_final_q <= out_final_q;
+    end
+  end
+
+  assign sym_valid = sym_valid_q;
 
   // Done after the job's last beat, or at once for a job that sends nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_done_valid <= 1'b0;
     end else begin
-      tb_done_valid <= (out_accept && out_final_q) || retire_empty;
+      tb_done_valid <= (out_accept && sym_final_q) || retire_empty;
     end
   end
 
   always_ff @(posedge clk) begin
-    tb_done_ctx <= retire_empty ? half_ctx_q[out_walker_q][rd_half] : out_ctx_q;
+    tb_done_ctx <= retire_empty ? half_ctx_q[out_walker][rd_half] : sym.ctx;
   end
 
   // Assertions
@@ -568,7 +629,17 @@ module fm_smu_trace
 
   a_done_pulse_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(out_accept && out_final_q && retire_empty));
+      !(out_accept && sym_final_q && retire_empty));
+
+  a_order_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start |-> order_count_q < (OrderPtrW + 1)'(OrderDepth));
+
+  // The output side only waits on a walker that holds or is filling a block of its own
+  a_order_head_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_count_q != '0 |-> half_full_q[out_walker][rd_half] ||
+      (busy_q[out_walker] && walk_half_q[out_walker] == rd_half));
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_smu_trace.sv fm_smu.sv fm_formal_traffic.sv fm_formal_owner.sv fm_smu_formal.sv --top fm_smu_formal
+read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_smu_trace.sv fm_smu_ring.sv fm_smu.sv fm_formal_traffic.sv fm_formal_owner.sv fm_smu_formal.sv --top fm_smu_formal
 prep -top fm_smu_formal
 
 [files]
@@ -18,6 +18,7 @@ rtl/fm_pkg.sv
 rtl/fm_ram_1r1w.sv
 rtl/fm_survivor_buf.sv
 rtl/fm_smu_trace.sv
+rtl/fm_smu_ring.sv
 rtl/fm_smu.sv
 dv/formal/fm_formal_traffic.sv
 dv/formal/fm_formal_owner.sv

@@ -34,6 +34,18 @@ module fm_smu_tb;
   // their last jobs together, so the output of their last blocks drains after them.
   localparam int unsigned RateBound =
       RateJobs * (2 * (RateSkip + BlockLen) + 5) / Walkers + Walkers * BlockLen + 40;
+  // Full blocks of one context, each followed by one-symbol jobs of three others. Blocks leave
+  // in job order, so the short jobs keep their buffers until the full block ahead of them has
+  // left, and with eight buffers a full block starts only once the one two rounds ahead has
+  // been sent. Two rounds then take one walk, the output of one round and a few cycles to hand
+  // the buffers back and start.
+  localparam int unsigned MixRounds = 16;
+  localparam int unsigned MixShort = 3;
+  localparam int unsigned MixSymbols = MixRounds * (BlockLen + MixShort);
+  localparam int unsigned MixHandover = 8;
+  localparam int unsigned MixPeriod =
+      2 * (RateSkip + BlockLen) + 5 + BlockLen + MixShort + MixHandover;
+  localparam int unsigned MixBound = MixRounds / 2 * MixPeriod + Walkers * BlockLen + 40;
 
   logic clk;
   logic rst_n;
@@ -622,6 +634,12 @@ module fm_smu_tb;
   // Full blocks at the largest depth, back to back, from the newest row of a context
   function automatic void make_rate_jobs(context_t cx);
     for (int i = 0; i < RateJobs; i++) begin
+      make_full_job(cx);
+    end
+  endfunction
+
+  function automatic void make_full_job(context_t cx);
+    begin
       job_t job;
       job.req = random_req();
       job.req.ctx = CtxW'(cx.ctx);
@@ -641,6 +659,39 @@ module fm_smu_tb;
       job.id = job_ids++;
       expect_job(cx, job);
       jobs_waiting.push_back(job);
+    end
+  endfunction
+
+  // One hard symbol from the newest row, so that the job reads no terminal window
+  function automatic void make_short_job(context_t cx);
+    job_t job;
+    context_t hard;
+    hard = cx;
+    hard.win = 0;
+    job.req = random_req();
+    job.req.ctx = CtxW'(cx.ctx);
+    job.req.n = 4'(cx.n);
+    job.req.k = 3'(cx.k);
+    job.req.g_log = cx.geom.g_log;
+    job.req.m_log = cx.cfg.m_log;
+    job.req.slot_base = cx.cfg.slot_base;
+    job.req.start_row = RingRowW'((cx.decisions - 1) % RingRows);
+    job.req.start_state = StateW'($urandom_range(cx.states - 1));
+    job.req.skip = 7'(0);
+    job.req.count = 6'(1);
+    job.req.last = 1'b0;
+    job.req.sova_win = 7'(0);
+    job.not_before = 0;
+    job.lowest_step = cx.decisions - 1;
+    job.id = job_ids++;
+    expect_job(hard, job);
+    jobs_waiting.push_back(job);
+  endfunction
+
+  function automatic void make_mix_jobs();
+    for (int r = 0; r < MixRounds; r++) begin
+      make_full_job(contexts[0]);
+      for (int j = 1; j <= MixShort; j++) make_short_job(contexts[j]);
     end
   endfunction
 
@@ -670,6 +721,10 @@ module fm_smu_tb;
   int rate_first;
   int rate_last;
   int rate_done_pulses;
+  bit mix_phase;
+  int mix_first;
+  int mix_last;
+  int mix_done_pulses;
   bit all_issued;
   bit all_done;
   bit stall_seen_q;
@@ -712,7 +767,8 @@ module fm_smu_tb;
   // Sampled at the clock edge, after the inputs of the cycle have settled
   always @(posedge clk) begin
     if (directed_phase && sova_final.valid) begin
-      if (sym_valid && !sym_ready && dut.u_trace.out_term_q) captures_stalled++;
+      if (dut.u_trace.out_valid_q && !dut.u_trace.out_move && dut.u_trace.out_term_q)
+        captures_stalled++;
       if (dut.term_rd_en) captures_reading++;
     end
   end
@@ -766,6 +822,10 @@ module fm_smu_tb;
     rate_first = -1;
     rate_last = -1;
     rate_done_pulses = 0;
+    mix_phase = 0;
+    mix_first = -1;
+    mix_last = -1;
+    mix_done_pulses = 0;
     stall_seen_q = 0;
     directed_phase = 0;
     directed_first = -1;
@@ -840,6 +900,7 @@ module fm_smu_tb;
       end
       handed = tb_valid && tb_ready;
       if (handed && rate_phase && rate_first < 0) rate_first = cycle;
+      if (handed && mix_phase && mix_first < 0) mix_first = cycle;
       if (handed) begin
         jobs_open.push_back(jobs_waiting.pop_front());
       end
@@ -873,7 +934,8 @@ module fm_smu_tb;
       if (stall_seen_q) stalls_seen++;
 
       // A job held back by its partner's bank, and all four walkers busy at once
-      if (dut.u_trace.start_free && !dut.u_trace.start) parity_waits++;
+      if (dut.u_trace.head_valid_q && |dut.u_trace.member_free && !dut.u_trace.start)
+        parity_waits++;
       if (&dut.u_trace.busy_q) walkers_together++;
       if (sym_valid && sym_ready) begin
         checks++;
@@ -925,6 +987,7 @@ module fm_smu_tb;
           job_t job;
           job = jobs_open.pop_front();
           if (rate_phase && ++rate_done_pulses == RateJobs) rate_last = cycle;
+          if (mix_phase && ++mix_done_pulses == MixRounds * (1 + MixShort)) mix_last = cycle;
           if (tb_done_ctx !== job.req.ctx) begin
             fail($sformatf(
                  "cycle %0d: done for context %0d, expected job %0d of context %0d",
@@ -989,7 +1052,14 @@ module fm_smu_tb;
         make_rate_jobs(contexts[0]);
       end
 
-      if (all_done && rate_phase && !directed_phase) begin
+      // Then the mix of full blocks and short jobs
+      if (all_done && rate_phase && !mix_phase) begin
+        mix_phase = 1;
+        all_done  = 0;
+        make_mix_jobs();
+      end
+
+      if (all_done && mix_phase && !directed_phase) begin
         directed_phase = 1;
         all_done = 0;
         directed_start = cycle;
@@ -1032,6 +1102,13 @@ module fm_smu_tb;
     checks++;
     if (rate_first < 0 || rate_last < 0 || rate_last - rate_first + 1 > int'(RateBound))
       fail("traceback slower than two ring steps per cycle");
+    $display(
+        "%s: mix of %0d full blocks and %0d short jobs, %0d symbols in %0d cycles (%0.2f per symbol), bound %0d",
+        BuildName, MixRounds, MixRounds * MixShort, MixSymbols, mix_last - mix_first + 1,
+        real'(mix_last - mix_first + 1) / real'(MixSymbols), MixBound);
+    checks++;
+    if (mix_first < 0 || mix_last < 0 || mix_last - mix_first + 1 > int'(MixBound))
+      fail("mixed traceback jobs slower than one full walk per two rounds");
     if (jobs_empty == 0 || jobs_marker_only == 0 || jobs_full_block == 0 || jobs_no_skip == 0)
       fail("coverage: a job shape was never drawn");
     if (markers_seen == 0 || stalls_seen == 0) fail("coverage: no marker or no stall");
