@@ -392,7 +392,8 @@ Decision ring
 The ring keeps one entry per survivor slot and step for the last 128 steps of every
 context. Inside a column the address is {row, ring row}, and the ring is split by step
 parity into two banks, so even steps and odd steps sit in different RAMs and two walkers
-can read two steps in one cycle. Inside a bank the address is {row, ring row >> 1}.
+can read two steps in one cycle. Inside a bank the address is {row, ring row >> 1}. The
+ring is the module ``fm_smu_ring`` inside ``fm_smu``.
 
 The ASAP7 register files are 64 bits wide and have no write mask, so a RAM word can only
 hold entries that are written in the same cycle. In the large build the columns are
@@ -413,14 +414,39 @@ because the two lanes of a pair always carry destinations of the same row:
 A context owns its rows in every column, so a word never holds entries of two contexts,
 and the zero half of a G = 1 context overwrites nothing that anybody reads. The assertions
 ``a_pair_same_row`` and ``a_pair_lanes`` in ``fm_smu`` check the pairing on every select
-cycle. The small build has a single column and one lane, so no two of its entries are
-written in the same cycle. Its ring keeps one entry per word.
+cycle.
+
+The small build has a single column and one lane, so no two of its entries are written in
+the same cycle. There a word holds two ring rows of one bank instead: within a bank the
+ring row index i = ring row >> 1 runs from 0 to 63, and the word {row, i >> 1} keeps the
+even index in its low half and the odd index above it. The entry of an even index is kept in a
+hold memory of one entry per row and bank, and the odd index two steps later writes the
+word with it. Until then walkers read the even entry from a second copy of the hold memory,
+which also keeps its word address as a tag. A read of an even index takes the hold copy
+when the tags match and the RAM word otherwise. Both hold copies are 128-entry
+``fm_ram_1r1w`` memories per bank (2,688 and 3,328 bits, kept in flops).
+
+This relies on the ring rows of a context running 0, 1, 2 and so on from the INIT of every
+burst, so the indices of a row and bank come in order and the odd index always follows its
+even one. A burst that ends on an even index leaves its entry in the hold, where the walks of
+that burst still find it. The next burst of the context writes no ring entry before those
+walks are done, because its first symbol step waits for them, and its first even index
+replaces the hold. Two reads can meet a write on the same word:
+
+* A walker reads index i while the word of i and i + 1 is written. The RAM read is dropped
+  (the wrapper would return X), and the hold still holds i with the right tag.
+  ``a_skipped_read_held`` in ``fm_smu_ring`` checks that the hold answers such a read.
+* A walker reads index i of a row in the cycle the hold copy takes index i + 2. That hold
+  read is dropped, and the RAM word of i and i + 1 was written at least a cycle before.
+
+The hold copy for walkers is written in the same cycle as the RAM words, one cycle after
+the copy used by the writes, which is what makes both cases hold.
 
 A pair RAM of a bank is split in depth into groups of 2,048 words, each a
 ``fm_ram_1r1w`` of its own. Every RAM has one read and one write port, and in each cycle a
 bank sees at most one read (one walker per bank, see below) and each pair RAM at most one
-write. A read returns the word of the pair, and the low column bit, registered with the
-read, picks the half.
+write. A read returns the word of the pair, and each column of the pair takes its own
+half, so the walker's column select is the same as before.
 
 Every group has its own read address, write address, write data and enables, each loaded
 one cycle before the RAM sees it. No logic sits between these registers and the RAM pins.
@@ -510,8 +536,15 @@ mix of full blocks of one 4-state TCM context and short jobs of other contexts (
 example bursts of one DATA symbol) put every full block on the same walker, and a round
 of 35 symbols took 197 cycles (5.6 cycles per symbol). With the free-walker rule a full
 block starts on whichever walker is idle, so several full blocks walk at once. What limits
-such a mix now is the buffering, because a walker whose two buffers wait behind an older
-block cannot start. ``fm_smu_tb`` measures this mix.
+such a mix now is the buffering. Blocks leave in job order, so the short jobs keep their
+buffers until the full block ahead of them has been sent, and with eight buffers a full
+block can start only once the full block two rounds ahead has left. Two rounds then take
+one walk (197 cycles at d = 64), the output of one round (35 cycles) and a few cycles to
+hand the buffers back. ``fm_smu_tb`` runs 16 such rounds with three one-symbol jobs each
+and checks them against 16/2 · (197 + 35 + 8) cycles plus the drain of the last blocks
+(2,088 cycles). ``make test`` measured 1,850 cycles in the large build and 1,851 in the
+small build, 3.3 cycles per symbol. Four buffers per walker would let four full blocks walk
+at once, for 6,144 more flops.
 
 The worst-case step rate of any configuration is set by the input, because a
 symbol takes two T/2 beats of the one input stream, so no configuration delivers more
@@ -519,9 +552,9 @@ than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-
 8-PSK in the large build) reach that rate when enough of them run together. At 1.54
 cycles per symbol the walkers stay ahead of it for every d. The output side sends
 one symbol per cycle and adds one cycle per end-of-burst marker, which is below both.
-``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 913 cycles against a
+``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 908 cycles against a
 bound of 956), and ``top_throughput_large_tcm4`` runs the 4-state TCM case at full input
-rate over 16 contexts, where ``make test`` measured 131.74 Msym/s. Where the rest of the
+rate over 16 contexts, where ``make test`` measured 132.99 Msym/s. Where the rest of the
 gap to 160 Msym/s goes has not been analysed.
 
 Ring entry
@@ -567,20 +600,23 @@ reads.
      - 14,680,064
      - 344,064
    * - words
-     - 4 pairs × 2 banks × 16 groups × 2,048 words × 56 bits
-     - 1 column × 2 banks × 4 groups × 2,048 words × 21 bits
+     - 4 column pairs × 2 banks × 16 groups × 2,048 words × 56 bits
+     - 1 column × 2 banks × 2 groups × 2,048 words × 42 bits
    * - macro
      - 16,777,216 (2,048 tiles)
-     - 1,048,576 (128 tiles)
+     - 524,288 (64 tiles)
    * - macro filled
      - 88%
-     - 33%
+     - 66%
+   * - hold memories (flops)
+     - none
+     - 12,032
 
-Before the columns were paired, every entry of the large build took a 64-bit word of its
-own, which needed 4,096 tiles (33,554,432 macro bits, 44% filled). The small build is
-unchanged. Packing three of its 21-bit entries into a word would mean holding two entries
-of every slot in flops until the third is written, with a bypass for walkers that read
-them first, and that is not built.
+With one entry per 64-bit word the ring took 4,096 tiles (33,554,432 macro bits, 44%
+filled) in the large build and 128 tiles (1,048,576 bits, 33%) in the small build. The tile
+counts follow from the shape rule of the RAM wrapper, and no synthesis run has counted
+them. Three 21-bit entries would fit a word of the small build, but the 64 indices of a
+bank do not split into threes, and every row would need two hold entries.
 
 The entry holds no runner-up digit or metric difference. One runner-up per state cannot
 give every label bit its own competitor, and the register exchange has already used the
@@ -834,7 +870,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - ``fm_phase``
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
-     - ``fm_smu``
+     - ``fm_smu_ring``
      - 4 column pairs × 2 step-parity banks × 16 groups × 2,048 words × 2 entries of 28 bits
    * - soft-output windows
      - ``fm_sova``

@@ -352,19 +352,23 @@ the worked example of the specification were recomputed and hold.
        8-bit entry uses the same 4,096 tiles (33,554,432 macro bits) as the former
        40-bit entry and saves no area.
      - medium
-     - Not fixed. The architecture states the macro bits per build, and
-       ``dv/known_issues.list`` lists the waste. Packing rows into one macro word needs
-       a write mask or a narrower tile.
-     - ``make synth`` (not rerun)
-     - open
+     - Two entries share each word, written whole. The large build pairs the lanes 2p and
+       2p + 1 of a select cycle, which always carry one row (2,048 tiles, 16,777,216 macro
+       bits, 88% filled). The small build has one lane, so it pairs two ring rows of a
+       bank through a hold memory (64 tiles, 524,288 bits, 66%). Three small entries per
+       word are not built (``dv/known_issues.list``).
+     - ``fm_smu_tb``, ``fm_smu_small_tb``, ``a_pair_same_row``, ``a_pair_lanes`` and
+       ``a_skipped_read_held`` in the top-level cases, ``make synth`` (not rerun)
+     - passes, tile counts not synthesized
    * - V3
      - Round-robin walkers: full blocks of one 4-state TCM context that always land on
        the same walker between short jobs of other contexts give 5.6 cycles per symbol.
      - low
-     - Not fixed. The architecture states the per-job bound and this case as its limit.
-       Handing each job to the first free walker would remove it.
-     - ``fm_smu_tb`` (rate with full blocks only)
-     - open
+     - A job goes to a free walker, and an order queue sends the blocks in job order.
+       The mix now runs at 3.3 cycles per symbol, limited by the two block buffers per
+       walker (``dv/known_issues.list``).
+     - ``fm_smu_tb`` and ``fm_smu_small_tb`` (mix of full blocks and one-symbol jobs)
+     - passes
 
 RLS review
 ----------

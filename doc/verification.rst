@@ -626,6 +626,10 @@ that take theirs from the terminal window, and blocks that start d = max(tb_dept
 steps on. A directed case holds a block that reads the terminal window at a stalled output
 for 200 cycles while other contexts capture windows every three cycles and the same
 context captures its next window right after the block is done.
+Two rate phases run with the output always ready: 16 full blocks at depth 64 of one
+context, then 16 rounds of one such block followed by one-symbol jobs of three other
+contexts. Both print their cycle counts and must stay within the bounds given under
+Traceback walkers in the architecture.
 
 The SOVA model is checked in ``model_selftest`` in five ways. The worked example must give
 +17 and +25. On eight small trellises with random survivor states, the competitors are
