@@ -38,7 +38,8 @@ module fm_smu
   localparam int unsigned RingAddrW = RowBits + RingRowW;
   localparam int unsigned BankAddrW = RingAddrW - 1;
   localparam int unsigned Shares = (Cols > 1) ? 2 : 1;  // columns per ring word
-  localparam int unsigned RingRams = Cols / Shares;
+  localparam int unsigned ShareLog = $clog2(Shares);
+  localparam int unsigned RingRams = Cols >> ShareLog;
   localparam int unsigned DigitW = $clog2(int'(CFG.m_max));
   localparam int unsigned TailStage = 2;
   localparam int unsigned RelLag = StRel - StSel;  // ring write waits for the reliabilities
@@ -422,7 +423,7 @@ module fm_smu
                                       input logic [BankAddrW-1:0] rd_addr,
                                       input logic [ColW-1:0] col, input logic [RowBits-1:0] row,
                                       input logic [RingRowW-1:0] ring_row);
-    return ring_row[0] == bank && 32'(rd_col) / Shares == 32'(col) / Shares &&
+    return ring_row[0] == bank && (rd_col >> ShareLog) == (col >> ShareLog) &&
         rd_addr == {row, ring_row[RingRowW-1:1]};
   endfunction
 

@@ -158,7 +158,7 @@ module fm_smu_ring
       for (int b = 0; b < RingBanks; b++) begin
         word_rd_addr[b] = rd_addr[b];
         for (int r = 0; r < Rams; r++) begin
-          word_rd_ram[b][r] = rd_valid[b] && 32'(rd_col[b]) / Shares == r;
+          word_rd_ram[b][r] = rd_valid[b] && 32'(rd_col[b] >> 1) == r;
         end
       end
     end
