@@ -391,18 +391,73 @@ Decision ring
 ~~~~~~~~~~~~~
 
 The ring keeps one entry per survivor slot and step for the last 128 steps of every
-context. Each column has its own ring, and each column ring is split by step parity into
-two banks, so even steps and odd steps sit in different RAMs. Inside a bank the address
-is {row, ring row >> 1}. A bank is further split in depth into groups of 2,048 entries,
-each a ``fm_ram_1r1w`` of its own.
+context. Inside a column the address is {row, ring row}, and the ring is split by step
+parity into two banks, so even steps and odd steps sit in different RAMs and two walkers
+can read two steps in one cycle. Inside a bank the address is {row, ring row >> 1}. The
+ring is the module ``fm_smu_ring`` inside ``fm_smu``.
 
-Every group has its own copy of the read address, write address, write data and enables,
-each loaded one cycle before the RAM sees it. No logic sits between these registers and
-the RAM pins, and the largest group (16 tiles of ``fakeregfile_128x64``) is what one
-register can drive. This replaces the single read address net that drove every tile of
-the ring from the traceback logic. The write side keeps ``ring_wr_addr`` (column,
-{row, ring row}) as the logical address of each write, one stage ahead of the group
-registers.
+The ASAP7 register files are 64 bits wide and have no write mask, so a RAM word can only
+hold entries that are written in the same cycle. In the large build the columns are
+therefore paired: columns 2p and 2p + 1 share one RAM per bank, and a word holds the
+entry of column 2p in its low 28 bits and the entry of column 2p + 1 above it (56 of 64
+bits). One select cycle writes both halves, so every write is a whole word. This works
+because the two lanes of a pair always carry destinations of the same row:
+
+* With g ≤ k the G destinations of a select cycle are t·U + x for G consecutive x, so they
+  all have row t·U/G + x/G.
+* With g > k a select cycle holds 2^(g-k) whole butterflies. ``fm_column`` gives the U
+  destinations of one butterfly an aligned block of U ≥ 2 columns with the same bits above
+  k, and they share the row t >> (g - k).
+* With G = 1 only lane 0 is valid. The word is written with a zero upper half, and
+  column 1 of the context's rows is never read because every state of the context is in
+  column 0.
+
+A context owns its rows in every column, so a word never holds entries of two contexts,
+and the zero half of a G = 1 context overwrites nothing that anybody reads. The assertions
+``a_pair_same_row`` and ``a_pair_lanes`` in ``fm_smu`` check the pairing on every select
+cycle.
+
+The small build has a single column and one lane, so no two of its entries are written in
+the same cycle. There a word holds two ring rows of one bank instead: within a bank the
+ring row index i = ring row >> 1 runs from 0 to 63, and the word {row, i >> 1} keeps the
+even index in its low half and the odd index above it. The entry of an even index is kept in a
+hold memory of one entry per row and bank, and the odd index two steps later writes the
+word with it. Until then walkers read the even entry from a second copy of the hold memory,
+which also keeps its word address as a tag. A read of an even index takes the hold copy
+when the tags match and the RAM word otherwise. Both hold copies are 128-entry
+``fm_ram_1r1w`` memories per bank (2,688 and 3,328 bits, kept in flops).
+
+This relies on the ring rows of a context running 0, 1, 2 and so on from the INIT of every
+burst, so the indices of a row and bank come in order and the odd index always follows its
+even one. A burst that ends on an even index leaves its entry in the hold, where the walks of
+that burst still find it. The next burst of the context writes no ring entry before those
+walks are done, because its first symbol step waits for them, and its first even index
+replaces the hold. Two reads can meet a write on the same word:
+
+* A walker reads index i while the word of i and i + 1 is written. The RAM read is dropped
+  (the wrapper would return X), and the hold still holds i with the right tag.
+  ``a_skipped_read_held`` in ``fm_smu_ring`` checks that the hold answers such a read.
+* A walker reads index i of a row in the cycle the hold copy takes index i + 2. That hold
+  read is dropped, and the RAM word of i and i + 1 was written at least a cycle before.
+
+The hold copy for walkers is written in the same cycle as the RAM words, one cycle after
+the copy used by the writes, which is what makes both cases hold.
+
+A pair RAM of a bank is split in depth into groups of 2,048 words, each a
+``fm_ram_1r1w`` of its own. Every RAM has one read and one write port, and in each cycle a
+bank sees at most one read (one walker per bank, see below) and each pair RAM at most one
+write. A read returns the word of the pair, and each column of the pair takes its own
+half, so the walker's column select is the same as before.
+
+Every group has its own read address, write address, write data and enables, each loaded
+one cycle before the RAM sees it. No logic sits between these registers and the RAM pins.
+The address and data registers load only in the cycles where their own group is read or
+written, so every copy has its own enable and synthesis cannot merge the copies into one
+flop driving every tile of the ring (the small netlist showed one write address bit with
+132 loads before this). A group of the large build is 16 ``fakeregfile_128x64`` tiles, so
+each copy drives 16 macro pins plus the tile row decode. The write side keeps
+``ring_wr_addr`` (column, {row, ring row}) as the logical address of each column's write,
+one stage ahead of the group registers.
 
 An entry is written once, when the reliabilities of its select cycle arrive from
 ``fm_sova`` at StRel (StSel + 4). Until then the decisions of the select cycle wait in a
@@ -418,6 +473,10 @@ job and reads it back as the head (StSel + 5 and 6), and the first read address 
 RAM pins in cycle StSel + 7. A read therefore follows the last write of its step by two
 cycles. The assertion ``a_read_after_write`` in ``fm_smu`` compares every read at the
 RAM pins with every write still on its way, from the select bus to the group registers.
+Pairing adds no case to this, because both halves of a word come from the same select
+cycle of one context, so a read of either column waits for that step's record like
+before. The RAM wrapper's ``a_no_collision`` also fires if a read and a write ever meet
+on one word.
 
 Traceback walkers
 ~~~~~~~~~~~~~~~~~
@@ -434,9 +493,16 @@ it again, and a walker that would start on its partner's parity waits one turn (
 cycles). Together the four walkers read two ring steps per cycle and no bank ever sees
 two reads in a cycle.
 
-Jobs go to the walkers round robin, and each walker fills one of its own two block
-buffers. The output side reads the buffers in the same round-robin order, so blocks
-leave in job order whatever the walk lengths, and the done pulses stay in job order.
+A job goes to a walker that is free. The head job starts on a walker of the pair in
+turn that is idle, whose next block buffer is empty and whose first read does not hit its
+partner's bank, taking member 0 before member 1. If neither member of that pair can take
+it, the head waits one cycle for the other pair. Each walker fills its own two block
+buffers alternately. When a job starts, the number of its walker is pushed into an order
+queue of eight entries (four walkers with two buffers each), and the output side reads
+the buffer of the walker at the head of that queue, each walker's buffers in the order
+they were filled. Blocks therefore leave in job order whatever the walk lengths, so the
+blocks of every context stay in order and the done pulses stay in job order. The oldest
+job never waits for a younger one, so the output side cannot deadlock.
 
 A job of skip s and count c walks s + c steps, which take 2·(s + c) cycles on one walker
 plus three cycles to start and at most two cycles of parity wait. The block rule walks
@@ -466,23 +532,30 @@ state, so the cost per symbol depends only on d:
      - 1.54
 
 The cycles per symbol are the walker cycles per block divided by four walkers and by 32
-symbols. This bound holds for a steady mix of full blocks. Jobs go to the walkers round
-robin and leave in the same order, so a round of four jobs lasts as long as its longest
-job. When short jobs of other contexts (for example bursts of one DATA symbol) fall
-between the full blocks of one 4-state TCM context, every full block lands on the same
-walker and a round of 35 symbols takes 197 cycles, 5.6 cycles per symbol. The ring then
-fills and input is held back. No target of the requirements is affected, because the
-36 Msym/s case has 8-cycle steps, but the per-job bound (2·(s + c) + 5 cycles on one
-walker) is the guarantee, and handing each job to the first free walker would remove
-this limit. The worst-case step rate of any configuration is set by the input, because a
+symbols. This bound holds for a steady mix of full blocks. With round-robin assignment a
+mix of full blocks of one 4-state TCM context and short jobs of other contexts (for
+example bursts of one DATA symbol) put every full block on the same walker, and a round
+of 35 symbols took 197 cycles (5.6 cycles per symbol). With the free-walker rule a full
+block starts on whichever walker is idle, so several full blocks walk at once. What limits
+such a mix now is the buffering. Blocks leave in job order, so the short jobs keep their
+buffers until the full block ahead of them has been sent, and with eight buffers a full
+block can start only once the full block two rounds ahead has left. Two rounds then take
+one walk (197 cycles at d = 64), the output of one round (35 cycles) and a few cycles to
+hand the buffers back. ``fm_smu_tb`` runs 16 such rounds with three one-symbol jobs each
+and checks them against 16/2 · (197 + 35 + 8) cycles plus the drain of the last blocks
+(2,088 cycles). ``make test`` measured 1,850 cycles in the large build and 1,851 in the
+small build, 3.3 cycles per symbol. Four buffers per walker would let four full blocks walk
+at once, for 6,144 more flops.
+
+The worst-case step rate of any configuration is set by the input, because a
 symbol takes two T/2 beats of the one input stream, so no configuration delivers more
 than one symbol every two cycles (160 Msym/s). Contexts with one-cycle steps (4-state TCM
 8-PSK in the large build) reach that rate when enough of them run together. At 1.54
 cycles per symbol the walkers stay ahead of it for every d. The output side sends
 one symbol per cycle and adds one cycle per end-of-burst marker, which is below both.
-``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 913 cycles against a
+``fm_smu_tb`` checks the walker rate (16 full blocks at depth 64 in 908 cycles against a
 bound of 956), and ``top_throughput_large_tcm4`` runs the 4-state TCM case at full input
-rate over 16 contexts, where ``make test`` measured 131.74 Msym/s. Where the rest of the
+rate over 16 contexts, where ``make test`` measured 132.99 Msym/s. Where the rest of the
 gap to 160 Msym/s goes has not been analysed.
 
 Ring entry
@@ -527,15 +600,24 @@ reads.
    * - data
      - 14,680,064
      - 344,064
+   * - words
+     - 4 column pairs × 2 banks × 16 groups × 2,048 words × 56 bits
+     - 1 column × 2 banks × 2 groups × 2,048 words × 42 bits
    * - macro
-     - 33,554,432
-     - 1,048,576
+     - 16,777,216 (2,048 tiles)
+     - 524,288 (64 tiles)
+   * - macro filled
+     - 88%
+     - 66%
+   * - hold memories (flops)
+     - none
+     - 12,032
 
-Each group of 2,048 entries is tiled onto 16 ``fakeregfile_128x64`` macros whatever its
-width, so every entry occupies 64 bits of macro and the ring uses 44% of its macro bits
-in the large build and 33% in the small build. A narrower entry saves no area until
-several ring rows are packed into one macro word, which needs a write mask or a narrower
-tile and a byte select in the walker loop.
+With one entry per 64-bit word the ring took 4,096 tiles (33,554,432 macro bits, 44%
+filled) in the large build and 128 tiles (1,048,576 bits, 33%) in the small build. The tile
+counts follow from the shape rule of the RAM wrapper, and no synthesis run has counted
+them. Three 21-bit entries would fit a word of the small build, but the 64 indices of a
+bank do not split into threes, and every row would need two hold entries.
 
 The entry holds no runner-up digit or metric difference. One runner-up per state cannot
 give every label bit its own competitor, and the register exchange has already used the
@@ -714,8 +796,14 @@ pre_len = tail_len = 0, N = 40, W = 64 and tb_depth 32, both blocks start at e =
 every symbol takes the terminal window: symbols 0 to 31 at ages 39 to 8 and symbols 32
 to 39 at ages 7 to 0.
 
-The output side selects one of the 63 ages after the RAM read and drives the LLRs to
-egress without a register in between. No synthesis run has timed this path.
+The output side has two stages. The first holds the symbol fields while the block
+buffers and the terminal window are read. The second is the ``sym`` register towards
+egress, loaded with the label, the age picked from the 63 of the terminal word (or the
+block reliabilities) and the signed LLRs. The second stage loads whenever it is empty or
+egress takes its beat, and the first stage moves on only when the second takes its
+symbol, so no RAM is read again while its data waits. The done pulse of a job follows the
+acceptance of its last beat from the second stage, and an empty job retires only when
+both stages are empty, so done pulses keep job order.
 
 The terminal window of a context must stay until the last block that reads it has been
 sent. Those blocks leave after the burst's status record, and the first symbol step of
@@ -819,8 +907,8 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - ``fm_phase``
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - decision ring
-     - ``fm_smu``
-     - 8 columns × 2 step-parity banks × 16 groups × 2,048 entries × 28 bits
+     - ``fm_smu_ring``
+     - 4 column pairs × 2 step-parity banks × 16 groups × 2,048 words × 2 entries of 28 bits
    * - soft-output windows
      - ``fm_sova``
      - 8 columns × 2 banks × 512 rows × 1,536 bits
