@@ -802,8 +802,11 @@ egress, loaded with the label, the age picked from the 63 of the terminal word (
 block reliabilities) and the signed LLRs. The second stage loads whenever it is empty or
 egress takes its beat, and the first stage moves on only when the second takes its
 symbol, so no RAM is read again while its data waits. The done pulse of a job follows the
-acceptance of its last beat from the second stage, and an empty job retires only when
-both stages are empty, so done pulses keep job order.
+acceptance of its last beat from the second stage. A job without symbols (the end of
+a burst that has no block left) also starts on a walker and takes a block buffer and an
+entry of the order queue, so it retires only at the head of the queue, and then only when
+both stages are empty. Done pulses therefore keep job order, and the status record of an
+aborted burst never overtakes a block of that burst that is still walking.
 
 The terminal window of a context must stay until the last block that reads it has been
 sent. Those blocks leave after the burst's status record, and the first symbol step of

@@ -243,6 +243,80 @@ depth and its write timing, and the mode-1 step length were recomputed and hold.
      - ``top_ff_throughput_large_1ctx`` (step spacing of mode 1)
      - passes
 
+Window read and ring packing review
+-----------------------------------
+
+Two area changes were reviewed before their RTL was merged, by a reader who had only the
+requirements and the changed architecture text: the SOVA window read at stage 5 without
+the FINAL hold memory, and the paired decision ring with free-walker traceback and the
+registered soft-output select. The reader worked one-cycle steps back to back, 128-cycle
+steps, R = 2 in the small build, contexts interleaved every cycle, INIT right after FINAL,
+FINALs of different contexts in consecutive cycles, a reset with a step in flight, every
+row-pairing geometry (g ≤ k, g > k, G = 1, 256 states, RLS, TRAIN and TAIL steps) and
+deadlock with block buffers full of younger blocks, and found no fault in the late read
+itself, the pairing or the bank reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - W1
+     - The late read halves the source delay line in bits (197,632 to 98,816 in the
+       large build), but the reliability line of a column (8 × 1,284 bits) is still
+       tiled onto register files at least 32 words deep, so it takes as many tiles as a
+       16-word line (21 to 28 tiles per column) and saves no macro. The label line
+       becomes 16,640 flops.
+     - medium
+     - Not fixed. The Cost table gives bits, and no area saving is claimed until
+       ``make synth`` includes SOVA. A flop shift line or a second read port are the
+       options.
+     - ``make synth`` (not run with SOVA)
+     - open, listed
+   * - W2
+     - The small build's butterfly buffers have 16 positions, but its build check allows
+       U ≤ 8 with G = 1, so entries 8 to 15 (19,968 of 39,936 flops) are never used.
+     - low
+     - Not fixed. Sizing the buffers by the build would halve them and their
+       multiplexers.
+     - ``make storage`` (counts only)
+     - open, listed
+   * - P1
+     - The text ordered an empty job only against the two output stages. A context
+       reset while block 0 still walks would then let the burst's empty end job retire
+       and send the status record ahead of block 0's data beats.
+     - high
+     - The built design starts every job on a walker, empty ones included, and pushes it
+       into the order queue, so an empty job retires only at the head of the queue with
+       both output stages empty. The architecture text now says so, and
+       ``a_order_head_owned`` in ``fm_smu_trace`` checks that the head owns its buffer.
+     - ``top_reset_context_mid_burst``, ``top_sova_disable_mid_burst``,
+       ``top_sova_reset_mid_burst_large``, ``fm_smu_tb``
+     - fixed, passes
+   * - P2
+     - A mix of full blocks at d = 64 and one-symbol jobs of other contexts still runs at
+       about 3.3 cycles per symbol, because short blocks that finished behind a walking
+       full block hold the idle walkers' two buffers.
+     - low
+     - Not fixed. Keeping the order per context, which the specification leaves free
+       between contexts, or four buffers per walker would lift it. No throughput target
+       is affected.
+     - ``fm_smu_tb`` (mix), ``top_throughput_walker_mix``
+     - open, listed
+   * - P3
+     - The reason given for leaving the small ring unpacked holds for three entries per
+       word but not for two.
+     - low
+     - The small ring now keeps two ring rows of a bank in one word, with a hold
+       memory for the even entry, 64 tiles instead of 128.
+     - ``fm_smu_small_tb``, every small-build top-level case
+     - fixed, passes
+
 Found during integration
 ------------------------
 
