@@ -253,11 +253,13 @@ module fm_regs_tb;
   int frz_block_m[Contexts];
 
   function automatic logic [31:0] field(int lsb, int width);
+    /*verilator no_inline_task*/
     return 32'(((64'd1 << width) - 1) << lsb);
   endfunction
 
   // Bits kept by each pending register, from the register table
   function automatic logic [31:0] pending_mask(int word);
+    /*verilator no_inline_task*/
     case (word)
       WTrellis:
       return field(
@@ -293,15 +295,20 @@ module fm_regs_tb;
   endfunction
 
   function automatic bit is_pending(int word);
+    /*verilator no_inline_task*/
     return pending_mask(word) != '0;
   endfunction
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    /*verilator no_inline_task*/
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
   // Configuration record of a set of register words, decoded from the register table
-  function automatic fm_ctx_cfg_t decode(logic [31:0] w[Words]);
+  typedef logic [WInitTaps-1:0][31:0] record_words_t;
+
+  function automatic fm_ctx_cfg_t decode(record_words_t w);
+    /*verilator no_inline_task*/
     fm_ctx_cfg_t r;
     r = '0;
     r.m_log = w[WTrellis][2:0];
@@ -335,8 +342,33 @@ module fm_regs_tb;
     return r;
   endfunction
 
+  function automatic record_words_t pending_record(int c);
+    record_words_t w;
+    for (int i = 0; i < WInitTaps; i++) w[i] = pend[c][i];
+    return w;
+  endfunction
+
+  function automatic record_words_t active_record(int c);
+    record_words_t w;
+    for (int i = 0; i < WInitTaps; i++) w[i] = act[c][i];
+    return w;
+  endfunction
+
+  // The take as the model sees it: the frozen copy becomes the active one
+  function automatic void model_take(int c);
+    for (int w = 0; w < Words; w++) act[c][w] = pend[c][w];
+    act_valid_m[c] = 1;
+    frozen_m[c] = 0;
+    act_lo_m[c] = frz_lo_m[c];
+    act_hi_m[c] = frz_hi_m[c];
+    act_block_m[c] = frz_block_m[c];
+    act_rls_lo_m[c] = frz_rls_lo_m[c];
+    act_rls_hi_m[c] = frz_rls_hi_m[c];
+  endfunction
+
   // Rows owned in the slot pool: S / G
   function automatic int rows_of(fm_ctx_cfg_t r);
+    /*verilator no_inline_task*/
     fm_geom_t g;
     g = fm_geometry(r, $clog2(int'(CFG.lanes)), $clog2(int'(CFG.g_max)));
     return 1 << (int'(r.n) - int'(g.g_log));
@@ -344,6 +376,7 @@ module fm_regs_tb;
 
   // Build check reasons without the overlap part, bit 0 is STATUS bit 8
   function automatic logic [7:0] record_reasons(fm_ctx_cfg_t r);
+    /*verilator no_inline_task*/
     logic [7:0] bits;
     int m;
     int n;
@@ -376,15 +409,18 @@ module fm_regs_tb;
   endfunction
 
   function automatic bit overlaps(int lo1, int hi1, int lo2, int hi2);
+    /*verilator no_inline_task*/
     return lo1 < hi2 && lo2 < hi1;
   endfunction
 
   // RLS pool rows of a record, an empty range when it does not select RLS
   function automatic int rls_lo_of(fm_ctx_cfg_t r);
+    /*verilator no_inline_task*/
     return (BuildRls && r.est == EstRls) ? int'(r.rls_base) : 0;
   endfunction
 
   function automatic int rls_hi_of(fm_ctx_cfg_t r);
+    /*verilator no_inline_task*/
     return (BuildRls && r.est == EstRls) ? int'(r.rls_base) + rows_of(r) : 0;
   endfunction
 
@@ -411,6 +447,7 @@ module fm_regs_tb;
 
   // Filter block of a record, -1 when it owns none
   function automatic int block_of(fm_ctx_cfg_t r);
+    /*verilator no_inline_task*/
     return (r.ff_mode == FfSurvivor) ? int'(r.ff_base) : -1;
   endfunction
 
@@ -446,6 +483,7 @@ module fm_regs_tb;
   endtask
 
   function automatic logic [31:0] sat_add(logic [31:0] a, logic [31:0] b);
+    /*verilator no_inline_task*/
     logic [32:0] s;
     s = {1'b0, a} + {1'b0, b};
     return s[32] ? 32'hFFFF_FFFF : s[31:0];
@@ -457,89 +495,140 @@ module fm_regs_tb;
 
   int unsigned max_delay = 3;
 
+  // The handshakes run in one driver process per direction, and the tasks below only hand
+  // over a request and wait for its answer. Verilator inlines a task at every call, so a task
+  // holding the handshake forks made the testbench take half an hour to compile.
+  typedef struct {
+    logic [19:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    int          addr_delay;
+    int          data_delay;
+    int          resp_delay;
+  } axi_request_t;
+
+  axi_request_t write_request;
+  axi_request_t read_request;
+  int unsigned write_asked = 0;
+  int unsigned write_served = 0;
+  int unsigned read_asked = 0;
+  int unsigned read_served = 0;
+  logic [1:0] write_answer;
+  logic [31:0] read_answer;
+  logic [1:0] read_answer_resp;
+
+  initial begin
+    axi_request_t request;
+    forever begin
+      wait (write_asked != write_served);
+      request = write_request;
+      fork
+        begin
+          repeat (request.addr_delay) @(negedge clk);
+          awvalid = 1'b1;
+          awaddr  = request.addr;
+          while (!awready && rst_n) @(negedge clk);
+          @(negedge clk);
+          awvalid = 1'b0;
+          awaddr  = 20'($urandom);
+        end
+        begin
+          repeat (request.data_delay) @(negedge clk);
+          wvalid = 1'b1;
+          wdata  = request.data;
+          wstrb  = request.strb;
+          while (!wready && rst_n) @(negedge clk);
+          @(negedge clk);
+          wvalid = 1'b0;
+          wdata  = $urandom;
+        end
+        begin
+          repeat (request.resp_delay) @(negedge clk);
+          bready = 1'b1;
+          while (!bvalid && rst_n) begin
+            @(negedge clk);
+            bready = $urandom_range(0, 3) != 0;
+          end
+          while (!bready && rst_n) begin
+            @(negedge clk);
+            bready = 1'b1;
+          end
+          write_answer = bresp;
+          @(negedge clk);
+          bready = 1'b0;
+        end
+      join
+      write_served = write_asked;
+    end
+  end
+
+  initial begin
+    axi_request_t request;
+    forever begin
+      wait (read_asked != read_served);
+      request = read_request;
+      fork
+        begin
+          repeat (request.addr_delay) @(negedge clk);
+          arvalid = 1'b1;
+          araddr  = request.addr;
+          while (!arready && rst_n) @(negedge clk);
+          @(negedge clk);
+          arvalid = 1'b0;
+          araddr  = 20'($urandom);
+        end
+        begin
+          repeat (request.resp_delay) @(negedge clk);
+          rready = 1'b1;
+          while (!rvalid && rst_n) begin
+            @(negedge clk);
+            rready = $urandom_range(0, 3) != 0;
+          end
+          while (!rready && rst_n) begin
+            @(negedge clk);
+            rready = 1'b1;
+          end
+          read_answer = rdata;
+          read_answer_resp = rresp;
+          @(negedge clk);
+          rready = 1'b0;
+        end
+      join
+      read_served = read_asked;
+    end
+  end
+
   task automatic axi_write(input logic [19:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            output logic [1:0] resp);
-    int aw_delay;
-    int w_delay;
-    int b_delay;
-    aw_delay = $urandom_range(0, max_delay);
-    w_delay = $urandom_range(0, max_delay);
-    b_delay = $urandom_range(0, max_delay);
-    resp = 2'bxx;
-    fork
-      begin
-        repeat (aw_delay) @(negedge clk);
-        awvalid = 1'b1;
-        awaddr  = addr;
-        while (!awready && rst_n) @(negedge clk);
-        @(negedge clk);
-        awvalid = 1'b0;
-        awaddr  = 20'($urandom);
-      end
-      begin
-        repeat (w_delay) @(negedge clk);
-        wvalid = 1'b1;
-        wdata  = data;
-        wstrb  = strb;
-        while (!wready && rst_n) @(negedge clk);
-        @(negedge clk);
-        wvalid = 1'b0;
-        wdata  = $urandom;
-      end
-      begin
-        repeat (b_delay) @(negedge clk);
-        bready = 1'b1;
-        while (!bvalid && rst_n) begin
-          @(negedge clk);
-          bready = $urandom_range(0, 3) != 0;
-        end
-        while (!bready && rst_n) begin
-          @(negedge clk);
-          bready = 1'b1;
-        end
-        resp = bresp;
-        @(negedge clk);
-        bready = 1'b0;
-      end
-    join
+    write_request.addr_delay = $urandom_range(0, max_delay);
+    write_request.data_delay = $urandom_range(0, max_delay);
+    write_request.resp_delay = $urandom_range(0, max_delay);
+    write_request.addr = addr;
+    write_request.data = data;
+    write_request.strb = strb;
+    write_asked++;
+    wait (write_served == write_asked);
+    resp = write_answer;
   endtask
 
   task automatic axi_read(input logic [19:0] addr, output logic [31:0] data,
                           output logic [1:0] resp);
-    int ar_delay;
-    int r_delay;
-    ar_delay = $urandom_range(0, max_delay);
-    r_delay  = $urandom_range(0, max_delay);
-    fork
-      begin
-        repeat (ar_delay) @(negedge clk);
-        arvalid = 1'b1;
-        araddr  = addr;
-        while (!arready && rst_n) @(negedge clk);
-        @(negedge clk);
-        arvalid = 1'b0;
-        araddr  = 20'($urandom);
-      end
-      begin
-        repeat (r_delay) @(negedge clk);
-        rready = 1'b1;
-        while (!rvalid && rst_n) begin
-          @(negedge clk);
-          rready = $urandom_range(0, 3) != 0;
-        end
-        while (!rready && rst_n) begin
-          @(negedge clk);
-          rready = 1'b1;
-        end
-        data = rdata;
-        resp = rresp;
-        @(negedge clk);
-        rready = 1'b0;
-      end
-    join
+    read_request.addr_delay = $urandom_range(0, max_delay);
+    read_request.resp_delay = $urandom_range(0, max_delay);
+    read_request.addr = addr;
+    read_asked++;
+    wait (read_served == read_asked);
+    data = read_answer;
+    resp = read_answer_resp;
+  endtask
+
+  // A request cut off by a block reset leaves its driver to finish on its own
+  task automatic wait_master_idle();
+    wait (write_served == write_asked && read_served == read_asked);
   endtask
 
   function automatic logic [19:0] ctx_addr(int c, int word);
+    /*verilator no_inline_task*/
     return 20'h01000 + 20'(c) * 20'h400 + 20'(word * 4);
   endfunction
 
@@ -600,16 +689,10 @@ module fm_regs_tb;
       check(resp == Okay && (data & ~32'h8) == status_expect, $sformatf(
             "STATUS ctx %0d: %h, expected %h", c, data, status_expect));
     end else begin
-      check(resp == Okay && data == expected_word(c, word), $sformatf(
-            "read ctx %0d word %0d: %h resp %0d, expected %h",
-            c,
-            word,
-            data,
-            resp,
-            expected_word(
-                c, word
-            )
-            ));
+      logic [31:0] word_expect;
+      word_expect = expected_word(c, word);
+      check(resp == Okay && data == word_expect, $sformatf(
+            "read ctx %0d word %0d: %h resp %0d, expected %h", c, word, data, resp, word_expect));
     end
   endtask
 
@@ -676,7 +759,7 @@ module fm_regs_tb;
     int unsigned started;
     logic [31:0] data;
     logic [1:0] resp;
-    r = decode(pend[c]);
+    r = decode(pending_record(c));
     started = cycle;
     reg_write(c, WCtrl, 32'(enable_m[c]) | 32'h4);
     // The large build scans 64 contexts, long enough to see the check running
@@ -775,14 +858,7 @@ module fm_regs_tb;
           cycle - started
           ));
     if (frozen_m[c]) begin
-      act[c] = pend[c];
-      act_valid_m[c] = 1;
-      frozen_m[c] = 0;
-      act_lo_m[c] = frz_lo_m[c];
-      act_hi_m[c] = frz_hi_m[c];
-      act_block_m[c] = frz_block_m[c];
-      act_rls_lo_m[c] = frz_rls_lo_m[c];
-      act_rls_hi_m[c] = frz_rls_hi_m[c];
+      model_take(c);
     end
     @(negedge clk);
     check_active(c);
@@ -800,7 +876,7 @@ module fm_regs_tb;
           frozen_m[c]
           ));
     if (!act_valid_m[c]) return;
-    r = decode(act[c]);
+    r = decode(active_record(c));
     check(active_cfg[c] == r, $sformatf(
           "active_cfg of ctx %0d: %h, expected %h", c, active_cfg[c], r));
 
@@ -860,21 +936,29 @@ module fm_regs_tb;
   // A legal uncoded configuration: 16-state QPSK DFSE (small: 4 states BPSK with K = 2)
   task automatic write_legal(int c, int slot_base);
     logic [31:0] trellis;
+    int words[$];
+    logic [31:0] values[$];
     if (Contexts == 64) trellis = 32'h0000_2242 | (32'd1 << 20);  // m 2, n 4, k 2, z 2, L 1
     else trellis = 32'h0000_1121 | (32'd1 << 20);  // m 1, n 2, k 1, z 1, L 1
-    reg_write(c, WTrellis, trellis);
-    reg_write(c, WEst, 32'h0000_0031);  // LMS, bm_shift 3
-    reg_write(c, WMu, $urandom);
-    reg_write(c, WPhase, $urandom);
-    reg_write(c, WFf, 32'h0);
-    reg_write(c, WBurst, 32'h0020_0408 | 32'($urandom_range(0, 1) << 16));
-    reg_write(c, WOutput, $urandom);
-    reg_write(c, WPool, 32'(slot_base) | ($urandom & 32'hFF0000));
-    reg_write(c, WInitPhase, $urandom);
-    reg_write(c, WInitFreq, $urandom);
-    for (int i = 0; i < 8; i++) reg_write(c, WInitTaps + i, $urandom);
-    for (int i = 0; i < 10; i++) reg_write(c, WKnown + i, $urandom);
-    for (int i = 0; i < 4; i++) reg_write(c, WSubset + i, $urandom);
+    words = '{WTrellis, WEst, WMu, WPhase, WFf, WBurst, WOutput, WPool, WInitPhase, WInitFreq};
+    values = '{
+        trellis,
+        32'h0000_0031,  // LMS, bm_shift 3
+        $urandom,
+        $urandom,
+        32'h0,
+        32'h0020_0408 | 32'($urandom_range(0, 1) << 16),
+        $urandom,
+        32'(slot_base) | ($urandom & 32'hFF0000),
+        $urandom,
+        $urandom
+    };
+    for (int i = 0; i < 8; i++) words.push_back(WInitTaps + i);
+    for (int i = 0; i < 10; i++) words.push_back(WKnown + i);
+    for (int i = 0; i < 4; i++) words.push_back(WSubset + i);
+    while (values.size() < words.size()) values.push_back($urandom);
+    // One call site, because Verilator copies an inlined task at every call
+    foreach (words[i]) reg_write(c, words[i], values[i]);
   endtask
 
   // Both legal configurations own four rows (S / G = 16 / 4 and 4 / 1)
@@ -1073,7 +1157,7 @@ module fm_regs_tb;
     logic [7:0] expect_reasons;
     old = pend[c][word];
     reg_write(c, word, (old & keep_mask) | value);
-    expect_reasons = record_reasons(decode(pend[c]));
+    expect_reasons = record_reasons(decode(pending_record(c)));
     commit(c, passed);
     check(!passed && reasons_m[c][reason-8], $sformatf(
           "reason %0d not raised by word %0d = %h (STATUS reasons model %h)",
@@ -1323,14 +1407,7 @@ module fm_regs_tb;
           take_valid = 1'b0;
         end
       join
-      act[c] = pend[c];
-      act_valid_m[c] = 1;
-      frozen_m[c] = 0;
-      act_lo_m[c] = frz_lo_m[c];
-      act_hi_m[c] = frz_hi_m[c];
-      act_block_m[c] = frz_block_m[c];
-      act_rls_lo_m[c] = frz_rls_lo_m[c];
-      act_rls_hi_m[c] = frz_rls_hi_m[c];
+      model_take(c);
       repeat (3) @(negedge clk);
       check_active(c);
       check_context(c);
@@ -1357,14 +1434,7 @@ module fm_regs_tb;
         end
       join
       repeat (3) @(negedge clk);
-      act[c] = pend[c];
-      act_valid_m[c] = 1;
-      frozen_m[c] = 0;
-      act_lo_m[c] = frz_lo_m[c];
-      act_hi_m[c] = frz_hi_m[c];
-      act_block_m[c] = frz_block_m[c];
-      act_rls_lo_m[c] = frz_rls_lo_m[c];
-      act_rls_hi_m[c] = frz_rls_hi_m[c];
+      model_take(c);
       check(active_cfg[c].lock_thr == old[11:0], $sformatf(
             "offset %0d: active lock_thr %h, frozen value %h",
             offset,
@@ -1850,6 +1920,7 @@ module fm_regs_tb;
       end
     join_any
     disable fork;
+    wait_master_idle();
     @(negedge clk);
     check(
         !awready && !wready && !arready && !bvalid && !rvalid && !irq && ctx_enable == '0
