@@ -267,7 +267,7 @@ module fm_regs
   logic [Contexts-1:0] active_valid_q;
   logic [Contexts-1:0] frozen_q;
   logic [Contexts-1:0] saved_exists_q;
-  logic [ErrW-1:0] err_q[Contexts];
+  logic [Contexts-1:0][ErrW-1:0] err_q;
   logic [ReasonW-1:0] reasons_q[Contexts];
   logic [RowW-1:0] active_lo_q[Contexts];
   logic [HiW-1:0] active_hi_q[Contexts];
@@ -702,118 +702,124 @@ module fm_regs
       .saved_data      (saved_data)
   );
 
-  // Per-context state
-  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
-    logic here;
-    logic [ErrW-1:0] err_set;
-    logic [ErrW-1:0] err_clear;
-    logic check_here;
-    logic take_here;
+  // Error bits, cleared by software first so that an event of the same cycle wins
+  logic [Contexts-1:0][ErrW-1:0] err_next;
+  logic check_refused;
 
-    assign here = acc_ctx == CW'(c);
-    assign check_here = check_done && check_ctx == CW'(c);
-    assign take_here = take_copy_q && take_ctx_q == CW'(c);
+  assign check_refused = check_done && !check_pass && (check_commit || enable_want_q[check_ctx]);
 
-    always_comb begin
-      err_set = '0;
-      if (burst_ev_valid && burst_ev_ctx == CW'(c)) begin
-        err_set[ErrShort] = burst_ev_status.short_burst;
-        err_set[ErrOdd] = burst_ev_status.odd;
-        err_set[ErrAborted] = burst_ev_status.aborted;
-        err_set[ErrSaturation] = burst_ev_status.saturated;
-      end
-      if (sat_valid && sat_count != '0 && sat_ctx[CW-1:0] == CW'(c)) begin
-        err_set[ErrSaturation] = 1'b1;
-      end
-      if (rls_sat_valid && rls_sat_count != '0 && rls_sat_ctx[CW-1:0] == CW'(c)) begin
-        err_set[ErrSaturation] = 1'b1;
-      end
-      if (drop_ev_valid && drop_ev_ctx == CW'(c)) begin
-        err_set[ErrDropped] = 1'b1;
-      end
-      if (check_here && !check_pass && (check_commit || enable_want_q[c])) begin
-        err_set[ErrRefused] = 1'b1;
-      end
-      if (refused_pulse && here) begin
-        err_set[ErrFrozenWrite] = 1'b1;
-      end
-      err_clear = (err_write && here) ? ErrW'(acc_wdata & byte_mask) : '0;
+  always_comb begin
+    err_next = err_q;
+    if (err_write) begin
+      err_next[acc_ctx] = err_q[acc_ctx] & ~ErrW'(acc_wdata & byte_mask);
     end
+    if (burst_ev_valid) begin
+      err_next[burst_ev_ctx][ErrShort] = err_next[burst_ev_ctx][ErrShort]
+          || burst_ev_status.short_burst;
+      err_next[burst_ev_ctx][ErrOdd] = err_next[burst_ev_ctx][ErrOdd] || burst_ev_status.odd;
+      err_next[burst_ev_ctx][ErrAborted] = err_next[burst_ev_ctx][ErrAborted]
+          || burst_ev_status.aborted;
+      err_next[burst_ev_ctx][ErrSaturation] = err_next[burst_ev_ctx][ErrSaturation]
+          || burst_ev_status.saturated;
+    end
+    if (sat_valid && sat_count != '0) begin
+      err_next[sat_ctx[CW-1:0]][ErrSaturation] = 1'b1;
+    end
+    if (rls_sat_valid && rls_sat_count != '0) begin
+      err_next[rls_sat_ctx[CW-1:0]][ErrSaturation] = 1'b1;
+    end
+    if (drop_ev_valid) begin
+      err_next[drop_ev_ctx][ErrDropped] = 1'b1;
+    end
+    if (check_refused) begin
+      err_next[check_ctx][ErrRefused] = 1'b1;
+    end
+    if (refused_pulse) begin
+      err_next[acc_ctx][ErrFrozenWrite] = 1'b1;
+    end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        err_q[c] <= '0;
-        reasons_q[c] <= '0;
-        enable_q[c] <= 1'b0;
-        enable_want_q[c] <= 1'b0;
-        reset_q[c] <= 1'b0;
-        frozen_q[c] <= 1'b0;
-        active_valid_q[c] <= 1'b0;
-        saved_exists_q[c] <= 1'b0;
-        active_lo_q[c] <= '0;
-        active_hi_q[c] <= '0;
-        frozen_lo_q[c] <= '0;
-        frozen_hi_q[c] <= '0;
-        active_ff_q[c] <= '0;
-        frozen_ff_q[c] <= '0;
-        active_rls_q[c] <= 1'b0;
-        active_rls_lo_q[c] <= '0;
-        active_rls_hi_q[c] <= '0;
-        frozen_rls_q[c] <= 1'b0;
-        frozen_rls_lo_q[c] <= '0;
-        frozen_rls_hi_q[c] <= '0;
+  // Per-context state, one indexed update per source and cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_q <= '0;
+      reasons_q <= '{default: '0};
+      enable_q <= '0;
+      enable_want_q <= '0;
+      reset_q <= '0;
+      frozen_q <= '0;
+      active_valid_q <= '0;
+      saved_exists_q <= '0;
+      active_lo_q <= '{default: '0};
+      active_hi_q <= '{default: '0};
+      frozen_lo_q <= '{default: '0};
+      frozen_hi_q <= '{default: '0};
+      active_ff_q <= '{default: '0};
+      frozen_ff_q <= '{default: '0};
+      active_rls_q <= '{default: '0};
+      active_rls_lo_q <= '{default: '0};
+      active_rls_hi_q <= '{default: '0};
+      frozen_rls_q <= '{default: '0};
+      frozen_rls_lo_q <= '{default: '0};
+      frozen_rls_hi_q <= '{default: '0};
+      for (int c = 0; c < Contexts; c++) begin
         active_cfg_q[c] <= '0;
-      end else begin
-        err_q[c]   <= (err_q[c] & ~err_clear) | err_set;
-        reset_q[c] <= ctrl_write && here && acc_wdata[CtrlReset];
+      end
+    end else begin
+      err_q   <= err_next;
+      reset_q <= '0;
+      if (ctrl_write && acc_wdata[CtrlReset]) begin
+        reset_q[acc_ctx] <= 1'b1;
+      end
 
-        // Check results
-        if (check_here && !check_pass && (check_commit || enable_want_q[c])) begin
-          reasons_q[c] <= check_reasons;
-        end
-        if (check_here && check_commit && check_pass) begin
-          frozen_q[c] <= 1'b1;
-          frozen_lo_q[c] <= check_lo;
-          frozen_hi_q[c] <= check_hi;
-          frozen_ff_q[c] <= check_ff;
-          frozen_rls_q[c] <= check_rls;
-          frozen_rls_lo_q[c] <= check_rls_lo;
-          frozen_rls_hi_q[c] <= check_rls_hi;
-        end
-        if (check_here && !check_commit) begin
-          enable_q[c] <= enable_q[c] || (check_pass && enable_want_q[c]);
-          enable_want_q[c] <= 1'b0;
-        end
+      // Check results
+      if (check_refused) begin
+        reasons_q[check_ctx] <= check_reasons;
+      end
+      if (check_done && check_commit && check_pass) begin
+        frozen_q[check_ctx] <= 1'b1;
+        frozen_lo_q[check_ctx] <= check_lo;
+        frozen_hi_q[check_ctx] <= check_hi;
+        frozen_ff_q[check_ctx] <= check_ff;
+        frozen_rls_q[check_ctx] <= check_rls;
+        frozen_rls_lo_q[check_ctx] <= check_rls_lo;
+        frozen_rls_hi_q[check_ctx] <= check_rls_hi;
+      end
+      if (check_done && !check_commit) begin
+        enable_q[check_ctx] <= enable_q[check_ctx] || (check_pass && enable_want_q[check_ctx]);
+        enable_want_q[check_ctx] <= 1'b0;
+      end
 
-        // Software enable and disable, after the check so that a disable wins
-        if (ctrl_write && here) begin
-          if (!acc_wdata[CtrlEnable]) begin
-            enable_q[c] <= 1'b0;
-            enable_want_q[c] <= 1'b0;
-          end else if (!enable_q[c]) begin
-            enable_want_q[c] <= 1'b1;
-          end
-        end
-
-        // Take
-        if (take_here) begin
-          frozen_q[c] <= 1'b0;
-          active_valid_q[c] <= 1'b1;
-          active_lo_q[c] <= frozen_lo_q[c];
-          active_hi_q[c] <= frozen_hi_q[c];
-          active_ff_q[c] <= frozen_ff_q[c];
-          active_rls_q[c] <= frozen_rls_q[c];
-          active_rls_lo_q[c] <= frozen_rls_lo_q[c];
-          active_rls_hi_q[c] <= frozen_rls_hi_q[c];
-          active_cfg_q[c] <= record_cfg;
-        end
-
-        if (saved_wr_en && saved_wr_ctx == CW'(c)) begin
-          saved_exists_q[c] <= 1'b1;
+      // Software enable and disable, after the check so that a disable wins
+      if (ctrl_write) begin
+        if (!acc_wdata[CtrlEnable]) begin
+          enable_q[acc_ctx] <= 1'b0;
+          enable_want_q[acc_ctx] <= 1'b0;
+        end else if (!enable_q[acc_ctx]) begin
+          enable_want_q[acc_ctx] <= 1'b1;
         end
       end
-    end
 
+      // Take
+      if (take_copy_q) begin
+        frozen_q[take_ctx_q] <= 1'b0;
+        active_valid_q[take_ctx_q] <= 1'b1;
+        active_lo_q[take_ctx_q] <= frozen_lo_q[take_ctx_q];
+        active_hi_q[take_ctx_q] <= frozen_hi_q[take_ctx_q];
+        active_ff_q[take_ctx_q] <= frozen_ff_q[take_ctx_q];
+        active_rls_q[take_ctx_q] <= frozen_rls_q[take_ctx_q];
+        active_rls_lo_q[take_ctx_q] <= frozen_rls_lo_q[take_ctx_q];
+        active_rls_hi_q[take_ctx_q] <= frozen_rls_hi_q[take_ctx_q];
+        active_cfg_q[take_ctx_q] <= record_cfg;
+      end
+
+      if (saved_wr_en) begin
+        saved_exists_q[saved_wr_ctx] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
     assign use_saved[c] = active_cfg_q[c].from_saved && saved_exists_q[c];
   end
 
@@ -823,7 +829,7 @@ module fm_regs
 
   always_comb begin
     glb_set = '0;
-    glb_set[GlbRefused] = check_done && !check_pass && (check_commit || enable_want_q[check_ctx]);
+    glb_set[GlbRefused] = check_refused;
     glb_set[GlbDropped] = drop_ev_valid && drop_ev_disabled;
     glb_set[GlbBurst] = burst_ev_valid && (burst_ev_status.short_burst || burst_ev_status.odd);
     glb_set[GlbAborted] = burst_ev_valid && burst_ev_status.aborted;

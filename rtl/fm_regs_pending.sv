@@ -48,6 +48,7 @@ module fm_regs_pending
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned ChunkLog = 2;
   localparam int unsigned Chunks = SubsetWords >> ChunkLog;
+  localparam int unsigned ChunkW = (Chunks > 1) ? $clog2(Chunks) : 1;
   localparam int unsigned SubsetW = $clog2(SubsetWords);
   localparam int unsigned WordW = (SubsetW > 5) ? SubsetW : 5;
 
@@ -246,32 +247,24 @@ module fm_regs_pending
   end
 
   // Row valid flags
-  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        record_valid_q[c] <= 1'b0;
-        taps_valid_q[c]   <= 1'b0;
-        known_valid_q[c]  <= 1'b0;
-      end else if (core_ctx == CW'(c)) begin
-        if (record_wr) begin
-          record_valid_q[c] <= 1'b1;
-        end
-        if (taps_wr) begin
-          taps_valid_q[c] <= 1'b1;
-        end
-        if (known_wr) begin
-          known_valid_q[c] <= 1'b1;
-        end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_valid_q <= '0;
+      taps_valid_q   <= '0;
+      known_valid_q  <= '0;
+      subset_valid_q <= '0;
+    end else begin
+      if (record_wr) begin
+        record_valid_q[core_ctx] <= 1'b1;
       end
-    end
-
-    for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          subset_valid_q[c][chunk] <= 1'b0;
-        end else if (subset_wr && core_ctx == CW'(c) && 32'(word_q >> ChunkLog) == chunk) begin
-          subset_valid_q[c][chunk] <= 1'b1;
-        end
+      if (taps_wr) begin
+        taps_valid_q[core_ctx] <= 1'b1;
+      end
+      if (known_wr) begin
+        known_valid_q[core_ctx] <= 1'b1;
+      end
+      if (subset_wr) begin
+        subset_valid_q[core_ctx][ChunkW'(word_q>>ChunkLog)] <= 1'b1;
       end
     end
   end

@@ -126,35 +126,37 @@ module fm_regs_stats
   );
   assign both_saturation_next = add_saturating(saturation_next, count_t'(rls_sat_count_q));
 
-  for (genvar c = 0; c < Contexts; c++) begin : g_ctx
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bursts_q[c] <= '0;
-        symbols_q[c] <= '0;
-        dropped_q[c] <= '0;
-        saturation_q[c] <= '0;
-        metric_q[c] <= '0;
-        flags_q[c] <= '0;
+  // Counter updates, one context per event port and cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_q <= '{default: '0};
+      symbols_q <= '{default: '0};
+      dropped_q <= '{default: '0};
+      saturation_q <= '{default: '0};
+      metric_q <= '{default: '0};
+      flags_q <= '{default: '0};
+    end else begin
+      if (burst_q) begin
+        bursts_q[burst_ctx_q] <= bursts_next;
+        metric_q[burst_ctx_q] <= burst_metric_q;
+        flags_q[burst_ctx_q]  <= burst_flags_q;
+      end
+      if (sym_q) begin
+        symbols_q[sym_ctx_q] <= symbols_next;
+      end
+      if (drop_q) begin
+        dropped_q[drop_ctx_q] <= dropped_next;
+      end
+      // The LMS and RLS events of one cycle name different contexts in practice, but a
+      // shared context takes both counts.
+      if (sat_q && rls_sat_q && sat_ctx_q == rls_sat_ctx_q) begin
+        saturation_q[sat_ctx_q] <= both_saturation_next;
       end else begin
-        if (burst_q && burst_ctx_q == CW'(c)) begin
-          bursts_q[c] <= bursts_next;
-          metric_q[c] <= burst_metric_q;
-          flags_q[c]  <= burst_flags_q;
+        if (sat_q) begin
+          saturation_q[sat_ctx_q] <= saturation_next;
         end
-        if (sym_q && sym_ctx_q == CW'(c)) begin
-          symbols_q[c] <= symbols_next;
-        end
-        if (drop_q && drop_ctx_q == CW'(c)) begin
-          dropped_q[c] <= dropped_next;
-        end
-        // The LMS and RLS events of one cycle name different contexts in practice, but a
-        // shared context takes both counts.
-        if (sat_q && sat_ctx_q == CW'(c) && rls_sat_q && rls_sat_ctx_q == CW'(c)) begin
-          saturation_q[c] <= both_saturation_next;
-        end else if (sat_q && sat_ctx_q == CW'(c)) begin
-          saturation_q[c] <= saturation_next;
-        end else if (rls_sat_q && rls_sat_ctx_q == CW'(c)) begin
-          saturation_q[c] <= rls_saturation_next;
+        if (rls_sat_q) begin
+          saturation_q[rls_sat_ctx_q] <= rls_saturation_next;
         end
       end
     end
