@@ -814,3 +814,76 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - active tables
      - ``fm_regs``
      - per context, SUBSET as one row of 1,024 bits
+
+Register storage
+----------------
+
+``fm_regs`` keeps each context's configuration in three copies. Software writes the
+pending copy, a passing commit freezes it, and the take at the context's next INIT copies
+it into the active copy. Pending writes are refused from the commit until the take, so
+the frozen copy is the pending copy and needs no storage of its own. Every part that is
+read one context at a time sits in a ``fm_ram_1r1w`` row per context: the pending record,
+initial taps, known symbols and SUBSET words (``fm_regs_pending``), and the active known
+symbols, code table, initial values and saved state (``fm_regs_active``). A take reads the
+four pending rows of its context in one cycle and writes the active rows in the next.
+
+What stays in flops is either read for every context at once or small enough that the
+wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays above
+4,096 bits onto macros. The table lists the per-context state by width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - bits per context
+     - kept in
+     - reason
+   * - active record ``active_cfg``
+     - 188
+     - flops
+     - a port of ``fm_regs``, and ``fm_burst`` reads several of its fields for every
+       context in the same cycle
+   * - enable, enable request, reset, frozen, active, saved-state flags, commit and
+       enable requests of the check
+     - 8
+     - flops
+     - read for every context at once (burst control, round-robin pick of the check)
+   * - ERR and build check reasons
+     - 15
+     - flops
+     - reset to 0, and several event ports set bits of different contexts in one cycle
+   * - slot, RLS and filter ranges, active and frozen
+     - 88
+     - flops
+     - written by the check and the take and read by the pool scan, 2,816 bits per
+       copy in the large build
+   * - statistics counters, last metric and flags
+     - 151
+     - flops
+     - reset to 0, and the burst, symbol, drop and two saturation ports update
+       different contexts in one cycle. Each counter array is 2,048 bits in the large
+       build.
+   * - pending row valid flags
+     - 3 and one per four SUBSET words
+     - flops
+     - words never written since reset read as 0, because reset does not clear the RAMs
+   * - pending record, taps, known symbols, SUBSET
+     - 2,432 (large), 1,664 (small)
+     - ``fm_ram_1r1w``
+     - read one context at a time
+   * - active known symbols, code table, initial values, saved state
+     - 2,978 (large), 2,210 (small)
+     - ``fm_ram_1r1w``
+     - read one context at a time
+
+Counted from these widths, the per-context state comes to 29,504 flops and 346,240 RAM
+bits in the large build (64 contexts) and 3,640 flops and 30,992 RAM bits in the small
+build (8 contexts). In the small build only the pending taps, the initial values and the
+saved state exceed 4,096 bits per RAM, so the other five RAMs of the register block also
+end up in flops after synthesis.
+
+Every per-context register is written through an index (``err_q[acc_ctx]``,
+``frozen_lo_q[check_ctx]``), one write per source and cycle, rather than in a loop over
+contexts with a compare in each. The logic is the same, but Verilator turns a
+per-context loop of non-blocking writes into a shadow variable per context and field,
+which gave almost three times the C++ code for the register block.
