@@ -252,6 +252,8 @@ module fm_regs_tb;
   int act_block_m[Contexts];
   int frz_block_m[Contexts];
 
+  // Helpers that read no testbench state are kept out of line (no_inline_task), because
+  // otherwise each of them is copied into every call by the simulator.
   function automatic logic [31:0] field(int lsb, int width);
     /*verilator no_inline_task*/
     return 32'(((64'd1 << width) - 1) << lsb);
@@ -495,9 +497,9 @@ module fm_regs_tb;
 
   int unsigned max_delay = 3;
 
-  // The handshakes run in one driver process per direction, and the tasks below only hand
-  // over a request and wait for its answer. Verilator inlines a task at every call, so a task
-  // holding the handshake forks made the testbench take half an hour to compile.
+  // A task is copied into every call by the simulator, so the handshakes run in one driver
+  // process per direction and the tasks below only hand over a request and wait for its
+  // answer.
   typedef struct {
     logic [19:0] addr;
     logic [31:0] data;
