@@ -342,9 +342,13 @@ package fm_tb_pkg;
     int unsigned checks;
 
     // Back-to-back mode: a run of writes or a run of reads is issued without waiting for
-    // the responses, valid stays high from one transfer to the next and both response
-    // readies stay high.
+    // the responses, and valid stays high from one transfer to the next. Both response
+    // readies drop for the first StallCycles cycles of every StallWindow, so that two
+    // responses queue in the slave and then leave in consecutive cycles.
     bit back_to_back;
+    localparam int unsigned StallWindow = 16;
+    localparam int unsigned StallCycles = 7;
+    local int unsigned window_cycle;
     local fm_access_t address_queue[$];
     local fm_access_t data_queue[$];
     local fm_access_t read_queue[$];
@@ -460,7 +464,8 @@ package fm_tb_pkg;
         address_on = address_queue.size() != 0;
         data_on = data_queue.size() != 0;
         read_on = read_queue.size() != 0;
-        responses_ready = 1'b1;
+        responses_ready = window_cycle >= StallCycles;
+        window_cycle = (window_cycle + 1) % StallWindow;
         vif.cb.s_axil_awvalid <= address_on;
         vif.cb.s_axil_awaddr  <= address_on ? address_queue[0].addr : 20'(rng.next());
         vif.cb.s_axil_wvalid  <= data_on;
@@ -468,8 +473,8 @@ package fm_tb_pkg;
         vif.cb.s_axil_wstrb   <= data_on ? 4'hf : 4'(rng.next());
         vif.cb.s_axil_arvalid <= read_on;
         vif.cb.s_axil_araddr  <= read_on ? read_queue[0].addr : 20'(rng.next());
-        vif.cb.s_axil_bready  <= 1'b1;
-        vif.cb.s_axil_rready  <= 1'b1;
+        vif.cb.s_axil_bready  <= responses_ready;
+        vif.cb.s_axil_rready  <= responses_ready;
       end
     endtask
 
