@@ -886,4 +886,5 @@ Every per-context register is written through an index (``err_q[acc_ctx]``,
 ``frozen_lo_q[check_ctx]``), one write per source and cycle, rather than in a loop over
 contexts with a compare in each. The logic is the same, but Verilator turns a
 per-context loop of non-blocking writes into a shadow variable per context and field,
-which gave almost three times the C++ code for the register block.
+which multiplied the C++ code that Verilator writes for the register block and slowed
+every build that contains it.
