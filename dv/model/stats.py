@@ -110,6 +110,21 @@ def crossing(snrs, sers, target):
     return None
 
 
+def crossing_fit(snrs, sers, target, span=20.0):
+    """Es/N0 where a least-squares line through log10(SER) of the points within a factor of
+    span of the target crosses it. On a slow Rayleigh slope the points next to the target
+    differ by less than their scatter, so interpolating between two of them is unstable."""
+    used = [(snr, ser) for snr, ser in zip(snrs, sers) if target / span <= ser <= target * span]
+    if len(used) < 2:
+        return None, 0
+    x = np.array([snr for snr, _ in used])
+    y = np.log10([ser for _, ser in used])
+    slope, offset = np.polyfit(x, y, 1)
+    if slope >= 0:
+        return None, len(used)
+    return (np.log10(target) - offset) / slope, len(used)
+
+
 def ser_figure(name, setup, snrs, n_bursts, n_symbols, seed) -> Figure:
     exact, floating = [], []
     for i, snr in enumerate(snrs):
@@ -119,14 +134,18 @@ def ser_figure(name, setup, snrs, n_bursts, n_symbols, seed) -> Figure:
         print(f"  {name} Es/N0 {snr:5.1f} dB: SER exact {exact[-1]:.2e}, float {floating[-1]:.2e}"
               f" ({point['exact'][0]} and {point['float'][0]} errors in {point['exact'][1]} symbols)",
               flush=True)
-    at_exact = crossing(snrs, exact, SER_TARGET)
-    at_float = crossing(snrs, floating, SER_TARGET)
+    at_exact, used = crossing_fit(snrs, exact, SER_TARGET)
+    at_float, _ = crossing_fit(snrs, floating, SER_TARGET)
+    near_exact = crossing(snrs, exact, SER_TARGET)
+    near_float = crossing(snrs, floating, SER_TARGET)
     target = f"bit-exact within {SER_GAP_DB} dB of float at SER {SER_TARGET:g}"
-    if at_exact is None or at_float is None:
+    if at_exact is None or at_float is None or near_exact is None or near_float is None:
         return Figure(name, "SER 1e-3 not bracketed by the Es/N0 grid", target, None)
     gap = at_exact - at_float
-    value = f"float {at_float:.2f} dB, bit-exact {at_exact:.2f} dB, gap {gap:+.2f} dB"
-    return Figure(name, value, target, bool(gap <= SER_GAP_DB))
+    value = (f"float {at_float:.2f} dB, bit-exact {at_exact:.2f} dB, gap {gap:+.2f} dB"
+             f" (line through {used} points); between neighbouring points"
+             f" {near_float:.2f} and {near_exact:.2f} dB")
+    return Figure(name, value, target, bool(abs(gap) <= SER_GAP_DB))
 
 
 # Acquisition
