@@ -174,6 +174,14 @@ source's column when G is at least U, and the predecessor digit y otherwise.
 last select cycle of the group and returns the winner's state for each select lane.
 ``fm_sova`` uses it with a later winner read and extra reads per lane (see Soft output).
 
+The select bus repeats only the record fields that a unit reads after selection, because
+``fm_acs`` carries them from issue to select in its header ring. These are m_log, z, nu, l,
+est, mu, g1, g2, ff_mode, ff_len, ff_mu, from_saved, sova_win, slot_base, ff_base and
+llr_shift, plus forget and rls_base in a build with RLS, and of the INIT values the channel
+taps of the build, the phase and the frequency. Every other field of ``sel.cfg`` and
+``sel.init`` is zero. A unit that needs another field after selection must add it to the
+header ring.
+
 ``fm_acs`` sends the end-of-step record ``fm_done_t`` two cycles after the select cycle
 that carries ``step_last``, because the best-state reduction over eight lanes and the
 running merge take two stages at 320 MHz.

@@ -104,13 +104,46 @@ module fm_acs
     source_t [Columns-1:0] source;
   } metric_line_t;
 
+  // Header ring entry. It holds only the record fields that a unit reads from the select bus,
+  // and the select bus drives the other fields of cfg and init as zero.
+  localparam int unsigned Taps = int'(CFG.taps);
+  localparam int unsigned ForgetW = CFG.rls ? GainW : 1;
+  localparam int unsigned RlsBaseW = CFG.rls ? 8 : 1;
+
+  typedef struct packed {
+    logic [2:0]          m_log;
+    logic [2:0]          z;
+    logic [3:0]          nu;
+    logic [2:0]          l;
+    fm_est_e             est;
+    logic [GainW-1:0]    mu;
+    logic [ForgetW-1:0]  forget;
+    logic [GainW-1:0]    g1;
+    logic [GainW-1:0]    g2;
+    fm_ff_e              ff_mode;
+    logic [4:0]          ff_len;
+    logic [GainW-1:0]    ff_mu;
+    logic                from_saved;
+    logic [6:0]          sova_win;
+    logic [RowW-1:0]     slot_base;
+    logic [RlsBaseW-1:0] rls_base;
+    logic [5:0]          ff_base;
+    logic [2:0]          llr_shift;
+  } header_cfg_t;
+
+  typedef struct packed {
+    fm_tap_t [Taps-1:0]      taps;
+    logic [PhaseW-1:0]       phase;
+    logic signed [FreqW-1:0] freq;
+  } header_init_t;
+
   typedef struct packed {
     logic [CtxW-1:0]     ctx;
     fm_step_e            step;
     logic                bank;
     logic [RingRowW-1:0] ring_row;
-    fm_ctx_cfg_t         cfg;
-    fm_init_t            init;
+    header_cfg_t         cfg;
+    header_init_t        init;
   } header_t;
 
   // Candidate of one (source, branch) pair
@@ -262,13 +295,39 @@ module fm_acs
     end
   end
 
-  logic [RingW-1:0] ring_ptr;
+  // Ring pointers
+  // Every ring has its own write and read pointer registers, so each copy drives the address
+  // pins of one ring only. The rings start at different bases, so no two copies ever hold
+  // the same value and synthesis cannot merge them back into one.
+  localparam logic [RingW-1:0] HeaderBase = RingW'(0);
+  localparam logic [RingW-1:0] MetricBase = RingW'(1);
+  localparam logic [RingW-1:0] RouteBase = RingW'(2);
+  localparam logic [RingW-1:0] HeaderDelay = RingW'(StHeaderOut - 1);
+  localparam logic [RingW-1:0] MetricDelay = RingW'(StBm - StMetricIn - 1);
+  localparam logic [RingW-1:0] RouteDelay = RingW'(StGather - StRouteIn - 1);
+
+  logic [RingW-1:0] header_wr_ptr_q;
+  logic [RingW-1:0] header_rd_ptr_q;
+  logic [RingW-1:0] metric_wr_ptr_q;
+  logic [RingW-1:0] metric_rd_ptr_q;
+  logic [RingW-1:0] route_wr_ptr_q;
+  logic [RingW-1:0] route_rd_ptr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_ptr <= '0;
+      header_wr_ptr_q <= HeaderBase;
+      header_rd_ptr_q <= HeaderBase - HeaderDelay;
+      metric_wr_ptr_q <= MetricBase;
+      metric_rd_ptr_q <= MetricBase - MetricDelay;
+      route_wr_ptr_q  <= RouteBase;
+      route_rd_ptr_q  <= RouteBase - RouteDelay;
     end else begin
-      ring_ptr <= ring_ptr + RingW'(1);
+      header_wr_ptr_q <= header_wr_ptr_q + RingW'(1);
+      header_rd_ptr_q <= header_rd_ptr_q + RingW'(1);
+      metric_wr_ptr_q <= metric_wr_ptr_q + RingW'(1);
+      metric_rd_ptr_q <= metric_rd_ptr_q + RingW'(1);
+      route_wr_ptr_q  <= route_wr_ptr_q + RingW'(1);
+      route_rd_ptr_q  <= route_rd_ptr_q + RingW'(1);
     end
   end
 
@@ -358,14 +417,36 @@ module fm_acs
   header_t header_in;
   header_t header_out;
 
-  assign header_in = '{
-          ctx: issue.ctx,
-          step: issue.step,
-          bank: !issue.bank,
-          ring_row: issue.ring_row,
-          cfg: issue.cfg,
-          init: issue.init
-      };
+  always_comb begin
+    header_in = '0;
+    header_in.ctx = issue.ctx;
+    header_in.step = issue.step;
+    header_in.bank = !issue.bank;
+    header_in.ring_row = issue.ring_row;
+    header_in.cfg.m_log = issue.cfg.m_log;
+    header_in.cfg.z = issue.cfg.z;
+    header_in.cfg.nu = issue.cfg.nu;
+    header_in.cfg.l = issue.cfg.l;
+    header_in.cfg.est = issue.cfg.est;
+    header_in.cfg.mu = issue.cfg.mu;
+    header_in.cfg.forget = CFG.rls ? ForgetW'(issue.cfg.forget) : '0;
+    header_in.cfg.g1 = issue.cfg.g1;
+    header_in.cfg.g2 = issue.cfg.g2;
+    header_in.cfg.ff_mode = issue.cfg.ff_mode;
+    header_in.cfg.ff_len = issue.cfg.ff_len;
+    header_in.cfg.ff_mu = issue.cfg.ff_mu;
+    header_in.cfg.from_saved = issue.cfg.from_saved;
+    header_in.cfg.sova_win = issue.cfg.sova_win;
+    header_in.cfg.slot_base = issue.cfg.slot_base;
+    header_in.cfg.rls_base = CFG.rls ? RlsBaseW'(issue.cfg.rls_base) : '0;
+    header_in.cfg.ff_base = issue.cfg.ff_base;
+    header_in.cfg.llr_shift = issue.cfg.llr_shift;
+    for (int unsigned tap = 0; tap < Taps; tap++) begin
+      header_in.init.taps[tap] = issue.init.taps[tap];
+    end
+    header_in.init.phase = issue.init.phase;
+    header_in.init.freq  = issue.init.freq;
+  end
 
   fm_ram_1r1w #(
       .Depth (RingDepth),
@@ -373,10 +454,10 @@ module fm_acs
   ) u_header_ring (
       .clk    (clk),
       .rd_en  (flags_q[StHeaderOut-1].valid && flags_q[StHeaderOut-1].grp_last),
-      .rd_addr(ring_ptr - RingW'(StHeaderOut - 1)),
+      .rd_addr(header_rd_ptr_q),
       .rd_data(header_out),
       .wr_en  (flags_in.valid),
-      .wr_addr(ring_ptr),
+      .wr_addr(header_wr_ptr_q),
       .wr_data(header_in)
   );
 
@@ -404,10 +485,10 @@ module fm_acs
   ) u_metric_ring (
       .clk    (clk),
       .rd_en  (flags_q[StBm-1].valid),
-      .rd_addr(ring_ptr - RingW'(StBm - StMetricIn - 1)),
+      .rd_addr(metric_rd_ptr_q),
       .rd_data(metric_out),
       .wr_en  (flags_q[StMetricIn].valid),
-      .wr_addr(ring_ptr),
+      .wr_addr(metric_wr_ptr_q),
       .wr_data(metric_in)
   );
 
@@ -428,21 +509,90 @@ module fm_acs
   );
 
   // Route ring, stage 3 to gather
-  fm_ram_1r1w #(
-      .Depth (RingDepth),
-      .data_t(route_t)
-  ) u_route_ring (
-      .clk    (clk),
-      .rd_en  (flags_q[StGather-1].valid),
-      .rd_addr(ring_ptr - RingW'(StGather - StRouteIn - 1)),
-      .rd_data(route_out),
-      .wr_en  (flags_q[StRouteIn].valid),
-      .wr_addr(ring_ptr),
-      .wr_data(route_in)
-  );
+  // A route wider than 16 columns of the 46-bit register-file macro (the large build's) is
+  // split into a slot ring and a position ring, each with its own pointers, so that no pointer
+  // copy drives more than 16 macro columns. A narrower one stays whole, because its slot half
+  // alone would fall under the flow's 4,096-bit limit and go to flops.
+  localparam int unsigned RouteSplitW = 16 * 46;
+
+  if ($bits(route_t) > RouteSplitW) begin : g_route_split
+    localparam logic [RingW-1:0] PositionBase = RingW'(3);
+
+    typedef slot_route_t [Slots-1:0] slot_line_t;
+
+    typedef struct packed {
+      tail_shape_t               shape;
+      position_t [Positions-1:0] position;
+    } position_line_t;
+
+    logic           [RingW-1:0] position_wr_ptr_q;
+    logic           [RingW-1:0] position_rd_ptr_q;
+    slot_line_t                 slot_line_out;
+    position_line_t             position_line_in;
+    position_line_t             position_line_out;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        position_wr_ptr_q <= PositionBase;
+        position_rd_ptr_q <= PositionBase - RouteDelay;
+      end else begin
+        position_wr_ptr_q <= position_wr_ptr_q + RingW'(1);
+        position_rd_ptr_q <= position_rd_ptr_q + RingW'(1);
+      end
+    end
+
+    assign position_line_in = '{shape: route_in.shape, position: route_in.position};
+
+    fm_ram_1r1w #(
+        .Depth (RingDepth),
+        .data_t(slot_line_t)
+    ) u_route_ring (
+        .clk    (clk),
+        .rd_en  (flags_q[StGather-1].valid),
+        .rd_addr(route_rd_ptr_q),
+        .rd_data(slot_line_out),
+        .wr_en  (flags_q[StRouteIn].valid),
+        .wr_addr(route_wr_ptr_q),
+        .wr_data(route_in.slot)
+    );
+
+    fm_ram_1r1w #(
+        .Depth (RingDepth),
+        .data_t(position_line_t)
+    ) u_position_ring (
+        .clk    (clk),
+        .rd_en  (flags_q[StGather-1].valid),
+        .rd_addr(position_rd_ptr_q),
+        .rd_data(position_line_out),
+        .wr_en  (flags_q[StRouteIn].valid),
+        .wr_addr(position_wr_ptr_q),
+        .wr_data(position_line_in)
+    );
+
+    always_comb begin
+      route_out.slot = slot_line_out;
+      route_out.shape = position_line_out.shape;
+      route_out.position = position_line_out.position;
+    end
+  end else begin : g_route_whole
+    fm_ram_1r1w #(
+        .Depth (RingDepth),
+        .data_t(route_t)
+    ) u_route_ring (
+        .clk    (clk),
+        .rd_en  (flags_q[StGather-1].valid),
+        .rd_addr(route_rd_ptr_q),
+        .rd_data(route_out),
+        .wr_en  (flags_q[StRouteIn].valid),
+        .wr_addr(route_wr_ptr_q),
+        .wr_data(route_in)
+    );
+  end
 
   // Add: source metric plus branch metric per result
-  result_t result_q[Lanes];
+  // The add and compare registers are packed arrays, because Yosys infers unpacked ones as
+  // memories and three of them exceed the flow's 4,096-bit limit.
+  result_t [Lanes-1:0] result_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < Lanes; index++) begin
@@ -466,8 +616,8 @@ module fm_acs
 
   // Gather into slots and first compare level
   pair_t leaf[Slots];
-  pair_t leaf_q[Positions];
-  pair_t level1_q[Slots/2];
+  pair_t [Positions-1:0] leaf_q;
+  pair_t [Slots/2-1:0] level1_q;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
@@ -502,7 +652,7 @@ module fm_acs
   pair_t level2[Slots/4];
   pair_t fresh[Positions];
   pair_t merged[Positions];
-  pair_t accumulator_q[Positions];
+  pair_t [Positions-1:0] accumulator_q;
   fm_sel_lane_t finished[Positions];
   rivals_t finished_rival[Positions];
   flags_t flags_select;
@@ -668,8 +818,31 @@ module fm_acs
     sel.step_last = select_step_last_q;
     sel.bank = select_header_q.bank;
     sel.ring_row = select_header_q.ring_row;
-    sel.cfg = select_header_q.cfg;
-    sel.init = select_header_q.init;
+    sel.cfg = '0;
+    sel.cfg.m_log = select_header_q.cfg.m_log;
+    sel.cfg.z = select_header_q.cfg.z;
+    sel.cfg.nu = select_header_q.cfg.nu;
+    sel.cfg.l = select_header_q.cfg.l;
+    sel.cfg.est = select_header_q.cfg.est;
+    sel.cfg.mu = select_header_q.cfg.mu;
+    sel.cfg.forget = CFG.rls ? GainW'(select_header_q.cfg.forget) : '0;
+    sel.cfg.g1 = select_header_q.cfg.g1;
+    sel.cfg.g2 = select_header_q.cfg.g2;
+    sel.cfg.ff_mode = select_header_q.cfg.ff_mode;
+    sel.cfg.ff_len = select_header_q.cfg.ff_len;
+    sel.cfg.ff_mu = select_header_q.cfg.ff_mu;
+    sel.cfg.from_saved = select_header_q.cfg.from_saved;
+    sel.cfg.sova_win = select_header_q.cfg.sova_win;
+    sel.cfg.slot_base = select_header_q.cfg.slot_base;
+    sel.cfg.rls_base = CFG.rls ? 8'(select_header_q.cfg.rls_base) : '0;
+    sel.cfg.ff_base = select_header_q.cfg.ff_base;
+    sel.cfg.llr_shift = select_header_q.cfg.llr_shift;
+    sel.init = '0;
+    for (int unsigned tap = 0; tap < Taps; tap++) begin
+      sel.init.taps[tap] = select_header_q.init.taps[tap];
+    end
+    sel.init.phase = select_header_q.init.phase;
+    sel.init.freq  = select_header_q.init.freq;
     for (int unsigned lane = 0; lane < GMaxAll; lane++) begin
       sel.lane[lane] = lane_q[lane];
       sel.lane[lane].valid = lane_valid_q[lane];
@@ -841,6 +1014,23 @@ module fm_acs
   assert property (@(posedge clk) disable iff (!sva_armed)
       flags_select.valid |-> &(merge_near | ~position_active));
 
+
+  // Ring pointer copies stay in step
+  a_ring_pointers :
+  assert property (@(posedge clk) disable iff (!sva_armed)
+      header_wr_ptr_q - header_rd_ptr_q == HeaderDelay &&
+      metric_wr_ptr_q - metric_rd_ptr_q == MetricDelay &&
+      route_wr_ptr_q - route_rd_ptr_q == RouteDelay &&
+      metric_wr_ptr_q - header_wr_ptr_q == MetricBase - HeaderBase &&
+      route_wr_ptr_q - header_wr_ptr_q == RouteBase - HeaderBase);
+
+  if ($bits(route_t) > RouteSplitW) begin : g_position_check
+    a_position_pointers :
+    assert property (@(posedge clk) disable iff (!sva_armed)
+        g_route_split.position_wr_ptr_q - g_route_split.position_rd_ptr_q == RouteDelay &&
+        g_route_split.position_wr_ptr_q - route_wr_ptr_q ==
+        g_route_split.PositionBase - RouteBase);
+  end
 
   // One select stream at a time
   a_select_free :

@@ -604,8 +604,8 @@ module fm_acs_tb;
           expected.step_last = (cyc == cycles - 1) && (j == out_cycles - 1);
           expected.bank = !bank[c];
           expected.ring_row = RingRowW'(ring_row);
-          expected.cfg = ctx_cfg[c];
-          expected.init = ctx_init[c];
+          expected.cfg = carried_cfg(ctx_cfg[c]);
+          expected.init = carried_init(ctx_init[c]);
           if (whole) begin
             for (int unsigned pos = 0; pos < positions; pos++) begin
               int unsigned source;
@@ -675,6 +675,43 @@ module fm_acs_tb;
   end
 
   // Output monitor
+  // Record fields that the select bus carries. The others are read from the issue bus only and
+  // leave as zero, and the RLS fields only in a build with RLS.
+  function automatic fm_ctx_cfg_t carried_cfg(fm_ctx_cfg_t cfg);
+    fm_ctx_cfg_t result;
+    result = '0;
+    result.m_log = cfg.m_log;
+    result.z = cfg.z;
+    result.nu = cfg.nu;
+    result.l = cfg.l;
+    result.est = cfg.est;
+    result.mu = cfg.mu;
+    result.g1 = cfg.g1;
+    result.g2 = cfg.g2;
+    result.ff_mode = cfg.ff_mode;
+    result.ff_len = cfg.ff_len;
+    result.ff_mu = cfg.ff_mu;
+    result.from_saved = cfg.from_saved;
+    result.sova_win = cfg.sova_win;
+    result.slot_base = cfg.slot_base;
+    result.ff_base = cfg.ff_base;
+    result.llr_shift = cfg.llr_shift;
+    if (CFG.rls) begin
+      result.forget   = cfg.forget;
+      result.rls_base = cfg.rls_base;
+    end
+    return result;
+  endfunction
+
+  function automatic fm_init_t carried_init(fm_init_t init);
+    fm_init_t result;
+    result = '0;
+    for (int unsigned tap = 0; tap < int'(CFG.taps); tap++) result.taps[tap] = init.taps[tap];
+    result.phase = init.phase;
+    result.freq  = init.freq;
+    return result;
+  endfunction
+
   function automatic void check_lane(fm_sel_lane_t actual, fm_sel_lane_t expected, string where);
     expect_equal(actual.valid, expected.valid, {where, " valid"});
     if (!expected.valid || !actual.valid) return;
