@@ -15,7 +15,7 @@ FM_BUILD ?= large
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK)
 
-.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats
+.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage
 
 all: lint elab test
 
@@ -53,6 +53,15 @@ mutants:
 # Statistical figures on the models, not run in CI (STATS_ARGS=--quick for the short run)
 stats:
 	python3 dv/model/stats.py $(STATS_ARGS)
+
+# Flop and RAM bits per unit of one build, without technology mapping, not run in CI
+storage:
+	@mkdir -p build/storage
+	FM_BUILD=$(FM_BUILD) yosys -q -c syn/unit_storage.tcl >build/storage/$(FM_BUILD).log 2>&1 || \
+	  { tail -20 build/storage/$(FM_BUILD).log; exit 1; }
+	@sed -n '/^array above/p; /^----/,$$p' build/storage/$(FM_BUILD).log >build/storage/$(FM_BUILD).txt
+	@grep -q '^total' build/storage/$(FM_BUILD).txt || { echo "storage: no table in build/storage/$(FM_BUILD).log"; exit 1; }
+	@cat build/storage/$(FM_BUILD).txt
 
 # Layout flow, not run in CI
 synth pnr:

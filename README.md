@@ -82,6 +82,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy | yes |
 | `make coverage` | Verilator line and branch coverage of `rtl/` and the test plan's cover points | no, it did not finish on the shared machine this round |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
+| `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
