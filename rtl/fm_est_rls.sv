@@ -28,6 +28,7 @@ module fm_est_rls
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned Rows = int'(CFG.rls_slots) / RlsLanes;
   localparam int unsigned AddrW = $clog2(2 * Rows);
+  localparam int unsigned RowAW = AddrW - 1;
   localparam int unsigned TailStage = 2;
   localparam int unsigned Last = 24;  // write cycle after the select cycle
   localparam int unsigned WInvStart = 12;  // 1/w enters its reciprocal here
@@ -95,9 +96,9 @@ module fm_est_rls
   survivor_t     [ GMaxAll-1:0]            win_survivor;
 
   for (genvar c = 0; c < RlsLanes; c++) begin : g_memory
-    logic [RlsRowW-1:0] read_row;
+    logic [RowAW-1:0] read_row;
 
-    assign read_row = issue.cfg.rls_base + RlsRowW'(issue.src[c].state >> issue.geom.g_log);
+    assign read_row = RowAW'(issue.cfg.rls_base) + RowAW'(issue.src[c].state >> issue.geom.g_log);
 
     fm_ram_1r1w #(
         .Depth (2 * Rows),
@@ -223,9 +224,9 @@ module fm_est_rls
 
   // Update lanes
   for (genvar c = 0; c < RlsLanes; c++) begin : g_lane
-    logic [RlsRowW-1:0] dest_row;
+    logic [RowAW-1:0] dest_row;
 
-    assign dest_row = sel.cfg.rls_base + RlsRowW'(sel.lane[c].row - sel.cfg.slot_base);
+    assign dest_row = RowAW'(sel.cfg.rls_base) + RowAW'(sel.lane[c].row - sel.cfg.slot_base);
 
     fm_est_rls_lane #(
         .RowsW(AddrW)

@@ -5,7 +5,7 @@ module fm_est_rls_formal
     parameter int unsigned Contexts = 2,
     parameter int unsigned Slots = 16,
     parameter int unsigned GMax = 1,
-    parameter int unsigned RlsSlots = 1024,
+    parameter int unsigned RlsSlots = 64,
     parameter int unsigned NMax = 4,
     parameter int unsigned ChoiceW = 4096,
     localparam int unsigned CtxIdW = (Contexts > 1) ? $clog2(Contexts) : 1

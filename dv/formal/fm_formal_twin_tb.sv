@@ -7,6 +7,8 @@ module fm_formal_twin_tb;
   localparam int unsigned Epochs = 60;
   localparam int unsigned EpochCycles = 4000;
   localparam int unsigned ResetCycles = 3;
+  localparam int unsigned RlsSlots = 64;
+  localparam int unsigned RlsRows = RlsSlots / RlsLanes;
 
 `ifdef FM_TWIN_ACS_SPREAD
   localparam int unsigned NMax = 3;
@@ -68,6 +70,7 @@ module fm_formal_twin_tb;
   fm_est_rls_formal #(
       .Contexts(Contexts),
       .GMax    (4),
+      .RlsSlots(RlsSlots),
       .NMax    (NMax),
       .ChoiceW (ChoiceW)
   ) harness (
@@ -195,7 +198,7 @@ module fm_formal_twin_tb;
           record.est = EstRls;
           record.l = 3'(draw(0, 3));
           record.forget = 16'(draw(int'(ForgetMin), int'(ForgetMax)));
-          record.rls_base = 8'(draw(0, 255));
+          record.rls_base = 8'(draw(0, RlsRows - 1));
         end
 `elsif FM_TWIN_FFE
         case ($urandom % 3)
