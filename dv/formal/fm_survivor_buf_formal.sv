@@ -96,16 +96,54 @@ module fm_survivor_buf_formal
     end
   end
 
-  // Sources of one butterfly group sit at distinct positions
-  logic [Positions-1:0] used_q;
-  logic [Positions-1:0] used_now;
+  // A group belongs to one step of one context, so its geometry holds in every cycle of it
+  logic       in_group_q;
+  logic [3:0] group_n_q;
+  logic [2:0] group_k_q;
+  logic [2:0] group_g_log_q;
+  logic [2:0] group_r_log_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_group_q <= 1'b0;
+      group_n_q <= '0;
+      group_k_q <= '0;
+      group_g_log_q <= '0;
+      group_r_log_q <= '0;
+    end else if (issue.valid && issue.step != StepFinal) begin
+      in_group_q <= !issue.grp_last;
+      if (!in_group_q) begin
+        group_n_q <= issue.cfg.n;
+        group_k_q <= issue.cfg.k;
+        group_g_log_q <= issue.geom.g_log;
+        group_r_log_q <= issue.geom.r_log;
+      end
+    end
+  end
+
+  always_comb begin
+    if (issue.valid && issue.step != StepFinal && in_group_q) begin
+      assume (issue.cfg.n == group_n_q && issue.cfg.k == group_k_q &&
+              issue.geom.g_log == group_g_log_q && issue.geom.r_log == group_r_log_q);
+    end
+  end
+
+  // Sources of one butterfly group sit at distinct positions. A survivor that spans several
+  // issue cycles (R above 1) comes back at its position in every cycle of its span, as fm_sched
+  // issues it, so a position may repeat with the state that first took it.
+  logic   [Positions-1:0] used_q;
+  logic   [Positions-1:0] used_now;
+  state_t                 used_state_q[Positions];
 
   always_comb begin
     used_now = '0;
     if (issue.valid && issue.step != StepFinal) begin
       for (int c = 0; c < GMaxAll; c++) begin
         if (issue.src[c].valid) begin
-          assume (!used_q[spec_pos[c]] && !used_now[spec_pos[c]]);
+          assume (!used_now[spec_pos[c]]);
+          assume (!used_q[spec_pos[c]] || (issue.geom.r_log != '0 &&
+                                            state_t'(issue.src[c].state) ==
+                                            used_state_q[spec_pos[c]]));
           used_now[spec_pos[c]] = 1'b1;
         end
       end
@@ -119,6 +157,20 @@ module fm_survivor_buf_formal
       used_q <= '0;
     end else begin
       used_q <= used_q | used_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < Positions; p++) begin
+        used_state_q[p] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < GMaxAll; c++) begin
+        if (issue.valid && issue.src[c].valid && !used_q[spec_pos[c]]) begin
+          used_state_q[spec_pos[c]] <= state_t'(issue.src[c].state);
+        end
+      end
     end
   end
 
@@ -228,6 +280,18 @@ module fm_survivor_buf_formal
 
   assign arm = !armed_q && track_now && issue.valid && issue.step != StepFinal &&
       issue.src[track_column_q].valid;
+
+  // Later issues of the tracked survivor in its group read the same entry, so they present the
+  // recorded state again
+  logic               again;
+  logic [InStage-1:0] repeat_q;
+
+  assign again = armed_q && !ended_q && issue.valid && issue.step != StepFinal &&
+      issue.src[track_column_q].valid && spec_pos[track_column_q] == track_pos_q;
+
+  always_comb begin
+    if (repeat_q[InStage-1]) assume (src_state[track_column_q] == track_state_q);
+  end
   assign window = ended_q && age_q >= AgeW'(StSel) &&
       age_q < AgeW'(StSel) + (AgeW'(1) << track_out_q);
 
@@ -235,6 +299,7 @@ module fm_survivor_buf_formal
     if (!rst_n) begin
       armed_q <= 1'b0;
       capture_q <= '0;
+      repeat_q <= '0;
       track_pos_q <= '0;
       track_state_q <= '0;
       ended_q <= 1'b0;
@@ -250,6 +315,7 @@ module fm_survivor_buf_formal
         track_age_q <= track_age_q + 1'b1;
       end
       capture_q <= InStage'({capture_q, arm});
+      repeat_q  <= InStage'({repeat_q, again});
       if (arm) begin
         armed_q <= 1'b1;
         track_pos_q <= spec_pos[track_column_q];
