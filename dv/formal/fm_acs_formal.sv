@@ -6,10 +6,12 @@ module fm_acs_formal
     parameter int unsigned Slots = 16,
     parameter int unsigned GMax = 1,
     parameter int unsigned NMax = 4,
+    parameter int unsigned MMax = FM_CFG_SMALL.m_max,
     parameter bit Uncoded = 1'b0,
     parameter bit FreeStart = 1'b0,
     parameter bit FullState = 1'b0,
     parameter bit CodedTrain = 1'b1,
+    parameter bit TrainEqual = 1'b0,
     parameter bit CheckSpread = 1'b1,
     parameter bit CheckUpdate = 1'b1,
     parameter bit CheckOwner = 1'b1,
@@ -24,10 +26,10 @@ module fm_acs_formal
     input  logic        [ ChoiceW-1:0] choice
 );
 
-  // Small build with a short slot pool, or the same with two columns
+  // Small build with a short slot pool, with two columns or a smaller M where a task asks
   localparam fm_cfg_t CFG = '{
       states: FM_CFG_SMALL.states,
-      m_max: FM_CFG_SMALL.m_max,
+      m_max: 5'(MMax),
       taps: FM_CFG_SMALL.taps,
       ff_taps: FM_CFG_SMALL.ff_taps,
       contexts: FM_CFG_SMALL.contexts,
@@ -92,13 +94,14 @@ module fm_acs_formal
   fm_sel_t                    traffic_sel;
 
   fm_formal_traffic #(
-      .CFG       (CFG),
-      .Contexts  (Contexts),
-      .NMax      (NMax),
-      .Uncoded   (Uncoded),
-      .FullState (FullState),
-      .FreeStart (FreeStart),
-      .CodedTrain(CodedTrain)
+      .CFG           (CFG),
+      .Contexts      (Contexts),
+      .NMax          (NMax),
+      .Uncoded       (Uncoded),
+      .FullState     (FullState),
+      .FreeStart     (FreeStart),
+      .CodedTrain    (CodedTrain),
+      .TrainAfterInit(TrainEqual)
   ) u_traffic (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -134,9 +137,12 @@ module fm_acs_formal
   // allows a branch whose subset holds the known symbol and a TAIL step the known label x. The
   // subset is x for an uncoded context and the code table entry of the source's code state
   // otherwise. The extreme choice only steers random runs towards 0 and 4095, a solver
-  // reaches every value.
+  // reaches every value. With TrainEqual every allowed branch of a TRAIN step gets the same
+  // metric, because all valid survivors hold the same state between INIT and the first DATA
+  // step and so see the same branch metrics for the known symbol.
   typedef struct packed {
     fm_step_e                          step;
+    logic                              first;
     logic [LabelW-1:0]                 known;
     logic [LabelW-1:0]                 x_base;
     logic [2:0]                        xc_log;
@@ -149,9 +155,18 @@ module fm_acs_formal
 
   branch_rule_t [StBm-1:0] rule_q;
   fm_bm_t [LanesAll-1:0] bm;
+  logic [BmW-1:0] train_bm;
+  logic [BmW-1:0] train_bm_q;
+
+  assign train_bm = rule_q[StBm-1].first ? pick.bm[0].bm : train_bm_q;
+
+  always_ff @(posedge clk) begin
+    train_bm_q <= train_bm;
+  end
 
   always_ff @(posedge clk) begin
     rule_q[0].step <= issue.step;
+    rule_q[0].first <= issue.step_first;
     rule_q[0].known <= issue.known;
     rule_q[0].x_base <= issue.x_base;
     rule_q[0].xc_log <= issue.geom.xc_log;
@@ -187,6 +202,7 @@ module fm_acs_formal
       bm[i] = pick.bm[i];
       if (pick.bm_extreme[i] == 2'd1) bm[i].bm = BmMax;
       if (pick.bm_extreme[i] == 2'd2) bm[i].bm = '0;
+      if (TrainEqual && rule.step == StepTrain) bm[i].bm = train_bm;
       case (rule.step)
         StepTrain: bm[i].allowed = (rule.known & ((LabelW'(1) << rule.z) - 1'b1)) == subset;
         StepTail:  bm[i].allowed = rule.known == x;
@@ -323,6 +339,24 @@ module fm_acs_formal
       return StateW'((32'(oldest) & ~keep) | (32'(newer) & keep));
     endfunction
 
+    // A coded TRAIN step can leave a valid set that is not closed under mixing, so closure is
+    // not checked from then until the context's next INIT. The levels still hold, because every
+    // valid metric was equal when the TRAIN steps ended.
+    logic [Contexts-1:0] open_set_q;
+    logic                open_set;
+
+    assign open_set = open_set_q[owner_ctx] || (owner_step == StepTrain && cfg[owner_ctx].nu != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_set_q <= '0;
+      end else if (owner_valid && owner_step == StepInit) begin
+        open_set_q[owner_ctx] <= 1'b0;
+      end else if (owner_valid && open_set) begin
+        open_set_q[owner_ctx] <= 1'b1;
+      end
+    end
+
     // Entries of the current step, this cycle's writes included
     logic [Rows-1:0] step_present;
     logic [Rows-1:0] step_sv;
@@ -382,7 +416,7 @@ module fm_acs_formal
           end
         end
       end
-      if (Levels && metric_wr_en[0]) begin
+      if (Levels && metric_wr_en[0] && !open_set) begin
         for (int u = 0; u < Rows; u++) begin
           for (int v = 0; v < Rows; v++) begin
             for (int j = 1; j < 8; j++) begin
@@ -432,6 +466,7 @@ module fm_acs_formal
       logic [RowBits-1:0] read_row_q;
       logic read_bank_q;
       logic [CtxIdW-1:0] read_ctx_q;
+      fm_step_e read_step_q;
       logic [Rows-1:0] first_seen_q;
       logic [Rows-1:0] first_sv_q;
       logic [MetW-1:0] first_metric_q[Rows];
@@ -447,6 +482,7 @@ module fm_acs_formal
           read_row_q <= '0;
           read_bank_q <= 1'b0;
           read_ctx_q <= '0;
+          read_step_q <= StepInit;
           first_seen_q <= '0;
           first_sv_q <= '0;
         end else begin
@@ -455,6 +491,7 @@ module fm_acs_formal
           read_row_q <= metric_rd_row[0];
           read_bank_q <= metric_rd_bank[0];
           read_ctx_q <= CtxIdW'(issue.ctx);
+          read_step_q <= issue.step;
           if (first_read) begin
             first_seen_q[read_row_q] <= 1'b1;
             first_sv_q[read_row_q]   <= metric_rd_sv[0];
@@ -489,7 +526,11 @@ module fm_acs_formal
         if (first_read) begin
           for (int u = 0; u < Rows; u++) begin
             for (int v = 0; v < Rows; v++) begin
-              if (first_present[u] && first_sv[u] && first_present[v] && first_sv[v]) begin
+              if (TrainEqual && read_step_q == StepTrain && first_present[u] && first_sv[u] &&
+                  first_present[v] && first_sv[v]) begin
+                // A TRAIN step follows INIT or TRAIN, which leave every valid metric equal
+                assume (first_metric[u] == first_metric[v]);
+              end else if (first_present[u] && first_sv[u] && first_present[v] && first_sv[v]) begin
                 assume (near(
                     first_metric[u],
                     first_metric[v],
@@ -637,7 +678,23 @@ module fm_acs_formal
       assign update_ok = 1'b1;
     end
 
+    // Every valid metric that a TRAIN step stores equals the others of the step
+    logic train_ok;
+
+    always_comb begin
+      train_ok = 1'b1;
+      if (TrainEqual && Levels && metric_wr_en[0] && metric_wr_sv[0] && owner_step == StepTrain)
+      begin
+        for (int r = 0; r < Rows; r++) begin
+          if (step_present[r] && step_sv[r]) train_ok &= step_metric[r] == metric_wr_value[0];
+        end
+      end
+    end
+
 `ifdef FORMAL
+    a_train_equal :
+    assert property (@(posedge clk) !rst_n || train_ok);
+
     a_metric_spread :
     assert property (@(posedge clk) !rst_n || spread_ok);
 
@@ -647,6 +704,9 @@ module fm_acs_formal
     a_metric_update :
     assert property (@(posedge clk) !rst_n || update_ok);
 `else
+    a_train_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) train_ok);
+
     a_metric_spread :
     assert property (@(posedge clk) disable iff (!rst_n) spread_ok);
 

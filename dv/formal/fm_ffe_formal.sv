@@ -4,6 +4,7 @@ module fm_ffe_formal
 #(
     parameter int unsigned Contexts = 2,
     parameter int unsigned Slots = 16,
+    parameter int unsigned GMax = 1,
     parameter int unsigned FfSlots = 32,
     parameter int unsigned NMax = 4,
     parameter int unsigned ChoiceW = 4096,
@@ -17,7 +18,7 @@ module fm_ffe_formal
     input  logic        [ ChoiceW-1:0] choice
 );
 
-  // Small build with short slot and filter pools
+  // Small build with short slot and filter pools, with one column or several
   localparam fm_cfg_t CFG = '{
       states: FM_CFG_SMALL.states,
       m_max: FM_CFG_SMALL.m_max,
@@ -25,7 +26,7 @@ module fm_ffe_formal
       ff_taps: FM_CFG_SMALL.ff_taps,
       contexts: FM_CFG_SMALL.contexts,
       lanes: FM_CFG_SMALL.lanes,
-      g_max: FM_CFG_SMALL.g_max,
+      g_max: 4'(GMax),
       rls: FM_CFG_SMALL.rls,
       slots: 13'(Slots),
       rls_slots: FM_CFG_SMALL.rls_slots,

@@ -4,7 +4,8 @@
 // reset. Every choice input is masked into a legal step under the pipeline contract, so a
 // solver or a random generator needs no assumption beyond the configuration check. The
 // select schedule names the owner of every select cycle, and with FreeStart the first step of
-// a context reads whatever the memories hold.
+// a context reads whatever the memories hold. With TrainAfterInit a context takes TRAIN steps
+// only between its INIT step and its first DATA or TAIL step, as burst control issues them.
 module fm_formal_traffic
   import fm_pkg::*;
 #(
@@ -17,6 +18,7 @@ module fm_formal_traffic
     parameter bit Rls = 1'b0,
     parameter bit Filter = 1'b0,
     parameter bit CodedTrain = 1'b1,
+    parameter bit TrainAfterInit = 1'b0,
     localparam int unsigned CtxIdW = (Contexts > 1) ? $clog2(Contexts) : 1
 ) (
     input logic clk,
@@ -165,6 +167,7 @@ module fm_formal_traffic
 
   // Per-context step state
   logic        [Contexts-1:0]            started_q;
+  logic        [Contexts-1:0]            training_q;
   logic        [Contexts-1:0]            bank_q;
   logic        [Contexts-1:0][      1:0] tag_q;
   logic        [Contexts-1:0][WaitW-1:0] wait_q;
@@ -233,7 +236,10 @@ module fm_formal_traffic
       next_step = StepInit;
     end else begin
       case (step_choice)
-        3'd0: next_step = (CodedTrain || next_cfg.nu == '0) ? StepTrain : StepData;
+        3'd0: begin
+          next_step = (CodedTrain || next_cfg.nu == '0) ? StepTrain : StepData;
+          if (TrainAfterInit && !training_q[next_ctx]) next_step = StepData;
+        end
         3'd1: next_step = StepTail;
         3'd6: next_step = FreeStart ? StepInit : StepData;
         3'd7: next_step = StepFinal;
@@ -253,6 +259,7 @@ module fm_formal_traffic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= FreeStart ? '1 : '0;
+      training_q <= FreeStart ? '1 : '0;
       bank_q <= '0;
       tag_q <= '0;
       wait_q <= '0;
@@ -303,7 +310,8 @@ module fm_formal_traffic
           bank_q[next_ctx] <= !bank_q[next_ctx];
           tag_q[next_ctx]  <= tag_q[next_ctx] + 1'b1;
         end
-        started_q[next_ctx] <= next_step != StepFinal;
+        started_q[next_ctx]  <= next_step != StepFinal;
+        training_q[next_ctx] <= next_step == StepInit || next_step == StepTrain;
       end else if (at_last) begin
         run_valid_q <= 1'b0;
       end else if (run_valid_q) begin

@@ -28,7 +28,7 @@ module fm_formal_twin_tb;
   fm_acs_formal #(
       .Contexts  (Contexts),
       .NMax      (NMax),
-      .CodedTrain(1'b0),
+      .TrainEqual(1'b1),
       .ChoiceW   (ChoiceW)
   ) harness (
       .clk         (clk),
@@ -84,6 +84,7 @@ module fm_formal_twin_tb;
 `elsif FM_TWIN_FFE
   fm_ffe_formal #(
       .Contexts(Contexts),
+      .GMax    (2),
       .NMax    (NMax),
       .ChoiceW (ChoiceW)
   ) harness (
