@@ -82,6 +82,7 @@ FORMAL_PROOFS := \
   acs_owner_two_columns:fm_acs:owner_two_columns \
   est_owner:fm_est:owner \
   ffe_owner:fm_ffe:owner \
+  ffe_owner_two_columns:fm_ffe:owner_two_columns \
   est_rls_owner:fm_est_rls:owner \
   est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   phase_owner:fm_phase:owner \

@@ -12,6 +12,12 @@ abc pdr
 [script]
 read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_est_isi.sv fm_est_lms.sv fm_est.sv fm_formal_traffic.sv fm_formal_owner.sv fm_est_formal.sv --top fm_est_formal
 prep -top fm_est_formal
+# Bit-level cone of the assertion: sby keeps whole words of a flop or memory, so data
+# outside the cone would stay in the model
+memory_map
+opt -full
+techmap
+opt -fast
 
 [files]
 rtl/fm_pkg.sv

@@ -2,9 +2,11 @@
 # range and bank of the context that owns its select cycle, and every write of the sample
 # histories and of the shared filter's records and best errors lies in the row of the
 # context that owns its issue or select cycle. Two contexts, a 16-row slot pool and two
-# filter blocks.
+# filter blocks, with one column or with two, where a shared-filter step can take a single
+# issue cycle.
 [tasks]
 owner
+owner_two_columns
 
 [options]
 mode prove
@@ -13,8 +15,15 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_ffe_dot.sv fm_ffe_update.sv fm_ffe_shared.sv fm_ffe.sv fm_formal_traffic.sv fm_formal_owner.sv fm_ffe_formal.sv --top fm_ffe_formal
+owner: read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_ffe_dot.sv fm_ffe_update.sv fm_ffe_shared.sv fm_ffe.sv fm_formal_traffic.sv fm_formal_owner.sv fm_ffe_formal.sv --top fm_ffe_formal
+owner_two_columns: read_slang -D FORMAL -G GMax=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_ffe_dot.sv fm_ffe_update.sv fm_ffe_shared.sv fm_ffe.sv fm_formal_traffic.sv fm_formal_owner.sv fm_ffe_formal.sv --top fm_ffe_formal
 prep -top fm_ffe_formal
+# Bit-level cone of the assertions: sby keeps whole words of a flop or memory, so filter data
+# outside the cone would stay in the model
+memory_map
+opt -full
+techmap
+opt -fast
 
 [files]
 rtl/fm_pkg.sv
