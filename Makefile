@@ -78,6 +78,8 @@ FORMAL_PROOFS := \
   ingress_order:fm_ingress:order \
   acs_spread_step:fm_acs:spread_step \
   acs_spread_step_coded:fm_acs:spread_step_coded \
+  acs_spread_step_four_states:fm_acs:spread_step_four_states \
+  acs_train_step_coded:fm_acs:train_step_coded \
   acs_owner:fm_acs:owner \
   acs_owner_two_columns:fm_acs:owner_two_columns \
   est_owner:fm_est:owner \

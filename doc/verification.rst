@@ -868,12 +868,11 @@ owns its row of the two sample histories of ``fm_ffe`` (L = 2), and a context th
 shared filter owns its row of the filter records of ``fm_ffe_shared`` (L = 11).
 
 The small build has no RLS estimator, so the RLS harness builds the small configuration
-with RLS switched on for the proof only. Its RLS pool is the large build's, 1,024 slots or
-256 rows per lane, because ``fm_est_rls`` forms its row addresses with the fixed 8-bit RLS
-row width. With a shorter pool the write address would lose its bank bit, which the twin
-test showed at once. Only the large build has RLS, so no shipped build is affected. The
-saved-P memory of ``fm_est_rls`` is written by burst control per context and is not
-checked.
+with RLS switched on for the proof only. Its RLS pool has 64 slots (16 rows per lane), far
+shorter than the large build's 1,024, so the checks also cover the row width that
+``fm_est_rls`` derives from the pool. The bank bit of an entry address sits just above the
+row, at bit log2(rls_slots/4). The saved-P memory of ``fm_est_rls`` is written by burst
+control per context and is not checked.
 
 Metric spread
 ~~~~~~~~~~~~~
@@ -910,204 +909,243 @@ allowed set depends on the label x alone, which is true in DATA and TAIL steps a
 TRAIN steps of uncoded contexts. In a TRAIN step of a coded context it also depends on the
 code state, and with free branch metrics a table can keep two groups of states valid that
 never merge. For example n = 2, ν = 2, Z = 1 with the table 0, 1, 1, 1, 1, 1, 1, 0 keeps
-states 0 and 3 valid under the known symbol 0, so their spread can grow by 4095 per step.
-The coded tasks therefore issue no TRAIN steps to coded contexts. In a real burst TRAIN
-steps come only right after INIT, when every valid survivor holds the same state and so
-sees the same branch metrics, which keeps the spread at 0. That argument involves burst
-control and the per-survivor units, and no check covers it.
+states 0 and 3 valid under the known symbol 0, so their spread could grow by 4095 per step.
+The spread tasks therefore issue no TRAIN steps to coded contexts.
+
+In a real burst TRAIN steps come only between INIT and the first DATA step. Every valid
+survivor then holds the same estimator, phase and history, so it sees the same branch
+metric for the known symbol, and every valid metric stays equal. The TRAIN check
+(``a_train_equal``, option ``TrainEqual``) states this for the ACS. The traffic model
+issues TRAIN steps only after INIT or TRAIN, every allowed branch of a TRAIN step gets one
+metric, and every valid metric that a TRAIN step stores must equal the other valid metrics
+of that step. With a free start, the valid entries that a TRAIN step reads first are
+assumed equal. That the per-survivor units really give equal branch metrics in those steps
+is taken from their design and is not checked here.
+
+Once the TRAIN steps end, the valid set may be open under mixing, but the levels still
+hold. Every valid metric was equal to some m, so after t DATA steps every metric lies in
+m .. m + t·4095, and two states that agree in all but their newest j ≤ t digits still share
+their ancestors j steps back. The harness therefore skips ``a_valid_closure`` for a context
+from its first coded TRAIN step to its next INIT and keeps checking ``a_metric_spread`` and
+``a_metric_update``.
 
 A run from reset needs about 21 cycles per step of a 2-state context, and more for larger
-trellises, so we prove one step of the induction. In the spread tasks a context may start
+trellises, so we check one step of the induction. In the spread tasks a context may start
 with any step, so its first step reads whatever the metric memory holds. The harness
 assumes that the entries read that way keep the levels and the closure, and checks every
 write. With the INIT step as the base case, every later step keeps them. The tasks run one
 context in a 4-row pool:
 
-- ``spread_step``: 2-state uncoded trellises (n = k = 1, so D = 1), every step kind.
+- ``spread_step``: 2-state uncoded trellises (n = k = 1, so D = 1), every step kind, M up
+  to 8 (depth 21).
 - ``spread_step_coded``: 2-state trellises, coded (ν = 1) or uncoded, with no TRAIN steps
-  for coded contexts.
+  for coded contexts, M up to 8 (depth 21).
+- ``spread_step_four_states``: trellises of up to 4 states (n = 2 and k = 1 gives D = 2),
+  coded or uncoded, with no TRAIN steps for coded contexts, in a build with M up to 2
+  (``-G MMax=2``). Such a step issues four cycles and selects over four, so its last write
+  comes by cycle 21 and depth 22 holds it. With M = 8 it would need depth 28.
+- ``train_step_coded``: the same trellises with TRAIN steps for every context, after INIT
+  or TRAIN only, and ``a_train_equal`` added (depth 22).
 
-The first step of a 4-state context needs depth 28, and the 2-state tasks already take
-about ten minutes at depth 21, so no task covers D = 2 or more yet. The harness takes such
-trellises unchanged (``-G NMax=2``), but trellises with D above 1 are checked in
-simulation only, by the twin test below, which runs trellises of up to 8 states (D up to 3).
+Trellises with D = 3 (8 states) and 4-state trellises with M above 2 are checked in
+simulation only, by the twin test below.
 
 Results
 ~~~~~~~
 
-The table gives the latest result of every check. The spread, RLS and filter rows come
-from single runs of ``make formal.<name>`` on the current harnesses, one or two at a time
-on a machine whose load stayed near 28, and give the wall-clock time of the whole task
-with its process time in parentheses. The other rows come from one run of
-``make formal FORMAL_JOBS=2`` at the same load, made before the merge that put code rows on
-the issue bus and a rotator input on ``fm_phase``. That run was stopped at the ``fm_acs``
-ownership tasks, so those rows show the earlier runs listed below the table. After the
-traffic model gained RLS and filter contexts, the ``fm_est`` and ``fm_smu`` ownership
-proofs were run again and pass (4.8 and 7.0 minutes). After the SOVA competitor stage was
-added to ``fm_acs``, its four tasks (the two spread tasks and the two ownership tasks) were
-run again together with ``make -j4`` and pass, the two-column ownership task in 24 minutes.
-Every configuration is the small build's, with the pool shortened as stated.
+The table gives the latest result of every check with its wall-clock time and, in
+parentheses, its process time. Each row comes from ``make formal.<name>`` on the current
+harnesses, run two to five at a time while the shared machine carried a load of 30 to 54
+from other jobs on its 8 cores, so the wall-clock figures are several times what an idle
+machine gives. The process time is the better guide to the cost of a task. No complete
+``make formal`` run was made with these harnesses, and the rows marked not finished had
+no result when the runs were stopped. Every configuration is the small
+build's, with the pool shortened as stated.
 
 .. list-table::
    :header-rows: 1
 
-   * - property
-     - module
+   * - task
+     - property
      - configuration
      - kind
-     - depth
-     - result
-   * - ``a_copy_on_select``
-     - ``fm_survivor_buf``
-     - small build, ``InStage`` 2
-     - bounded
-     - 30
-     - pass
-   * - ``a_copy_on_select``
-     - ``fm_survivor_buf``
+     - engine
+     - result, time
+   * - ``survivor_buf_small``
+     - ``a_copy_on_select``
+     - small build, ``InStage`` 2, R above 1 included
+     - bounded, depth 30
+     - ``abc bmc3``
+     - pass, 16.0 min (2.2 min), on the harness before the group geometry was fixed, which assumes less
+   * - ``survivor_buf_two_columns``
+     - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
-     - bounded
-     - 26
-     - pass
-   * - ``a_round_robin_bound``
-     - ``fm_sched``
+     - bounded, depth 26
+     - ``abc bmc3``
+     - pass, 8.7 min (1.9 min)
+   * - ``sched_fairness_small``
+     - ``a_round_robin_bound``
      - small build, 8 contexts
-     - bounded
-     - 20
-     - pass
-   * - ``a_select_spacing``
-     - ``fm_sched``
+     - bounded, depth 20
+     - ``abc bmc3``
+     - pass, 1.7 min (0.1 min)
+   * - ``sched_spacing_small``
+     - ``a_select_spacing``
      - small build, 8 contexts
-     - bounded
-     - 16
-     - pass
-   * - ``a_select_spacing``
-     - ``fm_sched``
+     - bounded, depth 16
+     - ``abc bmc3``
+     - pass, 5.5 min (0.5 min)
+   * - ``sched_spacing_tiny``
+     - ``a_select_spacing``
      - 4 contexts, 4 states, two columns
-     - bounded
-     - 20
-     - pass
-   * - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
-     - ``fm_ingress``
+     - bounded, depth 20
+     - ``abc bmc3``
+     - not finished
+   * - ``ingress_accounting``
+     - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
      - 2 contexts, 4 pairs each
-     - bounded
-     - 18
-     - pass
-   * - ``a_queue_order``
-     - ``fm_ingress``
+     - bounded, depth 18
+     - ``abc bmc3``
+     - not finished
+   * - ``ingress_order``
+     - ``a_queue_order``
      - 2 contexts, 4 pairs each
-     - bounded
-     - 16
-     - pass
-   * - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update`` (``spread_step``)
-     - ``fm_acs``
-     - one context, 2-state uncoded trellises, free start
-     - bounded
-     - 21
-     - pass, 9.3 min (5.7 min)
-   * - the same (``spread_step_coded``)
-     - ``fm_acs``
-     - one context, 2-state coded or uncoded trellises, free start
-     - bounded
-     - 21
-     - pass, 11.0 min (6.5 min)
-   * - ``a_write_owner``, metric memory
-     - ``fm_acs``
+     - bounded, depth 16
+     - ``abc bmc3``
+     - not finished
+   * - ``acs_spread_step``
+     - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
+     - one context, 2-state uncoded trellises, M up to 8, free start
+     - bounded, depth 21
+     - ``abc bmc3``
+     - not finished
+   * - ``acs_spread_step_coded``
+     - the same
+     - one context, 2-state coded or uncoded trellises, M up to 8, free start
+     - bounded, depth 21
+     - ``abc bmc3``
+     - not finished
+   * - ``acs_spread_step_four_states``
+     - the same
+     - one context, up to 4 states coded or uncoded, M up to 2, free start
+     - bounded, depth 22
+     - ``abc bmc3``
+     - fail, 29.0 min (2.5 min)
+   * - ``acs_train_step_coded``
+     - the same and ``a_train_equal``
+     - the same with TRAIN steps after INIT on every context
+     - bounded, depth 22
+     - ``abc bmc3``
+     - not finished
+   * - ``acs_owner``
+     - ``a_write_owner``, metric memory
      - 2 contexts, 16-row pool
-     - bounded
-     - 40
-     - pass, 5.6 min, with the SOVA competitor stage in the ACS
-   * - ``a_write_owner``, metric memory
-     - ``fm_acs``
+     - bounded, depth 40
+     - ``abc bmc3``
+     - pass, 53.5 min (7.7 min)
+   * - ``acs_owner_two_columns``
+     - ``a_write_owner``, metric memory
      - the same with two columns
-     - bounded
-     - 40
-     - pass, 24 min, with the SOVA competitor stage in the ACS
-   * - ``a_write_owner``, tap memory
-     - ``fm_est``
+     - bounded, depth 40
+     - ``abc bmc3``
+     - not finished
+   * - ``est_owner``
+     - ``a_write_owner``, tap memory
      - 2 contexts, 16-row pool
      - proof
-     - unbounded
-     - pass
-   * - ``a_write_owner``, phase memory
-     - ``fm_phase``
+     - ``abc pdr``
+     - pass, 8.8 min (0.8 min)
+   * - ``phase_owner``
+     - ``a_write_owner``, phase memory
      - 2 contexts, 16-row pool
      - proof
-     - unbounded
-     - pass
-   * - ``a_write_owner``, tail memory and ring
-     - ``fm_smu``
+     - ``abc pdr``
+     - pass, 5.3 min (0.4 min)
+   * - ``smu_owner``
+     - ``a_write_owner``, tail memory and ring
      - 2 contexts, 16-row pool
      - proof
-     - unbounded
-     - pass
-   * - ``a_write_owner``, RLS entries
-     - ``fm_est_rls``
-     - 2 contexts, one column, RLS on
-     - bounded
-     - 64
-     - pass, 1.4 min (1.3 min)
-   * - ``a_write_owner``, RLS entries
-     - ``fm_est_rls``
-     - 2 contexts, four columns, RLS on
-     - bounded
-     - 64
-     - pass, 2.7 min (2.6 min)
-   * - ``a_write_owner``, filter slots, histories, records and best errors
-     - ``fm_ffe``
+     - ``abc pdr``
+     - pass, 6.6 min (0.6 min)
+   * - ``est_rls_owner``
+     - ``a_write_owner``, RLS entries
+     - 2 contexts, one column, 64-slot RLS pool
+     - bounded, depth 64
+     - ``abc bmc3``
+     - not finished
+   * - ``est_rls_owner_four_lanes``
+     - ``a_write_owner``, RLS entries
+     - 2 contexts, four columns, 64-slot RLS pool
+     - bounded, depth 64
+     - ``abc bmc3``
+     - pass, 22.3 min (5.8 min), run with ``sby`` on the same script
+   * - ``ffe_owner``
+     - ``a_write_owner``, filter slots, histories, records, best errors
      - 2 contexts, 16-row pool, two filter blocks
      - proof
-     - unbounded
-     - pass, 6.3 min (3.6 min)
+     - ``abc pdr``
+     - pass, 3.3 min (0.4 min)
+   * - ``ffe_owner_two_columns``
+     - the same
+     - the same with two columns
+     - proof
+     - ``abc pdr``
+     - pass, 2.7 min (0.3 min)
 
-The earlier runs used the same properties and configurations with earlier versions of the
-harnesses, which drew a new sample and tail in every issue cycle and had no code table.
-None of these changes touches the written addresses or the spread rule.
+The ownership tasks of ``fm_acs``, ``fm_est``, ``fm_phase``, ``fm_smu``, ``fm_est_rls``
+and ``fm_ffe`` map the memories, flatten the words to bits and clean the netlist before
+SymbiYosys prepares the model (``memory_map``, ``opt -full``, ``techmap``, ``opt -fast``).
+The spread tasks skip this step, because their cone holds the whole metric datapath anyway
+and ``opt -full`` spends many minutes on the harness's closure check.
+SymbiYosys itself maps memories only after its own clean-up, so a memory or flop word that
+the assertion reads in part stays whole in the AIG. In the two-column ``fm_acs`` ownership
+task that kept the header ring (16 words of 1,022 bits), the route ring and the compare
+tree, 25,831 latches in all, where the bit-level cone holds 1,991. ``abc bmc3`` unrolls
+only the cone of the property in any case, so the bounded tasks gain little, but
+``abc pdr`` gains a lot. The filter ownership proof went from 5.7 minutes of the engine to
+under half a minute of process time.
 
-- Run A: the free-start spread task on trellises of up to 4 states (n = k up to 2), a
-  superset of the task's configurations, passed ``abc bmc3`` through frame 21, which is
-  depth 22. The 4-state part needs depth 28 to hold a whole step.
-- Run B: ``abc bmc3`` passed at depth 40.
+The two ownership tasks of ``fm_acs`` run 40 cycles. The second step of a context can
+issue 20 cycles after its first at the earliest, and the step of a 2-state trellis selects
+14 cycles after it issues, so depth 40 holds two steps of each context for the shortest
+steps, including back-to-back groups of the two. The spread tasks hold the whole first
+step of every configuration they take (21 cycles for a 2-state step with M = 8, 21 for a
+4-state step with M = 2), so with the INIT step as the base case each is a complete
+induction step for those trellises.
 
-The two ownership tasks of ``fm_acs`` run 40 cycles, which holds every select cycle of
-the first steps of both contexts, including back-to-back groups of the two. The spread
-task at depth 21 holds the whole first step of every 2-state configuration, so with the
-INIT step as the base case it is a complete induction step for those trellises. A 4-state
-full-state trellis needs depth 28, and its run did not finish (below).
+Unbounded engines were tried on every new check. ``abc pdr`` proves the ownership of the
+tap, phase, tail, ring and filter memories, so these run in prove mode. On the ``fm_acs``
+ownership tasks ``abc pdr`` ran for 50 minutes without a result on the word-level model,
+and for 10 minutes without a result on the bit-level one, so they stay bounded. For the
+spread we ran ``abc bmc3`` from reset with one context of up to 4 states, which reached
+depth 29 in 16 minutes while a step of one context takes about 21 cycles, and
+``smtbmc yices`` on the same task, which had reached step 19 after 4.5 minutes when we
+stopped it. The free-start task on 4-state trellises with M up to 8 finished frame 21 with
+``abc bmc3`` in 4 minutes and then did not finish frame 22 in 18 minutes, and
+``smtbmc bitwuzla`` was still on step 20 after 17 minutes, which is why the 4-state task
+takes M up to 2.
 
-Unbounded engines were tried on every new check. ``abc pdr`` proved the ownership of the
-tap, phase, tail and ring memories, in about 1.5 minutes for ``fm_est`` and about 6
-minutes each for ``fm_phase`` and ``fm_smu`` on a heavily loaded machine, so these three
-run in prove mode. On the two ``fm_acs`` ownership tasks ``abc pdr`` ran for 50 minutes
-without a result and was stopped, so they stay bounded. For the spread we ran ``abc bmc3``
-from reset with one context of up to 4 states, which reached depth 29 in 16 minutes while
-a step of one context takes about 21 cycles, and ``smtbmc yices`` on the same task, which
-had reached step 19 after 4.5 minutes when we stopped it. The free-start task on 4-state
-trellises finished frame 21 with ``abc bmc3`` in 4 minutes and then did not finish frame 22
-in 18 minutes, and ``smtbmc bitwuzla`` was still on step 20 after 17 minutes. The older
-checks were not tried again here. Their earlier runs of ``abc pdr`` and k-induction did not
-finish within the time of the target.
-
-The RLS, filter and spread tasks were tried with ``abc pdr`` and with k-induction
+The RLS and spread tasks were also tried with ``abc pdr`` and with k-induction
 (``smtbmc yices``, depth 32), each with a limit of 5 minutes unless stated:
 
-- ``fm_ffe`` ownership: ``abc pdr`` proves it, in 5.7 minutes of the engine. k-induction
-  fails its induction step at depth 32 after 26 seconds (status unknown), so the property
-  is not inductive at that depth without more invariants.
-- ``fm_est_rls`` ownership, one column: ``abc pdr`` ran 24 minutes without a result on a
-  model that still held the memories as flops and was stopped. With the memories cut out
-  it ran 4.4 minutes without a result. k-induction passed the base case at depth 32 and
-  did not finish the induction step.
+- ``fm_ffe`` ownership: k-induction fails its induction step at depth 32 after 26 seconds
+  (status unknown), so the property is not inductive at that depth without more
+  invariants.
+- ``fm_est_rls`` ownership, one column, 1,024-slot pool: ``abc pdr`` ran 24 minutes
+  without a result on a model that still held the memories as flops and was stopped. With
+  the memories cut out it ran 4.4 minutes without a result. k-induction passed the base
+  case at depth 32 and did not finish the induction step.
 - ``spread_step``: ``abc pdr`` ran 3 minutes after a conversion of 1.6 minutes without a
   result. k-induction reached step 18 of the base case and step 28 of the induction
   (counting down from 32) in 5 minutes and was stopped.
 
-The RLS tasks cut the entry, line and saved-P memories out of the model and leave their
-read data free, because no such data reaches a write enable or address. Mapped to flops,
-the 1,024-slot pool took the conversion to AIG past 7 minutes. The RLS depth of 64 holds
-the first step of both contexts, whose writes start at about cycle 40, including their
-back-to-back select cycles. A context's second step can issue no earlier than about 45
-cycles after its first, so its writes lie beyond the depth, and the bank alternation of
+The RLS tasks cut the entry and saved-P memories out of the model and leave their read
+data free, because no such data reaches a write enable or address. The cut names the two
+memories. Cutting every memory of ``fm_est_rls`` also frees the address pipelines of the
+update lanes, which Yosys keeps as memories, and the task then fails at once. The RLS depth of
+64 holds the first step of both contexts, whose writes start at about cycle 40, including
+their back-to-back select cycles. A context's second step can issue no earlier than about
+45 cycles after its first, so its writes lie beyond the depth, and the bank alternation of
 the RLS pool is checked by the twin test only.
 
 The round-robin check first failed at cycle 14 on a real starvation case: while the issue
@@ -1118,10 +1156,12 @@ the specification states it. The scheduler wrapper also holds ``a_step_spacing``
 context's second step can issue no earlier than about cycle 27, beyond both depths, so that
 property is checked in simulation only.
 
-Note that the copy-on-select wrapper assumes distinct positions within a butterfly group.
 A survivor that spans several issue cycles (R > 1, which the small build has whenever U·P
-is above 4) is issued once per cycle by ``fm_sched``, so the wrapper never drives that case
-as the scheduler does. The twin tests do, and ``a_copy_on_select`` held in them.
+is above 4) is issued in every cycle of its span by ``fm_sched``. The copy-on-select
+wrapper drives that case too. A position may come back within its group when R is above 1,
+with the trellis state that first took it, and a repeat of the tracked source presents the
+recorded state again, because it reads the same entry. The geometry (n, k, G and R) is
+fixed within a group, as it is for one step of one context.
 
 Twin tests
 ~~~~~~~~~~
@@ -1133,9 +1173,12 @@ drives every choice input of the harness from ``$urandom`` for 4,000 cycles. It 
 also falls in the middle of traffic. A run fails on any assertion, the harness's or the
 units' own, and when it saw fewer than 600 steps or 600 checked writes. The filter test
 also fails when one of its four memories was never written. The spread test uses the same
-allowed rule as the formal tasks, coded and uncoded, with no TRAIN steps for coded
-contexts, and its branch metrics are 0 or 4095 in half of the draws so that the spread
-reaches its bound. The RLS test runs four columns, so all four RLS lanes write.
+allowed rule as the formal tasks, coded and uncoded, and issues TRAIN steps to every
+context right after INIT only, with one branch metric per TRAIN step (``TrainEqual``), so
+it also runs ``a_train_equal`` and the levels after coded TRAIN steps. Its branch metrics
+are 0 or 4095 in half of the draws so that the spread reaches its bound. The RLS test runs
+four columns, so all four RLS lanes write, in a 64-slot RLS pool. The filter test runs two
+columns, so shared-filter steps of a single issue cycle come back to back.
 
 .. list-table::
    :header-rows: 1
@@ -1145,7 +1188,7 @@ reaches its bound. The RLS test runs four columns, so all four RLS lanes write.
      - checks
    * - ``fm_formal_acs_spread_twin``
      - ``fm_acs_formal``, coded and uncoded, up to 8 states
-     - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
+     - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``, ``a_train_equal``
    * - ``fm_formal_acs_owner_twin``
      - ``fm_acs_formal``, two columns, coded and uncoded
      - ``a_write_owner`` of the metric memories
@@ -1159,10 +1202,10 @@ reaches its bound. The RLS test runs four columns, so all four RLS lanes write.
      - ``fm_smu_formal``
      - ``a_write_owner`` of the tail memories and the ring
    * - ``fm_formal_est_rls_twin``
-     - ``fm_est_rls_formal``, four columns
+     - ``fm_est_rls_formal``, four columns, 64-slot RLS pool
      - ``a_write_owner`` of the RLS entry memories
    * - ``fm_formal_ffe_twin``
-     - ``fm_ffe_formal``
+     - ``fm_ffe_formal``, two columns
      - ``a_write_owner`` of the filter slots, sample histories, records and best errors
 
 Each twin was shown to fail once. We planted one-line bugs with ``scripts/mutants.py run``
@@ -1202,7 +1245,7 @@ and a scratch table outside the repository, so every bug lived only in a copy un
      - not run
    * - ``fm_acs`` adds the metric difference to every stored metric
      - ``fm_formal_acs_spread_twin``
-     - fails at cycle 66, ``a_metric_update``
+     - fails at 475 ns, ``a_metric_update``
      - not run
    * - ``fm_acs`` adds 4095 to the stored metric of every odd row
      - ``fm_formal_acs_spread_twin``
@@ -1217,8 +1260,12 @@ and a scratch table outside the repository, so every bug lived only in a copy un
      - fails at cycle 8,043, ``a_write_owner`` of the slots
      - not run
    * - ``fm_ffe_shared`` takes the record row one stage early
-     - ``fm_formal_ffe_twin``
-     - passes (see below)
+     - ``fm_formal_ffe_twin``, two columns
+     - fails at 1,935,315 ns, ``a_write_owner`` of the records
+     - not run
+   * - ``fm_est_rls`` forms its rows with the fixed 8-bit RLS row width
+     - ``fm_formal_est_rls_twin``, 64-slot RLS pool
+     - fails at 40,490 ns, ``a_write_owner`` of the entries
      - not run
 
 The ring-row bug needs the decision steps of two contexts back to back. Each context
@@ -1226,20 +1273,23 @@ starts with an INIT step, which stores no decisions, so the first such pair of s
 cycles comes at about cycle 45. A bounded run of 40 cycles misses it, and the unbounded
 proof finds it.
 
-The bug that adds the metric difference (``metric + delta`` on the write data of the
-metric memory) stores the runner-up, capped at the winner plus 4095, instead of the
-winner. Every stored metric then still lies within 4095 above the least candidate sum, and
-in random traffic the spread stayed within the bound, so the earlier spread twin, which
-checked only the spread, passed with it. ``a_metric_update`` compares every stored metric
-with the least candidate sum and fails at once. The new bugs were planted by hand in copies of the tree
-under ``build``, with the twin run there by ``scripts/run_test.sh``.
+The bug that adds the metric difference stores the runner-up instead of the winner. We
+planted it as the difference of the two bit-0 rivals added to the write data of the metric
+memory. Every stored metric then still lies within 4095 above the least candidate sum, so
+in random traffic the spread seldom reaches its bound, and a twin that checked only the
+spread passed with an earlier form of this bug. ``a_metric_update`` compares every stored
+metric with the least candidate sum and fails at once. These bugs were planted by hand in
+copies of the tree under ``build``, with the twin run there by ``scripts/run_test.sh``.
 
-The filter twin missed the record row taken one stage early. The context pipeline of the
-shared filter holds its value between runs, so the early stage differs from the right one
-only when runs of two contexts come in consecutive cycles. That needs a symbol step of a
-single issue cycle (n equal to g_log), so a build with more than one column, and the filter
-harness runs one column. In its configuration the bug is therefore harmless, and neither
-the twin nor the formal task can see it.
+The record row taken one stage early is harmless with one column. The context pipeline of
+the shared filter holds its value between runs, so the early stage differs from the right
+one only when runs of two contexts come in consecutive cycles. That needs a symbol step of
+a single issue cycle (n equal to g_log), so a build with more than one column. The filter
+harness and its twin therefore run two columns as well, and the twin catches it.
+
+The RLS bug is the row width of ``fm_est_rls`` before it was derived from the pool. With
+the 64-slot pool the 8-bit row pushes the bank bit out of the 5-bit entry address, so
+writes land in the wrong bank.
 
 Mutants
 -------

@@ -1,7 +1,6 @@
 # fm_est_rls entry memories: every write lies in the RLS range and bank of the context that
-# owns its select cycle, 24 cycles earlier. Two contexts, a 16-row slot pool and the large
-# build's RLS pool, in a small build with RLS enabled for the proof only. abc pdr did not finish
-# in 24 minutes, so both tasks are bounded.
+# owns its select cycle, 24 cycles earlier. Two contexts, a 16-row slot pool and a 64-slot RLS
+# pool (16 rows per lane), in a small build with RLS enabled for the proof only.
 [tasks]
 owner
 owner_four_lanes
@@ -18,10 +17,16 @@ abc bmc3
 owner: read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_est_rls_recip.sv fm_est_rls_lane.sv fm_est_rls.sv fm_formal_traffic.sv fm_formal_owner.sv fm_est_rls_formal.sv --top fm_est_rls_formal
 owner_four_lanes: read_slang -D FORMAL -G GMax=4 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_est_rls_recip.sv fm_est_rls_lane.sv fm_est_rls.sv fm_formal_traffic.sv fm_formal_owner.sv fm_est_rls_formal.sv --top fm_est_rls_formal
 prep -top fm_est_rls_formal
-# No entry or P data reaches a write enable or address, so the memories are cut out and their
-# read data left free. Kept, they would be mapped to half a million flops.
-delete *fm_ram_1r1w*/t:$mem_v2
+# No entry or saved-P data reaches a write enable or address, so those memories are cut out
+# and their read data left free. Only they are cut, because the address pipelines of the
+# lanes are arrays that Yosys also keeps as memories.
+delete t:$mem_v2 n:*u_entries* n:*u_saved* %u %i
 opt_clean
+# Bit-level cone of the assertion, because sby keeps whole words of a flop
+memory_map
+opt -full
+techmap
+opt -fast
 
 [files]
 rtl/fm_pkg.sv
