@@ -792,7 +792,8 @@ front filter is off, except in the RLS and filter harnesses, which also take RLS
 contexts (per-survivor filters in distinct blocks, or the shared filter). After that every input is a choice that the model masks into a legal step, so
 no further assumption is needed and a random generator drives the same model. The model
 issues steps as the pipeline contract of the architecture allows: INIT first, then TRAIN,
-DATA, TAIL and FINAL steps in any order and INIT again after FINAL, sources from ``fm_source``, ``fm_column`` and
+DATA, TAIL and FINAL steps in any order (TRAIN only before the first DATA or TAIL step
+when a task asks for it) and INIT again after FINAL, sources from ``fm_source``, ``fm_column`` and
 ``fm_row``, banks alternating per step, a context's next step no earlier than StWrite plus
 its select cycles after its last issue cycle (21 cycles later for an RLS context and one
 cycle later for a per-survivor filter, as ``fm_sched`` spaces them), and a step's first group ending no earlier

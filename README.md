@@ -78,7 +78,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
 | `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` | yes |
-| `make formal` | SymbiYosys checks: copy-on-select, scheduler fairness and spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step, 2-state trellises, coded and uncoded), and slot ownership of the metric, tap, phase, tail, ring, RLS and front-filter memories (unbounded for taps, phase, tails, ring and filter, bounded for metrics and RLS) | yes |
+| `make formal` | SymbiYosys checks: copy-on-select, scheduler fairness and spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step, trellises of up to 4 states, coded and uncoded) and equal metrics through TRAIN steps after INIT, and slot ownership of the metric, tap, phase, tail, ring, RLS and front-filter memories (unbounded for taps, phase, tails, ring and filter, bounded for metrics and RLS) | yes |
 | `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy | yes |
 | `make coverage` | Verilator line and branch coverage of `rtl/` and the test plan's cover points | no, it did not finish on the shared machine this round |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
