@@ -974,10 +974,10 @@ build's, with the pool shortened as stated.
      - result, time
    * - ``survivor_buf_small``
      - ``a_copy_on_select``
-     - small build, ``InStage`` 2, R above 1 included
+     - small build, ``InStage`` 2, R up to 8
      - bounded, depth 30
      - ``abc bmc3``
-     - pass, 16.0 min (2.2 min), on the harness before the group geometry was fixed, which assumes less
+     - pass, 16.0 min (2.2 min), before the group geometry was fixed
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
@@ -1007,7 +1007,7 @@ build's, with the pool shortened as stated.
      - 2 contexts, 4 pairs each
      - bounded, depth 18
      - ``abc bmc3``
-     - not finished
+     - pass, 26.1 min (3.2 min)
    * - ``ingress_order``
      - ``a_queue_order``
      - 2 contexts, 4 pairs each
@@ -1031,7 +1031,7 @@ build's, with the pool shortened as stated.
      - one context, up to 4 states coded or uncoded, M up to 2, free start
      - bounded, depth 22
      - ``abc bmc3``
-     - fail, 29.0 min (2.5 min)
+     - no result, the conversion to AIG was killed (signal 9) after 29 min on the loaded machine
    * - ``acs_train_step_coded``
      - the same and ``a_train_equal``
      - the same with TRAIN steps after INIT on every context
@@ -1073,7 +1073,7 @@ build's, with the pool shortened as stated.
      - 2 contexts, one column, 64-slot RLS pool
      - bounded, depth 64
      - ``abc bmc3``
-     - not finished
+     - pass, 2.2 min (0.7 min)
    * - ``est_rls_owner_four_lanes``
      - ``a_write_owner``, RLS entries
      - 2 contexts, four columns, 64-slot RLS pool
