@@ -977,7 +977,7 @@ build's, with the pool shortened as stated.
      - small build, ``InStage`` 2, R up to 8
      - bounded, depth 30
      - ``abc bmc3``
-     - pass, 16.0 min (2.2 min), before the group geometry was fixed
+     - pass, 39.2 min (5.1 min)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
@@ -1001,7 +1001,7 @@ build's, with the pool shortened as stated.
      - 4 contexts, 4 states, two columns
      - bounded, depth 20
      - ``abc bmc3``
-     - not finished
+     - pass, 32.1 min (4.5 min)
    * - ``ingress_accounting``
      - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
      - 2 contexts, 4 pairs each
@@ -1013,7 +1013,7 @@ build's, with the pool shortened as stated.
      - 2 contexts, 4 pairs each
      - bounded, depth 16
      - ``abc bmc3``
-     - not finished
+     - pass, 1.8 min (0.6 min)
    * - ``acs_spread_step``
      - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
      - one context, 2-state uncoded trellises, M up to 8, free start
