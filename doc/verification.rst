@@ -974,7 +974,7 @@ build's, with the pool shortened as stated.
      - result, time
    * - ``survivor_buf_small``
      - ``a_copy_on_select``
-     - small build, ``InStage`` 2, R up to 8
+     - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
      - ``abc bmc3``
      - pass, 39.2 min (5.1 min)
