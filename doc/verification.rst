@@ -1019,13 +1019,13 @@ build's, with the pool shortened as stated.
      - one context, 2-state uncoded trellises, M up to 8, free start
      - bounded, depth 21
      - ``abc bmc3``
-     - not finished
+     - pass, 36.0 min (8.0 min)
    * - ``acs_spread_step_coded``
      - the same
      - one context, 2-state coded or uncoded trellises, M up to 8, free start
      - bounded, depth 21
      - ``abc bmc3``
-     - not finished
+     - pass, 36.2 min (7.5 min)
    * - ``acs_spread_step_four_states``
      - the same
      - one context, up to 4 states coded or uncoded, M up to 2, free start
@@ -1049,7 +1049,7 @@ build's, with the pool shortened as stated.
      - the same with two columns
      - bounded, depth 40
      - ``abc bmc3``
-     - not finished
+     - pass, 94.8 min (17.1 min)
    * - ``est_owner``
      - ``a_write_owner``, tap memory
      - 2 contexts, 16-row pool
