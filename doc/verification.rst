@@ -1037,7 +1037,7 @@ build's, with the pool shortened as stated.
      - the same with TRAIN steps after INIT on every context
      - bounded, depth 22
      - ``abc bmc3``
-     - not finished
+     - no result, frames 0 to 20 of 22 passed when the run was stopped after 58 min
    * - ``acs_owner``
      - ``a_write_owner``, metric memory
      - 2 contexts, 16-row pool
