@@ -959,8 +959,8 @@ parentheses, its process time. Each row comes from ``make formal.<name>`` on the
 harnesses, run two to five at a time while the shared machine carried a load of 30 to 54
 from other jobs on its 8 cores, so the wall-clock figures are several times what an idle
 machine gives. The process time is the better guide to the cost of a task. No complete
-``make formal`` run was made with these harnesses, and the rows marked not finished had
-no result when the runs were stopped. Every configuration is the small
+``make formal`` run was made with these harnesses, and the two rows without a result
+say how far their runs got. Every configuration is the small
 build's, with the pool shortened as stated.
 
 .. list-table::
