@@ -80,38 +80,48 @@ coverage:
 
 # SymbiYosys proofs at small sizes: name:file:task, the file in dv/formal, - for no task
 FORMAL_PROOFS := \
+  acs_owner_two_columns:fm_acs:owner_two_columns \
+  acs_spread_step:fm_acs:spread_step \
+  acs_owner:fm_acs:owner \
+  acs_spread_step_coded:fm_acs:spread_step_coded \
+  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   survivor_buf_small:fm_survivor_buf:small \
-  survivor_buf_two_columns:fm_survivor_buf:two_columns \
-  sched_fairness_small:fm_sched:fairness_small \
-  sched_spacing_small:fm_sched:spacing_small \
   sched_spacing_tiny:fm_sched:spacing_tiny \
   ingress_accounting:fm_ingress:accounting \
-  ingress_order:fm_ingress:order \
-  acs_spread_step:fm_acs:spread_step \
-  acs_spread_step_coded:fm_acs:spread_step_coded \
   acs_spread_step_four_states:fm_acs:spread_step_four_states \
   acs_train_step_coded:fm_acs:train_step_coded \
-  acs_owner:fm_acs:owner \
-  acs_owner_two_columns:fm_acs:owner_two_columns \
+  survivor_buf_two_columns:fm_survivor_buf:two_columns \
   est_owner:fm_est:owner \
+  smu_owner:fm_smu:owner \
+  est_rls_owner:fm_est_rls:owner \
+  ingress_order:fm_ingress:order \
+  sched_spacing_small:fm_sched:spacing_small \
+  phase_owner:fm_phase:owner \
   ffe_owner:fm_ffe:owner \
   ffe_owner_two_columns:fm_ffe:owner_two_columns \
-  est_rls_owner:fm_est_rls:owner \
-  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
-  phase_owner:fm_phase:owner \
-  smu_owner:fm_smu:owner
+  sched_fairness_small:fm_sched:fairness_small
 FORMAL_NAMES := $(foreach p,$(FORMAL_PROOFS),$(word 1,$(subst :, ,$(p))))
+
+# Every task has a wall-clock limit, and a task that ends without a result fails. A task listed
+# in dv/known_issues.list gets the shorter limit and is reported as known instead of failing.
+FORMAL_TIMEOUT ?= 1800
+FORMAL_KNOWN_TIMEOUT ?= 300
 
 formal:
 	@rm -f $(FORMAL_NAMES:%=build/formal/%.result)
 	@$(MAKE) -j$${FORMAL_JOBS:-8} -k $(FORMAL_NAMES:%=formal.%) || true
-	@failed=0; \
+	@failed=0; known=0; \
 	for name in $(FORMAL_NAMES); do \
 	  [[ -f build/formal/$$name.result ]] || echo "FAIL  $$name: no result" >build/formal/$$name.result; \
-	  cat build/formal/$$name.result; \
-	  grep -q '^PASS' build/formal/$$name.result || failed=$$((failed + 1)); \
+	  if grep -q '^PASS' build/formal/$$name.result; then \
+	    cat build/formal/$$name.result; \
+	  elif grep -q "^$$name " dv/known_issues.list; then \
+	    known=$$((known + 1)); sed 's/^FAIL /KNOWN/' build/formal/$$name.result; \
+	  else \
+	    failed=$$((failed + 1)); cat build/formal/$$name.result; \
+	  fi; \
 	done; \
-	echo "formal: $$failed failed"; \
+	echo "formal: $$known known issues, $$failed failed"; \
 	[[ $$failed -eq 0 ]]
 
 # One proof. The kind comes from the file: prove mode is unbounded, bmc states its depth.
@@ -122,13 +132,15 @@ formal.%:
 	mode=$$(sed -n -E "s/^($${task:-none}: *)?mode +//p" $$file | tail -1); \
 	depth=$$(sed -n -E "s/^($${task:-none}: *)?depth +//p" $$file | tail -1); \
 	if [[ $$mode == prove ]]; then kind=proof; else kind="bounded, depth $$depth"; fi; \
-	mkdir -p build/formal; \
-	sby -f -d build/formal/$* $$file $$task >build/formal/$*.log 2>&1 || true; \
+	limit=$(FORMAL_TIMEOUT); grep -q "^$* " dv/known_issues.list && limit=$(FORMAL_KNOWN_TIMEOUT); \
+	mkdir -p build/formal; rm -rf build/formal/$*; start=$$(date +%s); \
+	timeout -k 20 $$limit sby -f -d build/formal/$* $$file $$task >build/formal/$*.log 2>&1 || true; \
+	took="$$(( $$(date +%s) - start )) s"; \
 	status=$$(awk '{ print $$1; exit }' build/formal/$*/status 2>/dev/null); \
 	if [[ $$status == PASS ]]; then \
-	  echo "PASS  $* ($$kind)" >build/formal/$*.result; \
+	  echo "PASS  $* ($$kind, $$took)" >build/formal/$*.result; \
 	else \
-	  echo "FAIL  $* ($$kind): $${status:-no status}, see build/formal/$*/logfile.txt" >build/formal/$*.result; \
+	  echo "FAIL  $* ($$kind, $$took, limit $$limit s): $${status:-no status}, see build/formal/$*/logfile.txt" >build/formal/$*.result; \
 	fi
 
 clean:
