@@ -37,6 +37,16 @@ for item in "${items[@]}"; do
   [[ $item == +define+* || -e ${item%%::*} ]] || verdict "fail (missing $item)"
 done
 
+# Compiler cache, so a rebuild recompiles only the C++ that changed. The sloppiness settings let
+# ccache take Verilator's precompiled headers, and the base directory makes paths inside
+# mutant copies relative.
+if [[ -z ${OBJCACHE+set} ]] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_NOHASHDIR=1
+fi
+
 # Seed fixed per test so that a failure reproduces
 seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
 
@@ -59,6 +69,7 @@ case $kind in
     exec 9>"$bindir/lock"
     flock 9
     if [[ ! -x $bindir/obj/sim && ! -e $bindir/failed ]]; then
+      build_start=$(date +%s)
       vl_args=()
       for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
       timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
@@ -67,13 +78,16 @@ case $kind in
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
         rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1 ||
         touch "$bindir/failed"
+      echo $(($(date +%s) - build_start)) >"$bindir/build_seconds"
     fi
     flock -u 9
     cp "$bindir/build.log" "$dir/build.log" 2>/dev/null || true
     [[ -e $bindir/failed ]] && verdict "fail (build, see $bindir/build.log)"
+    run_start=$(date +%s)
     timeout --kill-after=10 "$run_timeout" "$bindir/obj/sim" +verilator+rand+reset+2 \
       "+verilator+seed+$((seed % 1000000 + 1))" "${coverage_file[@]}" "${plusargs[@]}" >"$dir/run.log" 2>&1
     rc=$?
+    echo $(($(date +%s) - run_start)) >"$dir/run_seconds"
     ;;
   icarus)
     iv_args=()
@@ -90,6 +104,8 @@ case $kind in
       "${files[@]}" >"$dir/run.log" 2>&1
     rc=$?
     [[ $rc -eq 124 || $rc -eq 137 ]] && verdict "fail (timeout after ${run_timeout} s)"
+    # Exit 5 means the entry collected nothing, so the listed check did not run
+    [[ $rc -eq 5 ]] && verdict "fail (pytest collected no tests)"
     [[ $rc -eq 0 ]] || verdict "fail (pytest exit $rc)"
     verdict pass
     ;;
