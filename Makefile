@@ -48,7 +48,7 @@ format-check:
 
 # Mutant table
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # Statistical figures on the models, not run in CI (STATS_ARGS=--quick for the short run)
 stats:

@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -142,7 +143,9 @@ def candidate_lines(path, rel):
         if in_assertions or not code.strip() or SKIP.match(code):
             continue
         found.append((rel, number, code.strip()))
-    return found
+    # Only text that stands once in its file, so a row is found again after its line moves
+    texts = [split_comment(line)[0].strip() for line in lines]
+    return [item for item in found if texts.count(item[2]) == 1]
 
 
 def random_source(seed_name, path, size=1 << 20):
@@ -170,6 +173,7 @@ def choose_fault(code, seed_name, rel, number):
 
 
 def load_test_map(path, overrides):
+    """Catching tests by unit or by file path; --tests entries go ahead of the map."""
     tests = {}
     if path.exists():
         for line in path.read_text().splitlines():
@@ -182,6 +186,15 @@ def load_test_map(path, overrides):
     return tests
 
 
+def test_for_file(tests, rel):
+    """A file's own entry first, then the longest unit whose name starts the file's name."""
+    if rel in tests:
+        return tests[rel]
+    stem = Path(rel).stem
+    units = [u for u in tests if "/" not in u and (stem == u or stem.startswith(u + "_"))]
+    return tests[max(units, key=len)] if units else None
+
+
 def draw(args):
     global WORK
     root = Path(args.root).resolve()
@@ -190,35 +203,57 @@ def draw(args):
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
     tests = load_test_map(root / "dv" / "mutant_tests.map", args.tests)
+    if bool(args.units) == bool(args.files):
+        sys.exit("give either --units with --count, or --files")
 
-    control, datapath = [], []
-    for unit in args.units.split(","):
-        test = tests.get(unit)
-        if not test:
-            sys.exit(f"no catching test for {unit}: add it to dv/mutant_tests.map or --tests")
-        files = sorted((root / "rtl").glob(f"{unit}.sv")) + sorted((root / "rtl").glob(f"{unit}_*.sv"))
-        if not files:
-            sys.exit(f"no RTL file for unit {unit} under {root / 'rtl'}")
-        for path in files:
-            rel = str(path.relative_to(root))
-            for rel, number, code in candidate_lines(path, rel):
-                if (rel, str(number)) in taken or choose_fault(code, args.seed_name, rel, number) is None:
-                    continue
-                (control if CONTROL.search(code) else datapath).append((rel, number, code, test))
+    # Groups of files, each with its own count (one group for --units)
+    groups = []
+    if args.units:
+        if args.count is None:
+            sys.exit("--units needs --count")
+        files = []
+        for unit in args.units.split(","):
+            found = sorted((root / "rtl").glob(f"{unit}.sv")) + sorted((root / "rtl").glob(f"{unit}_*.sv"))
+            if not found:
+                sys.exit(f"no RTL file for unit {unit} under {root / 'rtl'}")
+            files += [(str(path.relative_to(root)), tests.get(unit)) for path in found]
+        groups.append((files, args.count))
+    else:
+        for item in args.files.split(","):
+            rel, _, count = item.partition(":")
+            if not (root / rel).is_file() or not count.isdigit():
+                sys.exit(f"--files takes path:count with an existing file, not '{item}'")
+            groups.append(([(rel, test_for_file(tests, rel))], int(count)))
 
     WORK.mkdir(parents=True, exist_ok=True)
     seed_file = WORK / "random_source.bin"
     random_source(args.seed_name, seed_file)
-    control = shuffled(control, seed_file, WORK / "control.idx")
-    datapath = shuffled(datapath, seed_file, WORK / "datapath.idx")
-    want_control = min(len(control), (args.count + 1) // 2)
-    want_datapath = min(len(datapath), args.count - want_control)
-    want_control = min(len(control), args.count - want_datapath)
-    picked = control[:want_control] + datapath[:want_datapath]
-    print(f"candidates: {len(control)} control, {len(datapath)} datapath; "
-          f"drawn: {want_control} control, {want_datapath} datapath")
-    if len(picked) < args.count:
-        print(f"only {len(picked)} of {args.count} rows could be drawn")
+    picked = []
+    drawn_control = drawn_datapath = 0
+    for files, count in groups:
+        control, datapath = [], []
+        for rel, test in files:
+            if not test:
+                sys.exit(f"no catching test for {rel}: add it to dv/mutant_tests.map or --tests")
+            for rel, number, code in candidate_lines(root / rel, rel):
+                if (rel, str(number)) in taken or choose_fault(code, args.seed_name, rel, number) is None:
+                    continue
+                (control if CONTROL.search(code) else datapath).append((rel, number, code, test))
+        control = shuffled(control, seed_file, WORK / "control.idx")
+        datapath = shuffled(datapath, seed_file, WORK / "datapath.idx")
+        # Half of every draw in control logic, an odd row going to whichever side is behind
+        half = count // 2 + (count % 2 if drawn_control <= drawn_datapath else 0)
+        want_control = min(len(control), half)
+        want_datapath = min(len(datapath), count - want_control)
+        want_control = min(len(control), count - want_datapath)
+        picked += control[:want_control] + datapath[:want_datapath]
+        drawn_control += want_control
+        drawn_datapath += want_datapath
+        label = files[0][0] if len(files) == 1 else args.units
+        print(f"{label}: candidates {len(control)} control, {len(datapath)} datapath; "
+              f"drawn {want_control} control, {want_datapath} datapath")
+        if want_control + want_datapath < count:
+            print(f"{label}: only {want_control + want_datapath} of {count} rows could be drawn")
 
     next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
     new_rows = []
@@ -247,7 +282,8 @@ def test_entry(root, name):
 
 
 def run_test(copy, entry, timeout):
-    env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS="2", VL_OPT="-O0")
+    env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS=os.environ.get("VL_JOBS", "2"),
+               VL_OPT="-O0", VL_COVERAGE="0")
     subprocess.run(["scripts/run_test.sh", *entry], cwd=copy, env=env, check=False,
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
     result = copy / "build" / "test" / entry[0] / "result"
@@ -257,34 +293,84 @@ def run_test(copy, entry, timeout):
 def fresh_copy(root, copy):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv", "scripts"):
+    for folder in ("rtl", "dv", "scripts", "syn"):
         shutil.copytree(root / folder, copy / folder)
+
+
+def locate(row, lines):
+    """Line of the row's old text: its own line, else the one line that holds exactly that text."""
+    number = int(row["line"])
+    if number <= len(lines) and split_comment(lines[number - 1])[0].strip() == row["old"]:
+        return number, "in place"
+    found = [n for n, line in enumerate(lines, 1) if split_comment(line)[0].strip() == row["old"]]
+    if len(found) == 1:
+        return found[0], "moved"
+    return None, "line gone" if not found else f"ambiguous, {len(found)} lines match"
+
+
+def verdict(result):
+    """A build error, a wall-clock time-out or a check that could not run is never a kill."""
+    if result == "pass":
+        return "survived"
+    if result.startswith(("fail (timeout", "fail (build timeout")):
+        return "timeout"
+    if result.startswith("fail (build"):
+        return "no-build"
+    if result.startswith(("fail (missing", "fail (no result", "fail (unknown kind",
+                          "fail (pytest collected no tests")):
+        return "not run"
+    return "killed"
+
+
+def mutate(root, row, copy):
+    """Apply the row to a fresh copy. Returns the line used and how it was found."""
+    fresh_copy(root, copy)
+    target = copy / row["file"]
+    if not target.exists():
+        return None, "line gone"
+    lines = target.read_text().splitlines(keepends=True)
+    number, how = locate(row, lines)
+    if number is None:
+        return None, how
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return number, how
+
+
+def prove_equivalent(root, row, copy, timeout):
+    """Run the unit's eqy script with the unchanged tree as gold and the mutated copy as gate."""
+    script = root / "dv" / "mutants" / f"{Path(row['file']).stem}.eqy"
+    if not script.exists():
+        return f"no eqy script {script.relative_to(root)}"
+    folder = copy / "eqy"
+    folder.mkdir()
+    (folder / "gold").symlink_to(root)
+    (folder / "gate").symlink_to(copy)
+    try:
+        run = subprocess.run(["eqy", "-f", "-j", "2", "-d", "work", str(script)], cwd=folder,
+                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                             timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return f"eqy timeout after {timeout} s"
+    (folder / "eqy.log").write_text(run.stdout)
+    if run.returncode == 0 and (folder / "work" / "PASS").exists():
+        return "proved"
+    return f"eqy failed (exit {run.returncode}, see {os.path.relpath(folder / 'eqy.log', root)})"
 
 
 def run_row(root, row, timeout):
     copy = WORK / row["id"]
-    fresh_copy(root, copy)
+    number, how = mutate(root, row, copy)
+    if number is None:
+        return {"result": how, "line": row["line"]}
+    moved = "" if how == "in place" else f" (moved to line {number})"
+    if row["status"].startswith("equivalent"):
+        return {"result": prove_equivalent(root, row, copy, timeout), "line": str(number), "note": moved}
     entry = test_entry(root, row["test"])
     if entry is None:
-        return "no test"
-    target = copy / row["file"]
-    if not target.exists():
-        return "line gone"
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or split_comment(lines[number - 1])[0].strip() != row["old"]:
-        return "line gone"
-    indent = re.match(r"\s*", lines[number - 1]).group(0)
-    lines[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    result = run_test(copy, entry, timeout)
-    if result == "pass":
-        return "survived"
-    if result.startswith("fail (build"):
-        return "no-build"
-    if result.startswith("fail (timeout"):
-        return "timeout"
-    return "killed"
+        return {"result": "no test", "line": str(number)}
+    return {"result": verdict(run_test(copy, entry, timeout)), "line": str(number), "note": moved}
 
 
 def run(args):
@@ -297,57 +383,82 @@ def run(args):
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
     if not rows:
         print(f"0 rows in {os.path.relpath(table)}: no mutant was run, so this passes nothing")
-        return 0
+        return 1
+    for tool in ("verilator", "eqy", "yosys"):
+        if not shutil.which(tool):
+            print(f"{tool} is not on PATH")
+            return 1
+    started = time.time()
 
-    # Every catching test must pass on the unchanged RTL first
+    # Every catching test must pass on the unchanged RTL first. This also fills the compiler
+    # cache, so the rows that follow recompile only the C++ of their mutated module.
     def baseline(test):
         entry = test_entry(root, test)
         copy = WORK / f"baseline_{test}"
         fresh_copy(root, copy)
         return entry is not None and run_test(copy, entry, args.timeout) == "pass"
 
-    tests = sorted({r["test"] for r in rows})
+    tests = sorted({r["test"] for r in rows if not r["status"].startswith("equivalent")})
     failing_baseline = set()
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for test, passed in zip(tests, pool.map(baseline, tests)):
             if not passed:
                 failing_baseline.add(test)
                 print(f"baseline: {test} does not pass on the unchanged RTL")
+    print(f"baselines of {len(tests)} tests: {time.time() - started:.0f} s")
 
-    runnable = [r for r in rows if r["test"] not in failing_baseline]
+    runnable = [r for r in rows if r["test"] not in failing_baseline or r["status"].startswith("equivalent")]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = dict(zip([r["id"] for r in runnable],
                            pool.map(lambda r: run_row(root, r, args.timeout), runnable)))
     for row in rows:
-        results.setdefault(row["id"], "baseline fails")
+        results.setdefault(row["id"], {"result": "baseline fails", "line": row["line"]})
 
     bad = 0
     print(f"{'id':6} {'result':14} {'test':24} file:line")
     for row in rows:
-        result = results[row["id"]]
-        waived = row["status"].startswith(("waived", "equivalent"))
-        marked = args.mark and result in ("no-build", "line gone")
-        if result != "killed" and not waived and not marked:
+        outcome = results[row["id"]]
+        result = outcome["result"]
+        status = row["status"]
+        if status.startswith("equivalent"):
+            ok = result == "proved"
+        elif result in ("line gone", "no-build"):
+            # The table's rules let such a row leave, so it is reported and marked, not failed
+            ok = True
+            if args.mark:
+                status = f"removed: {'does not build' if result == 'no-build' else 'line gone'}"
+        else:
+            ok = result == "killed" or status.startswith("waived")
+        if not ok:
             bad += 1
-        note = f"  {row['status']}" if row["status"] else ""
-        print(f"{row['id']:6} {result:14} {row['test']:24} {row['file']}:{row['line']}{note}")
-        if args.mark and result in ("no-build", "line gone"):
-            row["status"] = f"removed: {'does not build' if result == 'no-build' else 'line gone'}"
+        if args.mark and outcome["line"] != row["line"] and result not in ("line gone", "no-build"):
+            row["line"] = outcome["line"]
+        row["status"] = status
+        note = outcome.get("note", "") + (f"  {status}" if status else "")
+        flag = "" if ok else "  NOT CAUGHT"
+        print(f"{row['id']:6} {result:14} {row['test']:24} {row['file']}:{row['line']}{note}{flag}")
     if args.mark:
         all_rows = {r["id"]: r for r in read_table(table)}
         all_rows.update({r["id"]: r for r in rows})
         write_table(table, list(all_rows.values()))
 
     counts = {}
-    for result in results.values():
-        counts[result] = counts.get(result, 0) + 1
+    for outcome in results.values():
+        counts[outcome["result"]] = counts.get(outcome["result"], 0) + 1
     print(", ".join(f"{n} {k}" for k, n in sorted(counts.items())) + f" of {len(rows)} rows")
+    gone = [r["id"] for r in rows if results[r["id"]]["result"] in ("line gone", "no-build")]
+    if gone and not args.mark:
+        print(f"rows to mark removed with --mark: {' '.join(gone)}")
+    moved = [r["id"] for r in rows if results[r["id"]].get("note")]
+    if moved and not args.mark:
+        print(f"rows found on other lines, to renumber with --mark: {' '.join(moved)}")
     waivers = [r["id"] for r in read_table(table) if r["status"].startswith("waived")]
     if len(waivers) > MAX_WAIVED:
         print(f"{len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVED} allowed")
         bad += 1
+    print(f"mutants: {time.time() - started:.0f} s with {args.jobs} jobs")
     if bad:
-        print(f"{bad} rows neither killed nor waived, or too many waived")
+        print(f"{bad} rows neither killed, proved equivalent nor waived, or too many waived")
     return 1 if bad else 0
 
 
@@ -355,8 +466,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     draw_cmd = commands.add_parser("draw", help="add rows drawn with shuf")
-    draw_cmd.add_argument("--units", required=True, help="comma-separated units, e.g. fm_acs,fm_est")
-    draw_cmd.add_argument("--count", type=int, required=True)
+    draw_cmd.add_argument("--units", help="comma-separated units, e.g. fm_acs,fm_est")
+    draw_cmd.add_argument("--count", type=int, help="rows over all the units")
+    draw_cmd.add_argument("--files", help="comma-separated path:count, e.g. rtl/fm_est_rls.sv:2")
     draw_cmd.add_argument("--seed-name", required=True)
     draw_cmd.add_argument("--tests", help="unit=test,... ahead of dv/mutant_tests.map")
     draw_cmd.add_argument("--table", default=str(TABLE))
@@ -369,7 +481,7 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_cmd.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
     run_cmd.add_argument("--mark", action="store_true",
-                         help="mark rows that do not build or whose line is gone as removed")
+                         help="renumber moved rows and mark rows that do not build or whose line is gone as removed")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

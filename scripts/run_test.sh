@@ -76,13 +76,24 @@ case $kind in
         --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" "${coverage_args[@]}" \
         -MAKEFLAGS "OPT_FAST=${VL_OPT:--O1} OPT_SLOW=-O0" \
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
-        rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1 ||
-        touch "$bindir/failed"
+        rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1
+      build_rc=$?
+      if [[ $build_rc -eq 124 ]]; then
+        echo "timeout after $build_timeout s" >"$bindir/failed"
+      elif [[ $build_rc -ne 0 ]]; then
+        echo "error" >"$bindir/failed"
+      fi
       echo $(($(date +%s) - build_start)) >"$bindir/build_seconds"
+      # CPU seconds of the build (user and system, children included), for load-free estimates
+      times | awk 'NR == 2 { n = split($1 " " $2, t, /[ms ]+/); print int(t[1] * 60 + t[2] + t[3] * 60 + t[4]) }' \
+        >"$bindir/build_cpu_seconds"
     fi
     flock -u 9
     cp "$bindir/build.log" "$dir/build.log" 2>/dev/null || true
-    [[ -e $bindir/failed ]] && verdict "fail (build, see $bindir/build.log)"
+    if [[ -e $bindir/failed ]]; then
+      grep -q '^timeout' "$bindir/failed" && verdict "fail (build timeout after $build_timeout s)"
+      verdict "fail (build, see $bindir/build.log)"
+    fi
     run_start=$(date +%s)
     timeout --kill-after=10 "$run_timeout" "$bindir/obj/sim" +verilator+rand+reset+2 \
       "+verilator+seed+$((seed % 1000000 + 1))" "${coverage_file[@]}" "${plusargs[@]}" >"$dir/run.log" 2>&1

@@ -76,7 +76,8 @@ echo "slowest runs (seconds):"
 for file in "$root"/*/run_seconds; do
   [[ -e $file ]] && printf '%6d  %s\n' "$(cat "$file")" "$(basename "$(dirname "$file")")"
 done | sort -rn | head -8
-echo "wall time $(($(date +%s) - start)) s with $jobs jobs"
+cpu=$(cat "$root"/_sim/*/build_cpu_seconds 2>/dev/null | awk '{ s += $1 } END { print s + 0 }')
+echo "build CPU $cpu s in all, wall time $(($(date +%s) - start)) s with $jobs jobs"
 
 # Coverage data of this run, which make coverage merges instead of building every test again
 if [[ ${VL_COVERAGE:-0} == 1 ]]; then
