@@ -1249,52 +1249,100 @@ old and new text and the test that must catch it, and ``make mutants`` applies e
 to a copy of the tree under ``build/mutants`` and runs that test there. The product is
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
-``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all. When an edit moves a line,
-its row follows it. M024 and M026 are marked removed because the register slave was
-rewritten and their lines are gone, which leaves 44 rows that run. The unit name
-``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
+``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all. M024 and M026 are marked
+removed because the register slave was rewritten and their lines are gone, which leaves
+44 rows that run. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
+``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
 ``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
-``--tests fm_sova=fm_sova_win_tb``. In a run of those rows alone
-(``scripts/mutants.py run --ids M043,M044,M045,M046 --jobs 2``), ``fm_sova_win_tb``
-catches M043, M044 and M046.
+``--tests fm_sova=fm_sova_win_tb``.
 
-M045 widens ``win_label`` of ``fm_sova`` by two entries that nothing drives or reads, so
-no simulation can see it. Like M033 below, it is caught by a lint test of its own unit,
-``unit_lint_sova``, where Verilator ``-Wall`` fails on the width of the widened signal.
+Each row runs the quickest test that catches it, which is a unit test or a lint test of
+its unit (``dv/mutant_tests.map`` gives the test of each unit, and of a file where the
+unit's test does not fit). A row counts as caught when its test fails on a check, an
+assertion or the cycle watchdog of the testbench. A build error, a wall-clock time-out or
+a test that could not run is never a catch. Before the rows run, every test named in the
+table must pass on the unchanged tree. The runner works on half the cores by default
+(``MUTANT_JOBS`` sets another count), each row in its own copy, and compiles through
+``ccache`` when it is installed. The baselines fill the cache, so a row recompiles only
+the C++ of the module that it changed and Verilator's own run. On an idle machine a
+mutated copy of ``fm_phase_tb`` rebuilt in 8 s against 37 s without the cache.
+
+When an edit elsewhere moves a line, the runner finds the row again by its exact old text,
+provided exactly one line of the file holds it, and prints the row as moved with its new
+line. ``scripts/mutants.py run --mark`` writes the new line numbers into the table. A row
+whose text is gone, or whose mutation no longer builds, is printed and does not fail the
+run, and ``--mark`` records it as ``removed: line gone`` or ``removed: does not build``.
+Old and new text are never edited. Text that now stands on several lines of the file is
+reported as ambiguous and fails the run until the row is settled by hand.
 
 Two rows are waived as equivalent with a written reason (M009 and M012, both in the
-phase detector's saturation). Two rows of ``fm_sova_update`` (M036 and M038) are marked
-equivalent, proved with the Yosys passes equiv_make, equiv_simple and equiv_induct on the
-whole module, because eqy did not finish on the shared machine. M033 widens a register
-of ``fm_ffe_shared`` by two entries that nothing reads, so no simulation can see it. It
-is caught by ``unit_lint_ffe``, which runs Verilator ``-Wall`` and slang on ``fm_ffe``
-and fails on the width warning. The runner counts the waivers and fails on more than two.
+phase detector's saturation). M036 and M038 of ``fm_sova_update`` are marked equivalent.
+For them ``make mutants`` runs ``eqy`` with ``dv/mutants/fm_sova_update.eqy``, reading the
+unchanged tree as gold and the mutated copy as gate, and the row passes only when eqy
+reports PASS. M033 widens a register of ``fm_ffe_shared`` by two entries that nothing
+reads, so no simulation can see it. It is caught by ``unit_lint_ffe``, which runs
+Verilator ``-Wall`` and slang on ``fm_ffe`` and fails on the width warning. M045 widens
+``win_label`` of ``fm_sova`` in the same way and is caught by ``unit_lint_sova``. The
+runner counts the waivers and fails on more than two.
+
+Later draws only add rows, and a draw is committed before its rows are ever run. The
+next draw covers the register slave, which lost M024 and M026, and the files that landed
+after the first draw and have no row yet. It is run on the merged RTL with
+``--files``, which takes each file with its own count and keeps half of the rows in
+control logic over the whole draw:
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --seed-name second_draw_new_files --files \
+     rtl/fm_regs_axil.sv:2,rtl/fm_est_rls.sv:2,rtl/fm_est_rls_recip.sv:1,\
+   rtl/fm_ffe_dot.sv:1,rtl/fm_ffe_update.sv:2,rtl/fm_sova_select.sv:2
+
+This adds ten rows (M047 to M056), five of them in control logic. The catching tests come
+from ``dv/mutant_tests.map``: ``fm_regs_tb`` for the register slave, ``fm_est_tb`` for the
+RLS files, ``fm_ffe_tb`` for the filter parts and ``fm_sova_tb`` for the competitor
+select. ``fm_smu_trace`` already has M011 and M013, so it gets no new row.
 
 Coverage
 --------
 
-``make coverage`` builds every Verilator test of ``dv/tests.list`` a second time with
-``--coverage-line --coverage-user``, in ``build/coverage`` so that it never meets the
-builds of ``make test``. Each test writes its own data file, the files of the passing tests
-are merged with ``verilator_coverage``, and the script prints the figures of ``rtl/`` per
-file and in total, then every cover point with its hits. It also leaves
-``build/coverage/coverage.info``, annotated sources in ``build/coverage/annotate`` and
-every missed point in ``build/coverage/uncovered.txt``. After an edit of the exclusions,
-``python3 scripts/coverage.py --report`` reprints the figures from the last run's data.
+Coverage comes from the ordinary test run. With ``VL_COVERAGE=1`` set, ``make test``
+builds every Verilator test with ``--coverage-line --coverage-user``, each test writes its
+own ``coverage.dat``, and at the end the run leaves a digest of ``rtl``, ``dv``, ``syn``
+and ``scripts`` in ``build/test/coverage.stamp``. ``make coverage`` then merges that data
+with ``verilator_coverage`` instead of building every test again. CI runs the two targets
+in that order. When the stamp is missing or the tree has changed since, ``make coverage``
+builds and runs every Verilator test itself under ``build/coverage/run``. A test that
+passed but left no data fails the target.
 
-The target fails when a test fails, when line or branch coverage of ``rtl/`` is below
-90 % in total, or when a cover point is never hit. A test listed in
-``dv/known_issues.list`` that fails is reported, and its data is not merged. The pytest
-test carries no RTL and is left to ``make test``. Files below 90 % are listed but do not
-fail the target alone. The run takes about 25 minutes on 8 cores, most of it the coverage
-build of the large ``fm_tb``.
+The instrumentation does not change what a test checks. A throughput test counts
+simulated cycles, which are the same with and without it, so its figure and verdict stay
+the same. Only the wall-clock time grows, and the run time-out of ``scripts/run_test.sh``
+applies as before.
+
+The data is merged three times: over the tests of the large build (``rtl/fm_large.f``),
+over those of the small build (``rtl/fm_small.f``) and over all of them. A test of neither
+file list, the RAM tiling test, counts for both. Line and branch coverage of ``rtl/`` is
+reported per file and in total for each build, and each build must reach 90 % of its line
+points and 90 % of its branch points. Cover points are counted over all tests, and every
+one must be hit. A cover point that cannot be hit yet may be listed in
+``dv/known_issues.list`` under the name ``cover:`` followed by its label as printed (for
+example ``cover:fm_tb.u_axil_checker.u_read_data.c_back_to_back``). It is then reported as
+known and does not fail the target. A listed label that is no cover point fails it.
+
+A test listed in ``dv/known_issues.list`` that fails is reported, and its data is not
+merged. The pytest tests carry no RTL and are left to ``make test``. Files below 90 % are
+listed but do not fail the target alone. The script leaves the merged data of each build,
+``build/coverage/coverage.info``, annotated sources in ``build/coverage/annotate`` and every
+missed point in ``build/coverage/uncovered_large.txt`` and ``uncovered_small.txt``. After
+an edit of the exclusions, ``python3 scripts/coverage.py --report`` reprints the figures
+from the merged data.
 
 We report what Verilator measures. A line point is one statement block, and every case
 arm is one. A branch point is one arm of an ``if`` or of a ``?:``. A point of a module
-with several instances, or of both builds, counts as hit when any of them hit it.
-Continuous assignments carry no points, and code in a generate branch that neither build
-elaborates has none. Toggle coverage is not collected because it is not part of sign-off
-and it roughly doubled the run time of the ACS unit test.
+with several instances counts as hit when any of them hit it. Continuous assignments carry
+no points, and code in a generate branch that a build does not elaborate has none there.
+Toggle coverage is not collected because it is not part of sign-off and it roughly
+doubled the run time of the ACS unit test.
 
 Exclusions
 ~~~~~~~~~~
@@ -1333,6 +1381,12 @@ compares the cosine and sine of all 1,024 indices with values computed in real a
 
 Results
 ~~~~~~~
+
+No figure per build has been measured yet. An instrumented ``make test`` with ``JOBS=3``
+and ``VL_JOBS=2``, on a shared machine with a load near 50, passed every test it reached
+(nine unit tests and ``top_config_refused_small``), but the coverage build of the large
+``fm_tb`` was stopped by the 40-minute build timeout, and the run was stopped after that.
+The figures below are older.
 
 Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
 machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish

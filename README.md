@@ -77,10 +77,10 @@ Everything runs from the repository root. The test command is `make test`.
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
-| `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` | yes |
+| `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` (CI sets `VL_COVERAGE=1`, so the same run gathers the coverage data) | yes |
 | `make formal` | SymbiYosys checks: copy-on-select, scheduler fairness and spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step, 2-state trellises, coded and uncoded), and slot ownership of the metric, tap, phase, tail, ring, RLS and front-filter memories (unbounded for taps, phase, tails, ring and filter, bounded for metrics and RLS) | yes |
-| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy | yes |
-| `make coverage` | Verilator line and branch coverage of `rtl/` and the test plan's cover points | no, it did not finish on the shared machine this round |
+| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test, rows in parallel, equivalent rows proved with eqy | yes |
+| `make coverage` | Verilator line and branch coverage of `rtl/` per build (merged from the instrumented `make test` run) and the test plan's cover points | yes |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
 
@@ -96,6 +96,9 @@ The statistical targets are measured on the models by `make stats`. The last run
 `doc/verification.rst` also gives RLS against LMS acquisition and the front filter against
 bypass. The full mode of the SER and phase figures has not been run.
 
-CI runs `.ci/run`, which installs the Python packages it needs and then runs the targets
-marked above. Tests that fail for a known reason, missed targets and features not yet
+CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
+the time of each. Every target runs even when an earlier one fails, and any failure
+fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
+unchanged modules reuse their objects. Tests that fail for a known reason, missed targets and features not yet
 built are listed with the reason in `dv/known_issues.list`, and those tests do not fail CI.
