@@ -359,14 +359,14 @@ def prove_equivalent(root, row, copy, timeout):
     return f"eqy failed (exit {run.returncode}, see {os.path.relpath(folder / 'eqy.log', root)})"
 
 
-def run_row(root, row, timeout):
+def run_row(root, row, timeout, eqy_timeout):
     copy = WORK / row["id"]
     number, how = mutate(root, row, copy)
     if number is None:
         return {"result": how, "line": row["line"]}
     moved = "" if how == "in place" else f" (moved to line {number})"
     if row["status"].startswith("equivalent"):
-        return {"result": prove_equivalent(root, row, copy, timeout), "line": str(number), "note": moved}
+        return {"result": prove_equivalent(root, row, copy, eqy_timeout), "line": str(number), "note": moved}
     entry = test_entry(root, row["test"])
     if entry is None:
         return {"result": "no test", "line": str(number)}
@@ -410,7 +410,7 @@ def run(args):
     runnable = [r for r in rows if r["test"] not in failing_baseline or r["status"].startswith("equivalent")]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = dict(zip([r["id"] for r in runnable],
-                           pool.map(lambda r: run_row(root, r, args.timeout), runnable)))
+                           pool.map(lambda r: run_row(root, r, args.timeout, args.eqy_timeout), runnable)))
     for row in rows:
         results.setdefault(row["id"], {"result": "baseline fails", "line": row["line"]})
 
@@ -480,6 +480,7 @@ def main():
     run_cmd.add_argument("--table", default=str(TABLE))
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_cmd.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
+    run_cmd.add_argument("--eqy-timeout", type=int, default=1200, help="wall-clock seconds per eqy proof")
     run_cmd.add_argument("--mark", action="store_true",
                          help="renumber moved rows and mark rows that do not build or whose line is gone as removed")
     args = parser.parse_args()

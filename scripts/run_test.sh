@@ -84,9 +84,11 @@ case $kind in
         echo "error" >"$bindir/failed"
       fi
       echo $(($(date +%s) - build_start)) >"$bindir/build_seconds"
-      # CPU seconds of the build (user and system, children included), for load-free estimates
-      times | awk 'NR == 2 { n = split($1 " " $2, t, /[ms ]+/); print int(t[1] * 60 + t[2] + t[3] * 60 + t[4]) }' \
-        >"$bindir/build_cpu_seconds"
+      # CPU seconds of the build with its children. times must run in this shell, because a
+      # subshell has no children of its own.
+      times >"$bindir/times"
+      awk 'NR == 2 { split($1 " " $2, t, /[ms ]+/); print int(t[1] * 60 + t[2] + t[3] * 60 + t[4]) }' \
+        "$bindir/times" >"$bindir/build_cpu_seconds"
     fi
     flock -u 9
     cp "$bindir/build.log" "$dir/build.log" 2>/dev/null || true
