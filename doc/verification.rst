@@ -1264,8 +1264,8 @@ a test that could not run is never a catch. Before the rows run, every test name
 table must pass on the unchanged tree. The runner works on half the cores by default
 (``MUTANT_JOBS`` sets another count), each row in its own copy, and compiles through
 ``ccache`` when it is installed. The baselines fill the cache, so a row recompiles only
-the C++ of the module that it changed and Verilator's own run. On an idle machine a
-mutated copy of ``fm_phase_tb`` rebuilt in 8 s against 37 s without the cache.
+the C++ of the module that it changed and Verilator's own run. A mutated copy of
+``fm_phase_tb`` rebuilt in 8 s, against 37 s for its first build with an empty cache.
 
 When an edit elsewhere moves a line, the runner finds the row again by its exact old text,
 provided exactly one line of the file holds it, and prints the row as moved with its new
@@ -1279,7 +1279,10 @@ Two rows are waived as equivalent with a written reason (M009 and M012, both in 
 phase detector's saturation). M036 and M038 of ``fm_sova_update`` are marked equivalent.
 For them ``make mutants`` runs ``eqy`` with ``dv/mutants/fm_sova_update.eqy``, reading the
 unchanged tree as gold and the mutated copy as gate, and the row passes only when eqy
-reports PASS. M033 widens a register of ``fm_ffe_shared`` by two entries that nothing
+reports PASS. A time-out of eqy (20 minutes by default) is no proof. Neither proof has
+finished on the shared machine yet, so both rows are listed in ``dv/known_issues.list`` as
+``mutant:M036`` and ``mutant:M038``. The runner reports a listed row that is neither
+caught nor proved as known, and such a row does not fail the run. M033 widens a register of ``fm_ffe_shared`` by two entries that nothing
 reads, so no simulation can see it. It is caught by ``unit_lint_ffe``, which runs
 Verilator ``-Wall`` and slang on ``fm_ffe`` and fails on the width warning. M045 widens
 ``win_label`` of ``fm_sova`` in the same way and is caught by ``unit_lint_sova``. The

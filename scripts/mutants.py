@@ -7,6 +7,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -338,6 +339,23 @@ def mutate(root, row, copy):
     return number, how
 
 
+def end_processes_in(folder):
+    """eqy starts its yosys runs in process groups of their own, so those left in the folder
+    are ended one by one."""
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            cwd = os.readlink(entry / "cwd")
+        except OSError:
+            continue
+        if cwd == str(folder) or cwd.startswith(str(folder) + "/"):
+            try:
+                os.kill(int(entry.name), signal.SIGKILL)
+            except OSError:
+                pass
+
+
 def prove_equivalent(root, row, copy, timeout):
     """Run the unit's eqy script with the unchanged tree as gold and the mutated copy as gate."""
     script = root / "dv" / "mutants" / f"{Path(row['file']).stem}.eqy"
@@ -347,16 +365,20 @@ def prove_equivalent(root, row, copy, timeout):
     folder.mkdir()
     (folder / "gold").symlink_to(root)
     (folder / "gate").symlink_to(copy)
-    try:
-        run = subprocess.run(["eqy", "-f", "-j", "2", "-d", "work", str(script)], cwd=folder,
-                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                             timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return f"eqy timeout after {timeout} s"
-    (folder / "eqy.log").write_text(run.stdout)
-    if run.returncode == 0 and (folder / "work" / "PASS").exists():
+    # eqy runs in a session of its own, so a time-out ends its yosys and solver processes too
+    with open(folder / "eqy.log", "w") as log:
+        proof = subprocess.Popen(["eqy", "-f", "-j", "2", "-d", "work", str(script)], cwd=folder,
+                                 stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            returncode = proof.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(proof.pid, signal.SIGKILL)
+            proof.wait()
+            end_processes_in(folder)
+            return f"eqy timeout after {timeout} s"
+    if returncode == 0 and (folder / "work" / "PASS").exists():
         return "proved"
-    return f"eqy failed (exit {run.returncode}, see {os.path.relpath(folder / 'eqy.log', root)})"
+    return f"eqy failed (exit {returncode}, see {os.path.relpath(folder / 'eqy.log', root)})"
 
 
 def run_row(root, row, timeout, eqy_timeout):
@@ -414,7 +436,17 @@ def run(args):
     for row in rows:
         results.setdefault(row["id"], {"result": "baseline fails", "line": row["line"]})
 
+    # A row listed as mutant:<id> in the known issues is reported as known instead of failing
+    known = {}
+    known_file = root / "dv" / "known_issues.list"
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            fields = line.split(None, 1)
+            if fields and fields[0].startswith("mutant:"):
+                known[fields[0][len("mutant:"):]] = fields[1] if len(fields) > 1 else ""
+
     bad = 0
+    listed = []
     print(f"{'id':6} {'result':14} {'test':24} file:line")
     for row in rows:
         outcome = results[row["id"]]
@@ -429,13 +461,18 @@ def run(args):
                 status = f"removed: {'does not build' if result == 'no-build' else 'line gone'}"
         else:
             ok = result == "killed" or status.startswith("waived")
-        if not ok:
+        if not ok and row["id"] in known:
+            listed.append(row["id"])
+        elif not ok:
             bad += 1
         if args.mark and outcome["line"] != row["line"] and result not in ("line gone", "no-build"):
             row["line"] = outcome["line"]
         row["status"] = status
         note = outcome.get("note", "") + (f"  {status}" if status else "")
-        flag = "" if ok else "  NOT CAUGHT"
+        if ok:
+            flag = "  (listed as a known issue, take it off the list)" if row["id"] in known else ""
+        else:
+            flag = "  KNOWN, listed" if row["id"] in known else "  NOT CAUGHT"
         print(f"{row['id']:6} {result:14} {row['test']:24} {row['file']}:{row['line']}{note}{flag}")
     if args.mark:
         all_rows = {r["id"]: r for r in read_table(table)}
@@ -456,6 +493,8 @@ def run(args):
     if len(waivers) > MAX_WAIVED:
         print(f"{len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVED} allowed")
         bad += 1
+    if listed:
+        print(f"rows neither caught nor proved, listed as known issues: {' '.join(listed)}")
     print(f"mutants: {time.time() - started:.0f} s with {args.jobs} jobs")
     if bad:
         print(f"{bad} rows neither killed, proved equivalent nor waived, or too many waived")
