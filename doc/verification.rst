@@ -1385,11 +1385,29 @@ compares the cosine and sine of all 1,024 indices with values computed in real a
 Results
 ~~~~~~~
 
-No figure per build has been measured yet. An instrumented ``make test`` with ``JOBS=3``
-and ``VL_JOBS=2``, on a shared machine with a load near 50, passed every test it reached
-(nine unit tests and ``top_config_refused_small``), but the coverage build of the large
-``fm_tb`` was stopped by the 40-minute build timeout, and the run was stopped after that.
-The figures below are older.
+The figures per build come from ``.ci/run`` in a fresh clone with an empty ``HOME`` and
+``JOBS=3``, on a shared machine with a load of 35 to 70. Its ``make test`` with
+``VL_COVERAGE=1`` passed all 121 tests in 41 minutes, and ``make coverage`` merged their
+data in about 4 minutes. The two AXI4-Lite response points of ``c_back_to_back`` were the
+only cover points never hit, and they are listed as known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - line points
+     - branch points
+     - files below 90 %
+   * - large
+     - 813/820 (99.1 %)
+     - 965/972 (99.3 %)
+     - ``fm_est_rls_recip`` (6/8 lines), ``fm_trig_table`` (3/4 branches)
+   * - small
+     - 806/814 (99.0 %)
+     - 956/968 (98.8 %)
+     - the same two and ``fm_acs_best`` (12/14 lines, 16/18 branches)
+
+The older figures below were merged over both builds.
 
 Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
 machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish
