@@ -37,6 +37,16 @@ for item in "${items[@]}"; do
   [[ $item == +define+* || -e ${item%%::*} ]] || verdict "fail (missing $item)"
 done
 
+# Compiler cache, so a rebuild recompiles only the C++ that changed. The sloppiness settings let
+# ccache take Verilator's precompiled headers, and the base directory makes paths inside
+# mutant copies relative.
+if [[ -z ${OBJCACHE+set} ]] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_SLOPPINESS=${CCACHE_SLOPPINESS:-pch_defines,time_macros,include_file_mtime,include_file_ctime}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_NOHASHDIR=1
+fi
+
 # Seed fixed per test so that a failure reproduces
 seed=$(printf '%s' "$name" | cksum | cut -d' ' -f1)
 
@@ -59,21 +69,38 @@ case $kind in
     exec 9>"$bindir/lock"
     flock 9
     if [[ ! -x $bindir/obj/sim && ! -e $bindir/failed ]]; then
+      build_start=$(date +%s)
       vl_args=()
       for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
       timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
         --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" "${coverage_args[@]}" \
         -MAKEFLAGS "OPT_FAST=${VL_OPT:--O1} OPT_SLOW=-O0" \
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
-        rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1 ||
-        touch "$bindir/failed"
+        rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1
+      build_rc=$?
+      if [[ $build_rc -eq 124 ]]; then
+        echo "timeout after $build_timeout s" >"$bindir/failed"
+      elif [[ $build_rc -ne 0 ]]; then
+        echo "error" >"$bindir/failed"
+      fi
+      echo $(($(date +%s) - build_start)) >"$bindir/build_seconds"
+      # CPU seconds of the build with its children. times must run in this shell, because a
+      # subshell has no children of its own.
+      times >"$bindir/times"
+      awk 'NR == 2 { split($1 " " $2, t, /[ms ]+/); print int(t[1] * 60 + t[2] + t[3] * 60 + t[4]) }' \
+        "$bindir/times" >"$bindir/build_cpu_seconds"
     fi
     flock -u 9
     cp "$bindir/build.log" "$dir/build.log" 2>/dev/null || true
-    [[ -e $bindir/failed ]] && verdict "fail (build, see $bindir/build.log)"
+    if [[ -e $bindir/failed ]]; then
+      grep -q '^timeout' "$bindir/failed" && verdict "fail (build timeout after $build_timeout s)"
+      verdict "fail (build, see $bindir/build.log)"
+    fi
+    run_start=$(date +%s)
     timeout --kill-after=10 "$run_timeout" "$bindir/obj/sim" +verilator+rand+reset+2 \
       "+verilator+seed+$((seed % 1000000 + 1))" "${coverage_file[@]}" "${plusargs[@]}" >"$dir/run.log" 2>&1
     rc=$?
+    echo $(($(date +%s) - run_start)) >"$dir/run_seconds"
     ;;
   icarus)
     iv_args=()
@@ -90,6 +117,8 @@ case $kind in
       "${files[@]}" >"$dir/run.log" 2>&1
     rc=$?
     [[ $rc -eq 124 || $rc -eq 137 ]] && verdict "fail (timeout after ${run_timeout} s)"
+    # Exit 5 means the entry collected nothing, so the listed check did not run
+    [[ $rc -eq 5 ]] && verdict "fail (pytest collected no tests)"
     [[ $rc -eq 0 ]] || verdict "fail (pytest exit $rc)"
     verdict pass
     ;;
