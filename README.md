@@ -54,7 +54,7 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, same configuration, one context | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_throughput_large_1ctx`) |
 | small build, 16 states, M = 4 | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_throughput_small_16state`) |
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate | above the one-step traceback limit of 107 Msym/s | 132.99 Msym/s | `make test` (`top_throughput_large_tcm4`) |
-| large build, 12 contexts of 4-state TCM 8-PSK with one-symbol bursts of 4 more between their traceback blocks | above the one-step traceback limit of 107 Msym/s | 111.71 Msym/s | `make test` (`top_throughput_walker_mix`) |
+| large build, 12 contexts of 4-state TCM 8-PSK with one-symbol bursts of 4 more between their traceback blocks | above the one-step traceback limit of 107 Msym/s | 118.85 Msym/s | `make test` (`top_throughput_walker_mix`) |
 | large build, 64 states, M = 4, 4 taps with RLS, one and 8 contexts | none set | 5.37 and 18.74 Msym/s | `make test` (`top_throughput_rls_1ctx`, `top_throughput_rls_8ctx`) |
 | large build, 16-state QPSK with a 16-tap per-survivor filter, one context | none set | 7.50 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
 | large build, 64 states, M = 4, 5 taps, 8 contexts, SOVA window 32 | at least 36 Msym/s | 36.55 Msym/s | `make test` (`top_sova_throughput_large_8ctx`) |
@@ -66,9 +66,12 @@ The figures count data symbols from the first accepted input beat to the last ou
 at a 320 MHz clock in simulation. The clock itself is shown for the small build only, and
 only before placement: `make synth FM_BUILD=small` on a commit before soft output was
 connected gives no failing path at the WC corner (worst setup slack +585 ps). The large build
-passes the flow's memory check but has not finished synthesis on the shared machine, no
-synthesis run includes the soft-output logic, and placement and routing have not been run.
-`syn/README.rst` has the details.
+has not finished synthesis. Its last attempt, hierarchical so that technology mapping runs per
+module, stopped at the flow's memory check on three 5,648-bit compare arrays of `fm_acs`,
+which are packed registers now, and has not been repeated. No synthesis run includes the
+soft-output logic, and placement and routing have not been run. `make storage` counts the
+flop and RAM bits of every unit without technology mapping. `syn/README.rst` has the details,
+and the reduced layout configuration `fm_mlse_layout` that it describes.
 
 ## Running the checks
 
