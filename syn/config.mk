@@ -16,6 +16,11 @@ export SYNTH_HDL_FRONTEND = slang
 # context and two more, and enumerates their combinations. The pointer of fm_sched (rr_last_q) has
 # the same form. Our state machines are hand-encoded, so re-encoding them gains nothing.
 export SYNTH_ARGS = -noabc -nofsm
+# Hierarchical synthesis maps each large module on its own, because technology mapping of the
+# flattened large build ran past 14.8 GB. Its first synth pass does not take SYNTH_ARGS, so the
+# canonicalize hook marks every wire as no FSM to keep extraction off there too.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_CANONICALIZE_TCL = $(FM_ROOT)/syn/canonicalize.tcl
 # fm_egress declares Contexts after the port list that uses it, which slang refuses by default.
 
 # Memory macros
