@@ -1800,14 +1800,24 @@ per-burst start value (true phase, true taps) is committed before the burst that
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The SER rows were measured with ``make stats STATS_ARGS=--quick``. The phase row is
+The SER rows are the full mode of ``make stats STATS_ARGS="--only tcm_ser --only dfse_ser"``,
+which took 21 minutes. The TCM figure runs 3,000 bursts of 300 symbols at every point, so the
+point at 10 dB holds 761 and 754 symbol errors. The DFSE figure runs 20,000 bursts of 61
+symbols at nine points from 22 to 32 dB, between 6,400 and 830 errors a point and 1,224 and
+1,190 at 30 dB. On Rayleigh fading the DFSE curve falls only about a decade per 10 dB, and
+the two points next to SER 1e-3 differ by less than their scatter (1.02e-3 and 9.92e-4 at
+30 dB, 1.09e-3 and 1.12e-3 at 31 dB), so interpolating between neighbouring points put the
+two models 1.25 dB apart in one run and -0.41 dB in another. ``stats.py`` therefore takes the
+crossing from a least-squares line through log10 SER of every point within a factor of 20 of
+the target and holds the gap to 0.3 dB either way. The crossings between neighbouring points
+are printed beside it. The phase row is
 ``make stats STATS_ARGS="--only phase_acquisition"``, which runs the same 100 bursts in
 both modes and took 28 seconds, and the detector curve row is ``make stats
 STATS_ARGS="--only phase_detector_curve"`` (33 seconds). The LMS row is the full run of ``make stats
 STATS_ARGS="--only lms_acquisition"``, and the two comparisons are the full run of
 ``make stats STATS_ARGS="--only rls_against_lms --only filter_against_bypass"``. The LLR
 row is the full run of ``make stats STATS_ARGS="--only llr_calibration"``, which took under
-a minute. The full mode of the SER figures has not been run.
+a minute.
 The quick run took 3 minutes, and 15 minutes when the shared machine was heavily loaded,
 most of it in the LMS figure. The full LMS run took 24 minutes under that load.
 
@@ -1819,10 +1829,10 @@ most of it in the LMS figure. The full LMS run took 24 minutes under that load.
      - measured
    * - SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2
      - bit-exact within 0.3 dB of floating point
-     - 9.68 dB against 9.68 dB
+     - 10.05 dB against 10.05 dB (line through 9, 10 and 11 dB)
    * - SER 1e-3, 4-state DFSE QPSK, Rayleigh multipath
      - bit-exact within 0.3 dB of floating point
-     - 28.69 dB against 28.55 dB
+     - 30.00 dB against 29.93 dB, +0.07 dB (line through nine points)
    * - blind phase acquisition to π/8 modulo a half turn, 100 bursts of 6,000 symbols
      - bit-exact mean at most 20 % above floating point, every burst acquiring
      - 354.6 against 355.7 symbols (0.3 % below), every burst acquired in both models, the

@@ -93,14 +93,16 @@ The statistical targets are measured on the models by `make stats`. The last run
 
 | figure | target | measured |
 |---|---|---|
-| SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB (`--quick`) |
-| SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | 0.14 dB (`--quick`) |
+| SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB, 761 and 754 errors at 10 dB (`make stats STATS_ARGS="--only tcm_ser"`) |
+| SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | +0.07 dB, 1,224 and 1,190 errors at 30 dB (`make stats STATS_ARGS="--only dfse_ser"`) |
 | blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts of 6,000 symbols (error taken modulo the half turn that the code cannot see) | at most 20% above floating point, every burst acquiring | 354.6 against 355.7 symbols, every burst acquired in both models (`make stats STATS_ARGS="--only phase_acquisition"`) |
 | LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`--only lms_acquisition`) |
 
-`doc/verification.rst` also gives RLS against LMS acquisition, the front filter against
-bypass and the open-loop phase detector curve. The full mode of the SER figures has not been
-run.
+The SER crossings come from a line through the points near SER 1e-3, because on Rayleigh
+fading the neighbouring points differ by less than their scatter. `doc/verification.rst`
+explains this and also gives RLS against LMS acquisition, the front filter against bypass,
+the LLR calibration and the open-loop phase detector curve. A few bursts of every statistical
+workload are replayed on the RTL bit for bit (`top_stats_*` in `make test`).
 
 CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
