@@ -136,7 +136,7 @@ formal.%:
 	mkdir -p build/formal; rm -rf build/formal/$*; start=$$(date +%s); \
 	timeout -k 20 $$limit sby -f -d build/formal/$* $$file $$task >build/formal/$*.log 2>&1 || true; \
 	took="$$(( $$(date +%s) - start )) s"; \
-	status=$$(awk '{ print $$1; exit }' build/formal/$*/status 2>/dev/null); \
+	status=$$(awk '{ print $$1; exit }' build/formal/$*/status 2>/dev/null || true); \
 	if [[ $$status == PASS ]]; then \
 	  echo "PASS  $* ($$kind, $$took)" >build/formal/$*.result; \
 	else \
