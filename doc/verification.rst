@@ -1031,9 +1031,17 @@ The table gives the latest result of every check with its wall-clock time and, i
 parentheses, its process time. Each row comes from ``make formal.<name>`` on the current
 harnesses, run two to five at a time while the shared machine carried a load of 30 to 54
 from other jobs on its 8 cores, so the wall-clock figures are several times what an idle
-machine gives. The process time is the better guide to the cost of a task. No complete
-``make formal`` run was made with these harnesses, and the two rows without a result
-say how far their runs got. Every configuration is the small
+machine gives. The process time is the better guide to the cost of a task. The two rows without a
+result say how far their runs got.
+
+A complete ``make formal FORMAL_JOBS=6`` on the merged design took 812 seconds of wall
+time, with the machine carrying other test runs: 18 tasks passed and the two listed tasks
+stopped at their 300-second limit (``acs_spread_step_four_states`` had reached frame 19 of
+22). The longest tasks in that run were ``acs_owner_two_columns`` (812 s), ``acs_owner``
+(444 s), ``acs_spread_step_coded`` (426 s), ``acs_spread_step`` (423 s) and
+``survivor_buf_small`` (402 s). Every other task took under five minutes. ``make formal``
+starts the longest tasks first, gives every task a limit of 30 minutes (``FORMAL_TIMEOUT``)
+and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``), and prints each task's time. Every configuration is the small
 build's, with the pool shortened as stated.
 
 .. list-table::
