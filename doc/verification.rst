@@ -1517,11 +1517,12 @@ compares the cosine and sine of all 1,024 indices with values computed in real a
 Results
 ~~~~~~~
 
-The figures per build come from ``.ci/run`` in a fresh clone with an empty ``HOME`` and
-``JOBS=3``, on a shared machine with a load of 35 to 70. Its ``make test`` with
-``VL_COVERAGE=1`` passed all 121 tests in 41 minutes, and ``make coverage`` merged their
-data in about 4 minutes. The two AXI4-Lite response points of ``c_back_to_back`` were the
-only cover points never hit, and they are listed as known issues.
+The figures per build come from ``.ci/run`` in a fresh clone of the merged design with an
+empty ``HOME`` on 8 cores. Its ``make test`` with ``VL_COVERAGE=1`` passed all 131 tests, and
+``make coverage`` merged their data. Every cover point of the test plan was hit, among them
+``c_back_to_back`` on all four AXI4-Lite channels (55 on the address channels, 36 on write
+data, 177 on write responses and 14 on read data), because the back-to-back driver now drops
+bready and rready in 7 of every 16 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1531,13 +1532,17 @@ only cover points never hit, and they are listed as known issues.
      - branch points
      - files below 90 %
    * - large
-     - 813/820 (99.1 %)
-     - 965/972 (99.3 %)
-     - ``fm_est_rls_recip`` (6/8 lines), ``fm_trig_table`` (3/4 branches)
+     - 832/839 (99.2 %)
+     - 990/1,002 (98.8 %)
+     - ``fm_est_rls_recip``, ``fm_trig_table`` (3/4 branches)
    * - small
-     - 806/814 (99.0 %)
-     - 956/968 (98.8 %)
-     - the same two and ``fm_acs_best`` (12/14 lines, 16/18 branches)
+     - 831/839 (99.0 %)
+     - 988/1,004 (98.4 %)
+     - the same two, ``fm_acs`` and ``fm_acs_best``
+
+An earlier ``.ci/run`` of the CI changes alone, with ``JOBS=3`` on a machine with a load of
+35 to 70, gave 99.1 % and 99.3 % for the large build and 99.0 % and 98.8 % for the small
+one, with the two response points not yet hit.
 
 The older figures below were merged over both builds.
 
