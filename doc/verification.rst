@@ -1421,21 +1421,50 @@ Verilator ``-Wall`` and slang on ``fm_ffe`` and fails on the width warning. M045
 runner counts the waivers and fails on more than two.
 
 Later draws only add rows, and a draw is committed before its rows are ever run. The
-next draw covers the register slave, which lost M024 and M026, and the files that landed
-after the first draw and have no row yet. It is run on the merged RTL with
-``--files``, which takes each file with its own count and keeps half of the rows in
-control logic over the whole draw:
+second draw covered the register slave and the register block, which lost M024, M026,
+M027, M028 and M030 when they were rewritten, and the files without a row, on the merged
+RTL, with ``--files``, which takes each file with its own count and keeps half of the rows
+in control logic over the whole draw:
 
 .. code-block:: sh
 
    python3 scripts/mutants.py draw --seed-name second_draw_new_files --files \
-     rtl/fm_regs_axil.sv:2,rtl/fm_est_rls.sv:2,rtl/fm_est_rls_recip.sv:1,\
-   rtl/fm_ffe_dot.sv:1,rtl/fm_ffe_update.sv:2,rtl/fm_sova_select.sv:2
+     rtl/fm_regs_axil.sv:2,rtl/fm_regs.sv:2,rtl/fm_regs_stats.sv:1,rtl/fm_est_rls.sv:2,\
+   rtl/fm_est_rls_recip.sv:1,rtl/fm_ffe_dot.sv:1,rtl/fm_ffe_update.sv:2,\
+   rtl/fm_sova_select.sv:2,rtl/fm_smu_ring.sv:2
 
-This adds ten rows (M047 to M056), five of them in control logic. The catching tests come
-from ``dv/mutant_tests.map``: ``fm_regs_tb`` for the register slave, ``fm_est_tb`` for the
-RLS files, ``fm_ffe_tb`` for the filter parts and ``fm_sova_tb`` for the competitor
-select. ``fm_smu_trace`` already has M011 and M013, so it gets no new row.
+It added 15 rows (M047 to M061). Before that draw the rows whose lines had moved were
+renumbered by their text (M011, M013, M043 to M046), and M027, M028 and M030 were marked
+removed because their lines are gone. Nine of the 15 new rows are caught. Six are not:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - change
+     - why it survives
+   * - M049
+     - the global burst flag needs a short and an odd burst at once
+     - ``fm_regs_tb`` never ends a burst that is only short or only odd and reads the flag
+   * - M050
+     - one bit more in the byte mask
+     - equivalent by reading, the extra top bit is cut off by the 32-bit assignment
+   * - M056
+     - ``>`` to ``>=`` in a saturation
+     - equivalent by reading, like the waived M009
+   * - M058
+     - a competitor-select stage leaves reset valid
+     - no test checks the outputs in the cycles after reset
+   * - M060
+     - the collision rule of the small ring's walker hold copy inverted
+     - no ``fm_smu_tb`` read meets a hold write of its own row
+   * - M061
+     - the zero of the low half of a small ring word moved
+     - equivalent by reading, the low half comes from the hold copy
+
+Each is listed as ``mutant:<id>`` in ``dv/known_issues.list`` until it gets a new check or
+an eqy proof. A listed row that is marked equivalent gets a 5-minute eqy limit
+(``--known-eqy-timeout``) instead of 20 minutes, and the equivalent rows start first.
 
 Coverage
 --------

@@ -429,13 +429,6 @@ def run(args):
                 print(f"baseline: {test} does not pass on the unchanged RTL")
     print(f"baselines of {len(tests)} tests: {time.time() - started:.0f} s")
 
-    runnable = [r for r in rows if r["test"] not in failing_baseline or r["status"].startswith("equivalent")]
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = dict(zip([r["id"] for r in runnable],
-                           pool.map(lambda r: run_row(root, r, args.timeout, args.eqy_timeout), runnable)))
-    for row in rows:
-        results.setdefault(row["id"], {"result": "baseline fails", "line": row["line"]})
-
     # A row listed as mutant:<id> in the known issues is reported as known instead of failing
     known = {}
     known_file = root / "dv" / "known_issues.list"
@@ -444,6 +437,19 @@ def run(args):
             fields = line.split(None, 1)
             if fields and fields[0].startswith("mutant:"):
                 known[fields[0][len("mutant:"):]] = fields[1] if len(fields) > 1 else ""
+
+    # A listed equivalent row has not been proved before, so its eqy run gets the shorter limit
+    def eqy_limit(row):
+        return min(args.eqy_timeout, args.known_eqy_timeout) if row["id"] in known else args.eqy_timeout
+
+    runnable = [r for r in rows if r["test"] not in failing_baseline or r["status"].startswith("equivalent")]
+    runnable.sort(key=lambda r: not r["status"].startswith("equivalent"))  # longest first
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = dict(zip([r["id"] for r in runnable],
+                           pool.map(lambda r: run_row(root, r, args.timeout, eqy_limit(r)), runnable)))
+    for row in rows:
+        results.setdefault(row["id"], {"result": "baseline fails", "line": row["line"]})
+
 
     bad = 0
     listed = []
@@ -520,6 +526,8 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     run_cmd.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
     run_cmd.add_argument("--eqy-timeout", type=int, default=1200, help="wall-clock seconds per eqy proof")
+    run_cmd.add_argument("--known-eqy-timeout", type=int, default=300,
+                         help="wall-clock seconds per eqy proof of a row listed as a known issue")
     run_cmd.add_argument("--mark", action="store_true",
                          help="renumber moved rows and mark rows that do not build or whose line is gone as removed")
     args = parser.parse_args()
