@@ -1381,9 +1381,9 @@ old and new text and the test that must catch it, and ``make mutants`` applies e
 to a copy of the tree under ``build/mutants`` and runs that test there. The product is
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
-``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all. M024 and M026 are marked
-removed because the register slave was rewritten and their lines are gone, which leaves
-44 rows that run. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
+``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, and then the second draw
+below, 61 in all. Five rows are marked removed because the register slave and the register
+block were rewritten and their lines are gone, which leaves 56 rows that run. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
 ``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
 ``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
 ``--tests fm_sova=fm_sova_win_tb``.
