@@ -563,7 +563,9 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
        two blocks, which take their reliabilities from the terminal window, are still in
        the traceback. The next burst sends one pair, which lets INIT run but no symbol step,
        and is then aborted, by CTRL.reset on context 1 and by disable on context 3. Its FINAL
-       must not write the terminal window before those blocks have read it
+       must not write the terminal window before those blocks have read it. On a copy of
+       ``fm_burst`` whose FINAL does not wait for the context's open jobs, the case fails
+       with ``a_terminal_window_kept``
    * - ``top_sova_reset_mid_burst_large``, ``top_sova_reset_mid_burst_small``
      - both
      - windows 24 and 40 with LMS: CTRL.reset of a context after 70 symbols while the other
