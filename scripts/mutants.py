@@ -381,7 +381,23 @@ def prove_equivalent(root, row, copy, timeout):
     return f"eqy failed (exit {returncode}, see {os.path.relpath(folder / 'eqy.log', root)})"
 
 
+def prune(copy):
+    """Drop what a finished row or baseline leaves that is not a log: the simulator builds and
+    eqy's work folder take up to 2 GB a row, and a CI run on a machine with little free disk
+    must not fill it."""
+    for obj in (copy / "build" / "test" / "_sim").glob("*/obj"):
+        shutil.rmtree(obj, ignore_errors=True)
+    shutil.rmtree(copy / "eqy" / "work", ignore_errors=True)
+
+
 def run_row(root, row, timeout, eqy_timeout):
+    try:
+        return run_row_in_copy(root, row, timeout, eqy_timeout)
+    finally:
+        prune(WORK / row["id"])
+
+
+def run_row_in_copy(root, row, timeout, eqy_timeout):
     copy = WORK / row["id"]
     number, how = mutate(root, row, copy)
     if number is None:
@@ -418,7 +434,9 @@ def run(args):
         entry = test_entry(root, test)
         copy = WORK / f"baseline_{test}"
         fresh_copy(root, copy)
-        return entry is not None and run_test(copy, entry, args.timeout) == "pass"
+        passed = entry is not None and run_test(copy, entry, args.timeout) == "pass"
+        prune(copy)
+        return passed
 
     tests = sorted({r["test"] for r in rows if not r["status"].startswith("equivalent")})
     failing_baseline = set()

@@ -83,6 +83,11 @@ case $kind in
       elif [[ $build_rc -ne 0 ]]; then
         echo "error" >"$bindir/failed"
       fi
+      # Only the simulator is kept: the object files of one top-level build take up to 270 MB,
+      # and a CI run on a machine with little free disk must not fill it
+      if [[ -x $bindir/obj/sim ]]; then
+        find "$bindir/obj" -mindepth 1 -maxdepth 1 ! -name sim -exec rm -rf {} +
+      fi
       echo $(($(date +%s) - build_start)) >"$bindir/build_seconds"
       # CPU seconds of the build with its children. times must run in this shell, because a
       # subshell has no children of its own.
