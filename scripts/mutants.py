@@ -391,10 +391,13 @@ def prune(copy):
 
 
 def run_row(root, row, timeout, eqy_timeout):
+    started = time.time()
     try:
-        return run_row_in_copy(root, row, timeout, eqy_timeout)
+        outcome = run_row_in_copy(root, row, timeout, eqy_timeout)
     finally:
         prune(WORK / row["id"])
+    outcome["seconds"] = time.time() - started
+    return outcome
 
 
 def run_row_in_copy(root, row, timeout, eqy_timeout):
@@ -471,7 +474,7 @@ def run(args):
 
     bad = 0
     listed = []
-    print(f"{'id':6} {'result':14} {'test':24} file:line")
+    print(f"{'id':6} {'result':14} {'seconds':>7} {'test':24} file:line")
     for row in rows:
         outcome = results[row["id"]]
         result = outcome["result"]
@@ -497,7 +500,8 @@ def run(args):
             flag = "  (listed as a known issue, take it off the list)" if row["id"] in known else ""
         else:
             flag = "  KNOWN, listed" if row["id"] in known else "  NOT CAUGHT"
-        print(f"{row['id']:6} {result:14} {row['test']:24} {row['file']}:{row['line']}{note}{flag}")
+        seconds = f"{outcome['seconds']:.0f}" if "seconds" in outcome else "-"
+        print(f"{row['id']:6} {result:14} {seconds:>7} {row['test']:24} {row['file']}:{row['line']}{note}{flag}")
     if args.mark:
         all_rows = {r["id"]: r for r in read_table(table)}
         all_rows.update({r["id"]: r for r in rows})
@@ -541,7 +545,7 @@ def main():
     run_cmd.add_argument("--ids", help="comma-separated ids")
     run_cmd.add_argument("--root", default=str(ROOT), help="tree holding rtl/, dv/ and scripts/")
     run_cmd.add_argument("--table", default=str(TABLE))
-    run_cmd.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_cmd.add_argument("--jobs", type=int, default=max(2, (os.cpu_count() or 2) // 2))
     run_cmd.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
     run_cmd.add_argument("--eqy-timeout", type=int, default=1200, help="wall-clock seconds per eqy proof")
     run_cmd.add_argument("--known-eqy-timeout", type=int, default=300,
