@@ -1,7 +1,9 @@
 # OpenROAD flow configuration for one build, FM_BUILD=large or small
 
-export DESIGN_NAME = fm_mlse_$(FM_BUILD)
-export DESIGN_NICKNAME = fm_mlse_$(FM_BUILD)
+# FM_DESIGN is the top, or one unit of it synthesized alone (make synth FM_UNIT=...)
+FM_DESIGN ?= fm_mlse_$(FM_BUILD)
+export DESIGN_NAME = $(FM_DESIGN)
+export DESIGN_NICKNAME = $(FM_DESIGN)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(FM_ROOT)/,$(shell grep -vE '^[[:space:]]*($$|\#|//)' $(FM_ROOT)/rtl/fm_$(FM_BUILD).f)) \
