@@ -1579,6 +1579,25 @@ module fm_regs_tb;
     repeat (2) @(negedge clk);
     glb_check();
 
+    // Short alone and odd alone each set GLB_ERR bit 2
+    for (int n = 0; n < 2; n++) begin
+      fm_status_t s;
+      s = '0;
+      s.metric = MetW'($urandom);
+      s.short_burst = n == 0;
+      s.odd = n == 1;
+      burst_event(c, s);
+      @(negedge clk);
+      check(glb_m == 6'h04, "burst flag missing from the model");
+      glb_check();
+      reg_check(c, WErr);
+      reg_check(c, WLastFlags);
+      axi_write(20'h0000C, 32'h04, 4'hF, resp);
+      glb_m = '0;
+      repeat (2) @(negedge clk);
+      glb_check();
+    end
+
     // CTRL.reset pulses for one cycle
     fork
       reg_write(c, WCtrl, 32'h2);
