@@ -688,6 +688,16 @@ between 1 and 64 (1, 32, 33 and 64 among them), a burst with window 0 next to ru
 contexts, and bursts long enough for every window to send symbols that competitors have
 lowered.
 
+The unit test ``fm_sova_tb`` (both builds) checks ``fm_sova_update`` and
+``fm_sova_select`` against direct models of the reliability rule. A monitor in the
+testbench keeps the input valids of both units two cycles deep, clears them on reset, and
+requires every output valid to match them in every cycle, so an output valid in reset or
+after it that no issued vector explains fails the test. The test ends with two resets
+asserted between clock edges while both stages of both units hold a vector. After the
+first, the inputs stay idle for six cycles. After the second, a vector is offered to each
+unit in the first cycle after reset, and its output must arrive two cycles later and
+match the model. The monitor catches M058 at every reset of the test.
+
 The unit test ``fm_smu_tb`` (both builds) drives the ring writes, traceback jobs and
 terminal windows of ``fm_smu`` directly and keeps its own model of the ring. For windows 0,
 1, 12, 24, 33, 47 and 64 it checks the reliabilities stored with each entry, the symbols
@@ -1468,8 +1478,10 @@ removed because their lines are gone. Nine of the 15 new rows are caught. Six ar
      - equivalent by reading, the low half comes from the hold copy
 
 Each is listed as ``mutant:<id>`` in ``dv/known_issues.list`` until it gets a new check or
-an eqy proof. M049 is now caught by the burst flag case of ``fm_regs_tb`` (see Tests).
-A listed row that is marked equivalent gets a 5-minute eqy limit (``--known-eqy-timeout``) instead of 20 minutes, and the equivalent rows start first.
+an eqy proof. M049 is now caught by the burst flag case of ``fm_regs_tb`` and M058 by the
+valid monitor of ``fm_sova_tb`` (see Tests).
+A listed row that is marked equivalent gets a 5-minute eqy limit (``--known-eqy-timeout``)
+instead of 20 minutes, and the equivalent rows start first.
 
 Coverage
 --------

@@ -500,8 +500,154 @@ module fm_sova_tb;
       fail("coverage: a kind of competitor was never picked");
   endtask
 
+  // Valid timing of both units, from the inputs issued Latency cycles earlier. Reset drops
+  // whatever is in flight, so no output valid may appear after reset until a new issue reaches it.
+  logic [Latency-1:0] window_issued;
+  logic [Latency-1:0] select_issued;
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_issued <= '0;
+      select_issued <= '0;
+      reset_applied <= 1'b1;
+    end else begin
+      window_issued <= {window_issued[Latency-2:0], in_valid};
+      select_issued <= {select_issued[Latency-2:0], sel_in_valid};
+    end
+  end
+
+  // The clock can start with a falling edge at time 0, before the first reset
+  always @(negedge clk) begin
+    if (reset_applied) begin
+      checks++;
+      if (out_valid !== window_issued[Latency-1]) begin
+        fail($sformatf(
+             "%s window output valid %b, expected %b (reset %b) at %0t",
+             BuildName,
+             out_valid,
+             window_issued[Latency-1],
+             rst_n,
+             $time
+             ));
+      end
+      if (sel_out_valid !== select_issued[Latency-1]) begin
+        fail($sformatf(
+             "%s select output valid %b, expected %b (reset %b) at %0t",
+             BuildName,
+             sel_out_valid,
+             select_issued[Latency-1],
+             rst_n,
+             $time
+             ));
+      end
+    end
+  end
+
   int sent;
   int seen;
+  int reset_seen;
+
+  task automatic issue_window();
+    result_t exp;
+    draw();
+    exp = model();
+    expected.push_back(exp);
+    in_valid = 1'b1;
+  endtask
+
+  task automatic issue_select();
+    competitors_t exp;
+    draw_select(exp);
+    select_expected.push_back(exp);
+    sel_in_valid = 1'b1;
+  endtask
+
+  task automatic collect();
+    if (out_valid) begin
+      if (expected.size() == 0) fail("output with nothing expected");
+      else compare(expected.pop_front(), reset_seen);
+      reset_seen++;
+    end
+    if (sel_out_valid) begin
+      if (select_expected.size() == 0) fail("select output with nothing expected");
+      else compare_select(select_expected.pop_front(), reset_seen);
+      reset_seen++;
+    end
+  endtask
+
+  // Reset in mid-traffic, then either idle inputs or a vector to each unit in the first cycle
+  // after reset. The valid monitor above checks every cycle, and collect checks the data.
+  task automatic run_reset(bit access_first);
+    int outputs_before;
+
+    // Traffic on both units, full in the last cycles so that both stages hold a vector
+    for (int n = 0; n < 24; n++) begin
+      @(negedge clk);
+      collect();
+      if (n >= 22 || $urandom_range(3) != 0) issue_window();
+      else in_valid = 1'b0;
+      if (n >= 22 || $urandom_range(3) != 0) issue_select();
+      else sel_in_valid = 1'b0;
+    end
+
+    // Reset between edges, which drops both vectors in flight
+    @(posedge clk);
+    #1 rst_n = 1'b0;
+    expected.delete();
+    select_expected.delete();
+    in_valid = 1'b0;
+    sel_in_valid = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      checks++;
+      if (out_valid !== 1'b0 || sel_out_valid !== 1'b0) fail("output valid in reset");
+    end
+
+    // Release, with or without a vector in the first cycle after reset
+    if (access_first) begin
+      issue_window();
+      issue_select();
+    end
+    rst_n = 1'b1;
+    outputs_before = reset_seen;
+    for (int n = 0; n < Latency + 4; n++) begin
+      @(negedge clk);
+      collect();
+      in_valid = 1'b0;
+      sel_in_valid = 1'b0;
+    end
+    checks++;
+    if (reset_seen != outputs_before + (access_first ? 2 : 0)) begin
+      fail($sformatf(
+           "%s: %0d outputs after reset, expected %0d",
+           BuildName,
+           reset_seen - outputs_before,
+           access_first ? 2 : 0
+           ));
+    end
+
+    // One more vector each, to show both units run after reset
+    @(negedge clk);
+    issue_window();
+    issue_select();
+    outputs_before = reset_seen;
+    for (int n = 0; n < Latency + 2; n++) begin
+      @(negedge clk);
+      collect();
+      in_valid = 1'b0;
+      sel_in_valid = 1'b0;
+    end
+    checks++;
+    if (reset_seen != outputs_before + 2 || expected.size() != 0 || select_expected.size() != 0)
+      fail($sformatf("%s: vectors lost after reset", BuildName));
+    if (access_first) begin
+      $display("%s: reset in traffic, vectors in the first cycle after it, %0d outputs checked",
+               BuildName, reset_seen);
+    end else begin
+      $display("%s: reset in traffic, idle after it, %0d outputs checked", BuildName, reset_seen);
+    end
+  endtask
 
   initial begin
     checks = 0;
@@ -573,12 +719,15 @@ module fm_sova_tb;
     end
 
     run_select();
+    reset_seen = 0;
+    run_reset(1'b0);
+    run_reset(1'b1);
 
     $display("%s: %0d checks, %0d bits lowered, %0d tied differences, %0d leaving bits lowered",
              BuildName, checks, lowered_seen, ties_seen, leave_lowered);
     if (lowered_seen == 0 || ties_seen == 0 || leave_lowered == 0)
       fail("coverage: no lowered bit, no tie or no lowered leaving bit");
-    if (failures == 0 && checks > 0 && expected.size() == 0) begin
+    if (failures == 0 && checks > 0 && expected.size() == 0 && select_expected.size() == 0) begin
       $display("TEST PASSED");
     end else begin
       $display("FAIL: %0d failures in %0d checks", failures, checks);
