@@ -709,6 +709,19 @@ Two rate phases run with the output always ready: 16 full blocks at depth 64 of 
 context, then 16 rounds of one such block followed by one-symbol jobs of three other
 contexts. Both print their cycle counts and must stay within the bounds given under
 Traceback walkers in the architecture.
+The last directed case runs one more burst of the context with window 0 and makes a job
+of 16 to 24 steps from its newest step after every step. Each job is handed one cycle
+later after the last select cycle of its step than the one before, over a sweep of 32
+cycles, so the walks meet the ring writes of the next step at every offset. With one
+column (small build) the even ring row of a word waits in a hold copy for its odd partner,
+and a read of a row in the cycle of a hold write of that row and bank must take the RAM
+word. The testbench counts such reads at the ring's ports and requires at least one in
+this case (13 on its seed in ``fm_smu_small_tb``, and 47 more in the random traffic before
+it). The beats of these jobs are checked against the model like every other beat.
+M060 turns the rule around, so that only such reads use the hold, and ``fm_smu_small_tb``
+catches it in its random traffic already, at the first read of a row that is still in the
+hold. The large build pairs columns and has no hold copy, so ``fm_smu_tb`` cannot reach
+that line.
 
 The SOVA model is checked in ``model_selftest`` in five ways. The worked example must give
 +17 and +25. On eight small trellises with random survivor states, the competitors are
@@ -1478,8 +1491,10 @@ removed because their lines are gone. Nine of the 15 new rows are caught. Six ar
      - equivalent by reading, the low half comes from the hold copy
 
 Each is listed as ``mutant:<id>`` in ``dv/known_issues.list`` until it gets a new check or
-an eqy proof. M049 is now caught by the burst flag case of ``fm_regs_tb`` and M058 by the
-valid monitor of ``fm_sova_tb`` (see Tests).
+an eqy proof. M049 is now caught by the burst flag case of ``fm_regs_tb``, M058 by the
+valid monitor of ``fm_sova_tb`` and M060 by ``fm_smu_small_tb`` (see Tests). The row of
+M060 names ``fm_smu_tb``, whose large build does not contain the line, so it stays listed
+until the row names ``fm_smu_small_tb``.
 A listed row that is marked equivalent gets a 5-minute eqy limit (``--known-eqy-timeout``)
 instead of 20 minutes, and the equivalent rows start first.
 

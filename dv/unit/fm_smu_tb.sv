@@ -29,6 +29,7 @@ module fm_smu_tb;
   localparam int unsigned Walkers = 4;
   localparam int unsigned DirectedStall = 200;
   localparam int unsigned DirectedSpan = 500;
+  localparam int unsigned CollisionSweep = 32;
   localparam int unsigned RelLag = StRel - StSel;
   // Four walkers at two cycles per step plus start and parity wait per job. The walkers finish
   // their last jobs together, so the output of their last blocks drains after them.
@@ -764,6 +765,78 @@ module fm_smu_tb;
     end
   endfunction
 
+  // Ring reads in the cycle of a hold write of their own row and bank. With one column the
+  // even ring row of a word is written to the hold alone, and such a read must take the RAM.
+  int unsigned hold_collisions;
+
+  always @(posedge clk) begin
+    if (rst_n && Cols == 1) begin
+      for (int b = 0; b < RingBanks; b++) begin
+        if (dut.u_ring.rd_valid[b] && dut.u_ring.wr_en[0] && !dut.u_ring.wr_addr[0][1] &&
+            dut.u_ring.wr_addr[0][0] == 1'(b) &&
+            (dut.u_ring.rd_addr[b] >> (RingRowW - 1)) == (dut.u_ring.wr_addr[0] >> RingRowW))
+          hold_collisions++;
+      end
+    end
+  end
+
+  // Directed case: one more burst of a context with a job from its newest step after every
+  // step. Each job is handed one cycle later after its step's last select than the one before,
+  // over a sweep of 32 cycles, and a walk of 16 to 24 steps takes 32 to 48 cycles, so the
+  // walks meet the ring writes of the next step at every offset.
+  bit collision_phase;
+  int collision_ctx;
+  int collision_offset;
+  int collision_jobs;
+  int unsigned collisions_before;
+
+  function automatic void make_collision_job(inout context_t cx, input int last_sel);
+    job_t job;
+    int   total;
+    int   count;
+    int   skip;
+    total = $urandom_range(24, 16);
+    if (total > cx.decisions - cx.burst_first) total = cx.decisions - cx.burst_first;
+    count = $urandom_range(8, 1);
+    if (count > total) count = total;
+    skip = total - count;
+    job.req = random_req();
+    job.req.ctx = CtxW'(cx.ctx);
+    job.req.n = 4'(cx.n);
+    job.req.k = 3'(cx.k);
+    job.req.g_log = cx.geom.g_log;
+    job.req.m_log = cx.cfg.m_log;
+    job.req.slot_base = cx.cfg.slot_base;
+    job.req.start_row = RingRowW'((cx.decisions - 1) % RingRows);
+    job.req.start_state = StateW'($urandom_range(cx.states - 1));
+    job.req.skip = 7'(skip);
+    job.req.count = 6'(count);
+    job.req.last = 1'b0;
+    job.req.sova_win = 7'(cx.win);
+    job.not_before = last_sel + 3 + collision_offset;
+    job.lowest_step = cx.decisions - skip - count;
+    job.id = job_ids++;
+    collision_offset = (collision_offset + 1) % CollisionSweep;
+    collision_jobs++;
+    expect_job(cx, job);
+    jobs_waiting.push_back(job);
+  endfunction
+
+  function automatic void start_collision();
+    context_t cx;
+    collision_ctx = -1;
+    foreach (contexts[c]) if (contexts[c].win == 0) collision_ctx = c;
+    cx = contexts[collision_ctx];
+    cx.bursts_done = Bursts - 1;
+    cx.steps_done = 0;
+    cx.probes_left = 0;
+    if (cx.next_time < cycle) cx.next_time = cycle;
+    contexts[collision_ctx] = cx;
+    collision_offset = 0;
+    collision_jobs = 0;
+    collisions_before = hold_collisions;
+  endfunction
+
   // Sampled at the clock edge, after the inputs of the cycle have settled
   always @(posedge clk) begin
     if (directed_phase && sova_final.valid) begin
@@ -828,6 +901,7 @@ module fm_smu_tb;
     mix_done_pulses = 0;
     stall_seen_q = 0;
     directed_phase = 0;
+    collision_phase = 0;
     directed_first = -1;
     directed_second = -1;
     directed_gap = -1;
@@ -835,6 +909,7 @@ module fm_smu_tb;
     captures_reading = 0;
     parity_waits = 0;
     walkers_together = 0;
+    hold_collisions = 0;
     while (!all_done && cycle < Watchdog) begin
       // Next step, round robin over ready contexts
       if (cycle >= issue_free) begin
@@ -864,7 +939,8 @@ module fm_smu_tb;
           if (step != StepFinal) begin
             cx.steps_done++;
             cx.probes_left = $urandom_range(1);
-            if (step != StepInit && $urandom_range(2) == 0) make_job(cx, last_sel);
+            if (collision_phase && step != StepInit) make_collision_job(cx, last_sel);
+            else if (step != StepInit && $urandom_range(2) == 0) make_job(cx, last_sel);
             if (cx.steps_done > StepsPerBurst) begin
               make_job(cx, last_sel);
               cx.steps_done = 0;
@@ -917,7 +993,7 @@ module fm_smu_tb;
           default: ready_percent = 0;
         endcase
       end
-      if (directed_phase) begin
+      if (directed_phase && !collision_phase) begin
         sym_ready = cycle >= directed_start + int'(DirectedStall) && $urandom_range(1) == 0;
       end else begin
         sym_ready = rate_phase || $urandom_range(99) < ready_percent;
@@ -1067,6 +1143,13 @@ module fm_smu_tb;
         start_directed();
       end
 
+      if (all_done && directed_phase && !collision_phase) begin
+        collision_phase = 1;
+        all_done = 0;
+        $display("%s: directed hold collision case from cycle %0d", BuildName, cycle);
+        start_collision();
+      end
+
       @(negedge clk);
       if (handed) tb_valid = 1'b0;
       cycle++;
@@ -1095,6 +1178,9 @@ module fm_smu_tb;
              jobs_no_skip);
     $display("%s: %0d markers, %0d stalled cycles, %0d parity waits, %0d cycles with four walks",
              BuildName, markers_seen, stalls_seen, parity_waits, walkers_together);
+    if (Cols == 1) begin
+      $display("%s: %0d ring reads at a hold write of their row", BuildName, hold_collisions);
+    end
     if (parity_waits == 0 || walkers_together == 0)
       fail("coverage: no parity wait or never four walks at once");
     $display("%s: %0d full blocks at depth %0d in %0d cycles, bound %0d", BuildName, RateJobs,
@@ -1129,6 +1215,13 @@ module fm_smu_tb;
     if (directed_second < 0 || captures_stalled == 0 || captures_reading == 0 ||
         directed_gap < 1 || directed_gap > 2)
       fail("coverage: directed window case incomplete");
+
+    $display(
+        "%s: hold collision case, %0d jobs of context %0d, %0d reads at a hold write of their row",
+        BuildName, collision_jobs, collision_ctx, hold_collisions - collisions_before);
+    if (!collision_phase || collision_jobs == 0 ||
+        (Cols == 1 && hold_collisions - collisions_before == 0))
+      fail("coverage: directed hold collision case incomplete");
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
