@@ -709,6 +709,7 @@ Two rate phases run with the output always ready: 16 full blocks at depth 64 of 
 context, then 16 rounds of one such block followed by one-symbol jobs of three other
 contexts. Both print their cycle counts and must stay within the bounds given under
 Traceback walkers in the architecture.
+
 The last directed case runs one more burst of the context with window 0 and makes a job
 of 16 to 24 steps from its newest step after every step. Each job is handed one cycle
 later after the last select cycle of its step than the one before, over a sweep of 32
@@ -716,8 +717,9 @@ cycles, so the walks meet the ring writes of the next step at every offset. With
 column (small build) the even ring row of a word waits in a hold copy for its odd partner,
 and a read of a row in the cycle of a hold write of that row and bank must take the RAM
 word. The testbench counts such reads at the ring's ports and requires at least one in
-this case (13 on its seed in ``fm_smu_small_tb``, and 47 more in the random traffic before
-it). The beats of these jobs are checked against the model like every other beat.
+this case. In ``make test`` the case of ``fm_smu_small_tb`` makes 13 such reads, and its
+random traffic before the case 47 more. The beats of these jobs are checked against the
+model like every other beat.
 M060 turns the rule around, so that only such reads use the hold, and ``fm_smu_small_tb``
 catches it in its random traffic already, at the first read of a row that is still in the
 hold. The large build pairs columns and has no hold copy, so ``fm_smu_tb`` cannot reach
