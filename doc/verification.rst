@@ -1495,8 +1495,8 @@ removed because their lines are gone. Nine of the 15 new rows are caught. Six ar
 Each is listed as ``mutant:<id>`` in ``dv/known_issues.list`` until it gets a new check or
 an eqy proof. M049 is now caught by the burst flag case of ``fm_regs_tb``, M058 by the
 valid monitor of ``fm_sova_tb`` and M060 by ``fm_smu_small_tb`` (see Tests). The row of
-M060 names ``fm_smu_tb``, whose large build does not contain the line, so it stays listed
-until the row names ``fm_smu_small_tb``.
+M060 now names ``fm_smu_small_tb``, because the large build of ``fm_smu_tb`` has eight columns
+and does not contain the line.
 A listed row that is marked equivalent gets a 5-minute eqy limit (``--known-eqy-timeout``)
 instead of 20 minutes, and the equivalent rows start first.
 
