@@ -12,5 +12,11 @@ set sta_recovery_removal_checks_enabled 0
 
 report_tns -digits 1
 report_wns -digits 1
+report_worst_slack -max -digits 1
+
+puts "worst path"
+report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1
+
+puts "failing paths"
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
   -slack_max 0 -fields {fanout} -digits 1
