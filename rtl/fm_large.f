@@ -24,6 +24,7 @@ rtl/fm_smu_ring.sv
 rtl/fm_smu.sv
 rtl/fm_sova_select.sv
 rtl/fm_sova_update.sv
+rtl/fm_sova_buf.sv
 rtl/fm_sova.sv
 rtl/fm_ingress.sv
 rtl/fm_sched.sv

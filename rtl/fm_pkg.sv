@@ -486,6 +486,20 @@ package fm_pkg;
     return (entries < TableAll) ? entries : TableAll;
   endfunction
 
+  // Largest butterfly width U that the build check accepts: k is at most 4, z and n
+  function automatic int unsigned fm_u_max(input fm_cfg_t cfg);
+    int unsigned width;
+    width = UAll;
+    if (int'(cfg.m_max) < width) width = int'(cfg.m_max);
+    if (int'(cfg.states) < width) width = int'(cfg.states);
+    return width;
+  endfunction
+
+  // Butterfly buffer positions of a build, a column or a digit y
+  function automatic int unsigned fm_buffer_positions(input fm_cfg_t cfg);
+    return (int'(cfg.g_max) > fm_u_max(cfg)) ? int'(cfg.g_max) : fm_u_max(cfg);
+  endfunction
+
   // Code row holding every entry of a source, since U divides the row length
   function automatic logic [3:0] fm_code_row_index(input logic [StateW-1:0] state,
                                                    input logic [3:0] nu, input logic [2:0] k);

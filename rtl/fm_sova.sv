@@ -2,7 +2,7 @@
 // Every survivor slot holds the labels and reliabilities of the last 64 symbols on its path in
 // its column memory. The memory is read at stage 5 with only the address carried from the issue
 // cycle, so a FINAL's terminal window leaves straight from the read at StFinal, and source
-// windows wait for the select stage in the line and butterfly buffers of fm_survivor_buf. A
+// windows wait for the select stage in the line and butterfly buffers of fm_sova_buf. A
 // destination takes its winner's window and its competitors' label windows at StSova, runs the
 // register-exchange update and writes the new window to the other bank. The symbol that leaves
 // the window goes to the ring at StRel.
@@ -131,61 +131,43 @@ module fm_sova
 
   // Butterfly buffers
 
-  labels_t [GMaxAll-1:0]                       src_label;
-  rels_t   [GMaxAll-1:0]                       src_rel;
-  labels_t [GMaxAll-1:0]                       win_label;
-  rels_t   [GMaxAll-1:0]                       win_rel;
-  logic    [GMaxAll-1:0][Bits-1:0]             comp_en;
-  logic    [GMaxAll-1:0][Bits-1:0][LabelW-1:0] comp_pos;
-  labels_t [GMaxAll-1:0][Bits-1:0]             comp_label;
-  rels_t   [GMaxAll-1:0][     0:0]             unused_rel_reads;
+  // The update never reads the oldest age, which leaves the window, so the buffers drop it.
+  localparam int unsigned HeldAges = Ages - 1;
 
-  for (genvar c = 0; c < GMaxAll; c++) begin : g_src
-    if (c < Cols) begin : g_used
-      assign src_label[c] = rd_data[c].label;
-      assign src_rel[c]   = rd_data[c].rel;
-    end else begin : g_unused
-      assign src_label[c] = '0;
-      assign src_rel[c]   = '0;
+  typedef logic [HeldAges-1:0][Bits-1:0] held_labels_t;
+  typedef logic [HeldAges-1:0][Bits-1:0][RelW-1:0] held_rels_t;
+
+  held_labels_t [Cols-1:0]                       src_label;
+  held_rels_t   [Cols-1:0]                       src_rel;
+  held_labels_t [Cols-1:0]                       win_label;
+  held_rels_t   [Cols-1:0]                       win_rel;
+  logic         [Cols-1:0][Bits-1:0]             comp_en;
+  logic         [Cols-1:0][Bits-1:0][LabelW-1:0] comp_pos;
+  held_labels_t [Cols-1:0][Bits-1:0]             comp_label;
+
+  always_comb begin
+    for (int c = 0; c < Cols; c++) begin
+      src_label[c] = rd_data[c].label[HeldAges-1:0];
+      src_rel[c]   = rd_data[c].rel[HeldAges-1:0];
     end
   end
 
-  // Winners are read one cycle after the select cycle so that they meet the competitors at
-  // StSova. Competitor sources are read two cycles after it, so the label buffers rotate
-  // through three.
-  fm_survivor_buf #(
-      .CFG      (CFG),
-      .state_t  (labels_t),
-      .InStage  (StFinal),
-      .Buffers  (3),
-      .WinDelay (StSova - StSel - 1),
-      .Reads    (Bits),
-      .ReadDelay(StSova - StSel)
-  ) u_label_buf (
+  fm_sova_buf #(
+      .CFG    (CFG),
+      .label_t(held_labels_t),
+      .rel_t  (held_rels_t)
+  ) u_buf (
       .clk       (clk),
       .rst_n     (rst_n),
       .issue     (issue),
-      .src_state (src_label),
+      .src_label (src_label),
+      .src_rel   (src_rel),
       .sel       (sel),
-      .win_state (win_label),
+      .win_rel   (win_rel),
+      .win_label (win_label),
       .read_en   (comp_en),
       .read_pos  (comp_pos),
-      .read_state(comp_label)
-  );
-
-  fm_survivor_buf #(
-      .CFG     (CFG),
-      .state_t (rels_t),
-      .InStage (StFinal),
-      .WinDelay(StSova - StSel - 1)
-  ) u_rel_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .src_state (src_rel),
-      .sel       (sel),
-      .win_state (win_rel),
-      .read_state(unused_rel_reads)
+      .read_label(comp_label)
   );
 
   // Select lanes, carried to the write
@@ -277,15 +259,28 @@ module fm_sova
         end
       end
 
+      // The oldest age goes in as an empty symbol.
+      labels_t            full_label;
+      rels_t              full_rel;
+      labels_t [Bits-1:0] full_comp_label;
+
+      always_comb begin
+        full_label = labels_t'(win_label[c]);
+        full_rel   = {{(Bits * RelW) {1'b1}}, win_rel[c]};
+        for (int b = 0; b < Bits; b++) begin
+          full_comp_label[b] = labels_t'(comp_label[c][b]);
+        end
+      end
+
       fm_sova_update #(
           .CFG(CFG)
       ) u_update (
           .clk             (clk),
           .rst_n           (rst_n),
           .in_valid        (lane_s16[c].update),
-          .win_label       (win_label[c]),
-          .win_rel         (win_rel[c]),
-          .competitor_label(comp_label[c]),
+          .win_label       (full_label),
+          .win_rel         (full_rel),
+          .competitor_label(full_comp_label),
           .competitor_d    (comp_d),
           .new_rel         (new_rel),
           .new_label       (lane_s16[c].label),
@@ -315,19 +310,17 @@ module fm_sova
       logic unused_lane;
       assign unused_lane = ^{out_valid, sova.lane[c]};
     end else begin : g_unused
-      assign comp_en[c]  = '0;
-      assign comp_pos[c] = '0;
-      assign leave[c]    = '1;
+      assign leave[c] = '1;
 
       logic unused_lane;
-      assign unused_lane = ^{sova.lane[c], win_label[c], win_rel[c], comp_label[c]};
+      assign unused_lane = ^sova.lane[c];
     end
   end
 
   assign rel = '{valid: step_s18.valid, rel: leave};
 
   logic unused_inputs;
-  assign unused_inputs = ^{sova.valid, step_s18.sova_win, win_label, win_rel, comp_label, src_label, src_rel};
+  assign unused_inputs = ^{sova.valid, step_s18.sova_win};
 
   // Assertions
 `ifndef SYNTHESIS
