@@ -46,12 +46,14 @@ Units
        window at FINAL
    * - ``fm_sova_update``
      - register-exchange update of one select lane's window, inside ``fm_sova``
+   * - ``fm_sova_buf``
+     - source delay line and butterfly buffers of the SOVA windows, inside ``fm_sova``
    * - ``fm_smu``
      - survivor tails, decision ring with reliabilities, terminal reliabilities, block
        traceback
    * - ``fm_survivor_buf``
-     - source delay line and butterfly buffer used by every copy-on-select unit, with
-       extra reads for the SOVA competitors
+     - source delay line and butterfly buffer used by every copy-on-select unit except
+       ``fm_sova``
    * - ``fm_egress``
      - output FIFO, data and status beats
    * - ``fm_mlse``
@@ -170,10 +172,10 @@ Stage numbers are counted from the issue cycle and live in ``fm_pkg``.
 
 The select bus carries ``win_pos``, the winner's place in the butterfly group: the
 source's column when G is at least U, and the predecessor digit y otherwise.
-``fm_survivor_buf`` keeps the source states of a group from the read stage (stage 5 for
-``fm_sova``, see Soft output) until the last select cycle of the group and returns the
-winner's state for each select lane.
-``fm_sova`` uses it with a later winner read and extra reads per lane (see Soft output).
+``fm_survivor_buf`` keeps the source states of a group from the read stage until the last
+select cycle of the group and returns the winner's state for each select lane.
+``fm_sova`` has a buffer of its own, ``fm_sova_buf``, with later reads and extra reads per
+lane (see Soft output).
 
 The select bus repeats only the record fields that a unit reads after selection, because
 ``fm_acs`` carries them from issue to select in its header ring. These are m_log, z, nu, l,
@@ -711,8 +713,10 @@ per column with both banks in it, addressed {bank, row} like the other slot memo
 Only the read enable and the address {bank, row} of each column leave the issue cycle.
 They wait in flops until stage 5 (StFinal - 1), where the window memory is read, so every
 window comes out at StFinal. The windows of an ordinary cycle then enter the source delay
-line of ``fm_survivor_buf`` (``InStage`` = StFinal), wait seven stages in its line RAM of
-eight words and fill the butterfly buffers at StSel - 1 like the states of the other units.
+line of ``fm_sova_buf``, wait seven stages in its line RAMs of eight words and fill the
+butterfly buffers at StSel - 1, with the timing of ``fm_survivor_buf`` in the other units.
+The line and the buffers carry ages 0 to 62 only. The update never reads age 63, because
+that symbol is shifted out, and the leaving symbol of W = 64 is lowered from age 62.
 A FINAL cycle reads the terminal survivor's window the same way, and the read data leaves
 on ``fm_sova_final_t`` with its context at StFinal. Every FINAL cycle has its own read
 cycle, so FINAL cycles that follow each other closely need no hold memory.
@@ -738,27 +742,38 @@ close behind the first pushes the clash further, so there is no free cycle to gi
 Moving the read further would need a second read port on the window memory or a later
 terminal write in ``fm_smu`` and ``fm_burst``.
 
-The buffers keep labels and reliabilities apart. Labels go to three 16-entry buffers that
-rotate, reliabilities to two. The competitors' label windows are read at StSova, two
-cycles after the select cycle, and when one-cycle groups follow each other the buffer of
-a group is already being refilled by then, so a third label buffer keeps it. A competitor
-needs only its labels, because it lowers the winner's reliabilities and never passes on
-its own. The winners' windows are read one cycle after the select cycle, so they meet the
-competitors at StSova. Each lane reads up to one competitor window per label bit, which
-in the large build is up to 32 windows of 256 bits (8,192 bits) per select cycle, and 3
-windows of 192 bits in the small build. For this ``fm_survivor_buf`` has the parameters
-``Buffers``, ``WinDelay``, ``Reads`` and ``ReadDelay`` and the inputs ``read_en`` and
-``read_pos``, which the other units leave at their defaults. Its assertion
-``a_read_copy`` checks that an extra read returns the state that the same position held
-at the select cycle.
+The buffers keep labels and reliabilities apart. Each has as many positions as the build
+can name, which is the larger of G and the largest U that the build check accepts
+(``fm_buffer_positions`` in ``fm_pkg``): 16 in the large build and 8 in the small and
+layout builds. Labels go to three buffers that rotate, reliabilities to two. The
+competitors' label windows are read at StSova, two cycles after the select cycle, and when
+one-cycle groups follow each other the buffer of a group is already being refilled by then,
+so a third label buffer keeps it. A competitor needs only its labels, because it lowers the
+winner's reliabilities and never passes on its own. The winner's labels are read with the
+competitors' at StSova and go straight into the update. The winner's reliabilities are read
+one cycle after the select cycle into a register, so both meet the competitors at StSova.
+Each lane reads up to one competitor window per label bit, which in the large build is up
+to 32 windows of 252 bits (8,064 bits) per select cycle, and 3 windows of 189 bits in the
+small build. The assertions ``a_win_captured`` and ``a_read_captured`` of ``fm_sova_buf``
+check that every read names an entry filled by the group being read, and ``a_copy_label``,
+``a_copy_rel`` and ``a_read_copy`` follow one source at a time from its issue cycle and
+check that every read of its position returns its windows.
 
-The buffers stay in flops. Every lane can take its winner and its four competitors from
-any of the 16 positions in the same cycle, and up to eight positions are filled per cycle.
-A RAM per position would answer every lane that names the position with one word, but the
-winners and the competitors read different buffers of the rotation, so it would need two
-read ports. Its words (two or three windows, at most 2,560 bits) also stay below the 4,096
+In the large build the buffers stay in flops. Every lane can take its winner and its four
+competitors from any of the 16 positions in the same cycle, and up to eight positions are
+filled per cycle. A RAM per position would answer every lane that names the position with
+one word, but its words (two or three windows, at most 2,520 bits) stay below the 4,096
 bits at which the RAM wrapper uses a macro, so it would keep the same flops and the same
 read multiplexers.
+
+With one column (small and layout builds) one entry is filled and one winner is read per
+cycle, so the two reliability buffers are one ``fm_ram_1r1w`` of 2 × 8 words, addressed
+{buffer, position}. It is read in the select cycle, and its data is loaded into the winner
+register in the next cycle. We don't read it one cycle later like the flops, because that
+read can meet the fill of the same word by the next group but one, which the wrapper does
+not allow. In the select cycle the group being read and the group being filled always use
+different buffers. The label buffers stay in flops, because the winner and three
+competitors read them in the same cycle.
 
 In each lane the new symbol takes, for every bit x, the smallest D_b of the competitors
 whose label at this step differs from the winner's in bit x, or 31 when there is none.
@@ -832,8 +847,9 @@ Cost
 The figures below are counted from the register and memory widths in the RTL. They are
 not synthesis results, and no ``make synth`` run contains SOVA yet. In ``make synth`` the
 RAM wrapper keeps an array of up to 4,096 bits in flops and tiles a larger one onto
-register-file macros, so each column's label line (8 × 260 bits large, 8 × 196 small) is
-flops and its reliability line (8 × 1,284 bits large, 8 × 964 small) is macros.
+register-file macros, so each column's label line (8 × 256 bits large, 8 × 192 small) is
+flops and its reliability line (8 × 1,260 bits large, 8 × 945 small) is macros, like the
+reliability buffer RAM of the small build (16 × 945 bits).
 
 .. list-table:: SOVA storage
    :header-rows: 1
@@ -851,21 +867,22 @@ flops and its reliability line (8 × 1,284 bits large, 8 × 964 small) is macros
      - 8 columns × 5 stages × 11 bits = 440 flops
      - 1 column × 5 stages × 9 bits = 45 flops
    * - windows on the source delay line, StFinal to StSel - 1
-     - ``fm_survivor_buf``
-     - 8 columns × 8 words × (260 + 1,284) bits = 98,816 bits
-     - 1 column × 8 words × (196 + 964) bits = 9,280 bits
-   * - butterfly buffers (three label, two reliability, 16 entries each)
-     - ``fm_survivor_buf``
-     - 53,248 flops
-     - 39,936 flops
-   * - buffer read multiplexers, 16 to 1, per lane
-     - ``fm_survivor_buf``
-     - winner 1,536 bits and four competitors of 256 bits
-     - winner 1,152 bits and three competitors of 192 bits
-   * - winner output registers
-     - ``fm_survivor_buf``
-     - 12,288 flops
-     - 1,152 flops
+     - ``fm_sova_buf``
+     - 8 columns × 8 words × (256 + 1,260) bits = 97,024 bits
+     - 1 column × 8 words × (192 + 945) bits = 9,096 bits
+   * - butterfly buffers (three label, two reliability)
+     - ``fm_sova_buf``
+     - 16 positions × (3 × 252 + 2 × 1,260) bits = 52,416 flops
+     - 8 positions × 3 × 189 bits = 4,536 flops, and a RAM of 16 × 945 = 15,120 bits
+   * - buffer read multiplexers, per lane
+     - ``fm_sova_buf``
+     - 16 to 1, winner reliabilities of 1,260 bits, labels of the winner and four
+       competitors of 252 bits
+     - 8 to 1, labels of the winner and three competitors of 189 bits
+   * - winner reliability register
+     - ``fm_sova_buf``
+     - 8 × 1,260 = 10,080 flops
+     - 945 flops
    * - window update, every lane
      - ``fm_sova_update``
      - about 33,400 flops
@@ -885,7 +902,11 @@ flops and its reliability line (8 × 1,284 bits large, 8 × 964 small) is macros
 
 Reading at StRead, the line held 16 words per column (197,632 bits large, 18,560 small),
 and FINAL windows waited in an 8-word hold memory (12,288 bits large, 9,216 small) that
-the read at stage 5 no longer needs.
+the read at stage 5 no longer needs. Before the buffers were sized by the build, both
+builds kept 64 ages and 16 positions in them, 53,248 buffer flops in the large build and
+39,936 in the small one, with winner output registers of 12,288 and 1,152 flops.
+``make storage FM_BUILD=large`` counts 138,159 flop bits in ``u_sova`` and
+``make storage FM_BUILD=small`` 13,427, against 142,063 and 48,861 before.
 
 Memories
 --------

@@ -282,10 +282,13 @@ itself, the pairing or the bank reads.
      - The small build's butterfly buffers have 16 positions, but its build check allows
        U ≤ 8 with G = 1, so entries 8 to 15 (19,968 of 39,936 flops) are never used.
      - low
-     - Not fixed. Sizing the buffers by the build would halve them and their
-       multiplexers.
-     - ``make storage`` (counts only)
-     - open, listed
+     - The SOVA buffers (``fm_sova_buf``) have as many positions as the build can name,
+       8 in the small build, and keep only the 63 ages that the update reads. With one
+       column the reliability buffers are one RAM of 16 × 945 bits. ``make storage
+       FM_BUILD=small`` gives 13,427 flop bits for ``u_sova`` instead of 48,861.
+     - ``make storage`` (counts only), ``fm_sova_win_small_tb``, ``top_sova_small``,
+       ``top_sova_throughput_small_16state``, ``top_sova_reset_mid_burst_small``
+     - fixed, passes
    * - P1
      - The text ordered an empty job only against the two output stages. A context
        reset while block 0 still walks would then let the burst's empty end job retire
