@@ -767,13 +767,13 @@ bits at which the RAM wrapper uses a macro, so it would keep the same flops and 
 read multiplexers.
 
 With one column (small and layout builds) one entry is filled and one winner is read per
-cycle, so the two reliability buffers are one ``fm_ram_1r1w`` of 2 × 8 words, addressed
-{buffer, position}. It is read in the select cycle, and its data is loaded into the winner
-register in the next cycle. We don't read it one cycle later like the flops, because that
-read can meet the fill of the same word by the next group but one, which the wrapper does
-not allow. In the select cycle the group being read and the group being filled always use
-different buffers. The label buffers stay in flops, because the winner and three
-competitors read them in the same cycle.
+cycle, so the reliability buffers are one ``fm_ram_1r1w`` of 3 × 8 words, addressed
+{label buffer, position}. It follows the rotation of three label buffers, because a read
+one cycle after the select cycle could meet the fill of the same word by the next group
+but one in a rotation of two, which the wrapper does not allow. Its read data goes to the
+update without a winner register, and the 24 words fit the same 32-word tiles as 16 would.
+The label buffers stay in flops, because the winner and three competitors read them in the
+same cycle.
 
 In each lane the new symbol takes, for every bit x, the smallest D_b of the competitors
 whose label at this step differs from the winner's in bit x, or 31 when there is none.
@@ -849,7 +849,7 @@ not synthesis results, and no ``make synth`` run contains SOVA yet. In ``make sy
 RAM wrapper keeps an array of up to 4,096 bits in flops and tiles a larger one onto
 register-file macros, so each column's label line (8 × 256 bits large, 8 × 192 small) is
 flops and its reliability line (8 × 1,260 bits large, 8 × 945 small) is macros, like the
-reliability buffer RAM of the small build (16 × 945 bits).
+reliability buffer RAM of the small build (24 × 945 bits).
 
 .. list-table:: SOVA storage
    :header-rows: 1
@@ -873,7 +873,7 @@ reliability buffer RAM of the small build (16 × 945 bits).
    * - butterfly buffers (three label, two reliability)
      - ``fm_sova_buf``
      - 16 positions × (3 × 252 + 2 × 1,260) bits = 52,416 flops
-     - 8 positions × 3 × 189 bits = 4,536 flops, and a RAM of 16 × 945 = 15,120 bits
+     - 8 positions × 3 × 189 bits = 4,536 flops, and a RAM of 24 × 945 = 22,680 bits
    * - buffer read multiplexers, per lane
      - ``fm_sova_buf``
      - 16 to 1, winner reliabilities of 1,260 bits, labels of the winner and four
@@ -882,7 +882,7 @@ reliability buffer RAM of the small build (16 × 945 bits).
    * - winner reliability register
      - ``fm_sova_buf``
      - 8 × 1,260 = 10,080 flops
-     - 945 flops
+     - none, the RAM output
    * - window update, every lane
      - ``fm_sova_update``
      - about 33,400 flops
@@ -906,7 +906,7 @@ the read at stage 5 no longer needs. Before the buffers were sized by the build,
 builds kept 64 ages and 16 positions in them, 53,248 buffer flops in the large build and
 39,936 in the small one, with winner output registers of 12,288 and 1,152 flops.
 ``make storage FM_BUILD=large`` counts 138,159 flop bits in ``u_sova`` and
-``make storage FM_BUILD=small`` 13,427, against 142,063 and 48,861 before.
+``make storage FM_BUILD=small`` 12,474, against 142,063 and 48,861 before.
 
 Memories
 --------

@@ -284,8 +284,8 @@ itself, the pairing or the bank reads.
      - low
      - The SOVA buffers (``fm_sova_buf``) have as many positions as the build can name,
        8 in the small build, and keep only the 63 ages that the update reads. With one
-       column the reliability buffers are one RAM of 16 × 945 bits. ``make storage
-       FM_BUILD=small`` gives 13,427 flop bits for ``u_sova`` instead of 48,861.
+       column the reliability buffers are one RAM of 24 × 945 bits. ``make storage
+       FM_BUILD=small`` gives 12,474 flop bits for ``u_sova`` instead of 48,861.
      - ``make storage`` (counts only), ``fm_sova_win_small_tb``, ``top_sova_small``,
        ``top_sova_throughput_small_16state``, ``top_sova_reset_mid_burst_small``
      - fixed, passes

@@ -3,8 +3,8 @@
 // column and fill a buffer entry at StSel - 1, at the position the select bus names its winner
 // by. Positions and ages are those the build can use. Labels rotate through three buffers,
 // because the competitors and the winner's labels are read together two cycles after the
-// select cycle, and reliabilities through two, which reach the winner's register one cycle
-// after it.
+// select cycle. The winner's reliabilities are read one cycle after it, from two buffers in
+// flops or, with one column, from a RAM that follows the label rotation.
 module fm_sova_buf
   import fm_pkg::*;
 #(
@@ -35,7 +35,7 @@ module fm_sova_buf
   localparam int unsigned LineDepth = 1 << $clog2(Delay);
   localparam int unsigned PtrW = $clog2(LineDepth);
   localparam int unsigned LabelBuffers = 3;
-  localparam int unsigned RelBuffers = 2;
+  localparam int unsigned RelBuffers = 2;  // flops only, the RAM follows the label rotation
   localparam int unsigned LabelDelay = StSova - StSel;
   localparam int unsigned RelDelay = LabelDelay - 1;
   // One column fills one entry and one lane reads one winner per cycle, so a RAM holds them.
@@ -276,39 +276,35 @@ module fm_sova_buf
 
   // Reliability buffers, read by the winner into its register at StSova
   if (RelRam) begin : g_rel_ram
-    // The RAM is read in the select cycle, so it never meets the fill of its own word.
-    logic rel_wr_en;
-    logic [PosW:0] rel_wr_addr;
-    logic rel_rd_en;
-    logic [PosW:0] rel_rd_addr;
-    rel_t rel_rd_data;
+    // The RAM words follow the label rotation of three, so the winner is read one cycle after
+    // the select cycle without meeting a fill, and the read data goes to the update directly.
+    localparam int unsigned RelRamAddrW = $bits(label_buf_t) + PosW;
+
+    logic                   rel_wr_en;
+    logic [RelRamAddrW-1:0] rel_wr_addr;
+    logic                   rel_rd_en;
+    logic [RelRamAddrW-1:0] rel_rd_addr;
 
     assign rel_wr_en   = fill_meta.valid[0];
-    assign rel_wr_addr = {rel_fill_q, label_out[0].pos};
-    assign rel_rd_en   = sel_req.valid[0];
-    assign rel_rd_addr = {rel_read_q, sel_req.pos[0]};
+    assign rel_wr_addr = {label_fill_q, label_out[0].pos};
+    assign rel_rd_en   = sel_req_q[RelDelay-1].valid[0];
+    assign rel_rd_addr = {label_buf_q[RelDelay-1], sel_req_q[RelDelay-1].pos[0]};
 
     fm_ram_1r1w #(
-        .Depth (2 * Positions),
+        .Depth (LabelBuffers * Positions),
         .data_t(rel_t)
     ) u_rel_buf (
         .clk    (clk),
         .rd_en  (rel_rd_en),
         .rd_addr(rel_rd_addr),
-        .rd_data(rel_rd_data),
+        .rd_data(win_rel[0]),
         .wr_en  (rel_wr_en),
         .wr_addr(rel_wr_addr),
         .wr_data(rel_out[0])
     );
 
-    always_ff @(posedge clk) begin
-      if (sel_req_q[RelDelay-1].valid[0]) begin
-        win_rel[0] <= rel_rd_data;
-      end
-    end
-
     logic unused_rel;
-    assign unused_rel = ^{entry_rel, rel_buf_q};
+    assign unused_rel = ^{entry_rel, rel_buf_q, rel_fill_q};
   end else begin : g_rel_flops
     rel_t [RelBuffers-1:0][Positions-1:0] rel_buffer;
     rel_t [ Positions-1:0]                rel_entries;
