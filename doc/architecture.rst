@@ -905,7 +905,7 @@ and FINAL windows waited in an 8-word hold memory (12,288 bits large, 9,216 smal
 the read at stage 5 no longer needs. Before the buffers were sized by the build, both
 builds kept 64 ages and 16 positions in them, 53,248 buffer flops in the large build and
 39,936 in the small one, with winner output registers of 12,288 and 1,152 flops.
-``make storage FM_BUILD=large`` counts 138,159 flop bits in ``u_sova`` and
+``make storage FM_BUILD=large`` counts 138,095 flop bits in ``u_sova`` and
 ``make storage FM_BUILD=small`` 12,474, against 142,063 and 48,861 before.
 
 Memories
