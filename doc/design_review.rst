@@ -606,3 +606,52 @@ recomputed and hold.
        the large build).
      - documentation
      - fixed
+
+Butterfly buffer review
+-----------------------
+
+Two memory changes were reviewed in the same way before they were built: the SOVA buffers
+sized by the build (a buffer unit of their own, 63 ages, the winner's labels read with the
+competitors, and a reliability RAM in one-column builds) and the butterfly buffers of
+``fm_survivor_buf`` in a 1R1W RAM where the unit has one column. The reviewer checked the
+position bound, the age count, the tile counts, the line addressing, back-to-back groups of
+one and several cycles, R > 1 refills and a reset in mid-traffic, and found those sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - S1
+     - Small build, 4-state TCM 8-PSK. A context is aborted after INIT, so its FINAL is
+       issued at cycle f, and another context's first TRAIN group follows at f + 1. With
+       both buffer pointers reset to 0, the FINAL lane reads reliability RAM word {0, 0}
+       at f + 14 while the first fill writes the same word, so the RAM returns X.
+     - medium
+     - The label read pointer resets one buffer behind the fill pointer, so the fill buffer
+       always follows the read buffer and a read never meets the fill on one word.
+       ``a_label_rotation`` in ``fm_sova_buf`` checks it in every cycle.
+     - ``a_label_rotation`` and the wrapper's ``a_no_collision`` in every SOVA test,
+       ``top_sova_final_hold_abort``
+     - fixed, passes
+   * - S2
+     - The reliability RAM of step 5 was counted with no flops, but a RAM read at the
+       select cycle needs the wrapper's 945-bit read register and a winner register as well.
+     - low
+     - The RAM follows the three-buffer label rotation and is read one cycle after the
+       select cycle, so its read data serves as the winner register.
+     - ``make storage FM_BUILD=small``
+     - fixed
+   * - S3
+     - The note claimed that every buffer read keeps its cycle, but the winner's labels move
+       from StSel + 1 to StSel + 2 and the reliability read moves with the RAM.
+     - low
+     - The architecture document gives the read cycles as built, and the three label
+       buffers are what keep the later read clear of the next fill.
+     - documentation
+     - fixed

@@ -181,10 +181,12 @@ module fm_sova_buf
 
   assign group_end = fill_meta.grp_last;
 
+  // The read buffer starts one behind the fill buffer, so that a select lane ahead of the
+  // first group end (INIT or FINAL) never reads the RAM word that the first fill writes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       label_fill_q <= '0;
-      label_read_q <= '0;
+      label_read_q <= label_buf_t'(LabelBuffers - 1);
       rel_fill_q   <= '0;
       rel_read_q   <= '0;
     end else if (group_end) begin
@@ -373,6 +375,11 @@ module fm_sova_buf
       fresh_q <= group_end;
     end
   end
+
+  a_label_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) label_fill_q == next_label_buf(
+      label_read_q
+  ));
 
   for (genvar c = 0; c < Columns; c++) begin : g_sva_col
     a_issue_pos_range :
