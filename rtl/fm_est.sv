@@ -184,9 +184,10 @@ module fm_est
   survivor_t [GMaxAll-1:0][0:0] unused_buf_reads;
 
   fm_survivor_buf #(
-      .CFG    (CFG),
-      .state_t(survivor_t),
-      .InStage(TailStage)
+      .CFG       (CFG),
+      .state_t   (survivor_t),
+      .InStage   (TailStage),
+      .RamBuffers(CFG.g_max == 4'd1)
   ) u_buf (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -372,9 +372,10 @@ module fm_ffe
   source_t [GMaxAll-1:0][0:0] unused_buf_reads;
 
   fm_survivor_buf #(
-      .CFG    (BufCfg),
-      .state_t(source_t),
-      .InStage(BufStage)
+      .CFG       (BufCfg),
+      .state_t   (source_t),
+      .InStage   (BufStage),
+      .RamBuffers(1'b1)
   ) u_buf (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -9,7 +9,8 @@
 // Options for SOVA: the winner can be read WinDelay cycles after the select cycle, and each
 // lane can make Reads further reads ReadDelay cycles after it (the competitor sources). A read
 // d cycles late needs more than d buffers in rotation, so a buffer is never refilled while a
-// late read of its group is still owed.
+// late read of its group is still owed. With one column and no further reads, RamBuffers puts
+// the buffers in one 1R1W RAM, written at the fill and read at the select cycle.
 module fm_survivor_buf
   import fm_pkg::*;
 #(
@@ -20,6 +21,7 @@ module fm_survivor_buf
     parameter int unsigned WinDelay = 0,
     parameter int unsigned Reads = 0,
     parameter int unsigned ReadDelay = StSova - StSel,
+    parameter bit RamBuffers = 1'b0,
     localparam int unsigned ReadPorts = (Reads > 0) ? Reads : 1
 ) (
     input  logic                                               clk,
@@ -162,18 +164,11 @@ module fm_survivor_buf
   end
 
   // Butterfly buffers
-  //
-  // Each entry of each buffer is its own register with its own write enable, so no buffer is
-  // a memory: the column whose position names the entry writes it (positions are distinct
-  // within a cycle, a_distinct_positions), and the reads go through multiplexers.
-  buf_t                              fill_buf_q;
-  buf_t                              read_buf_q;
-  logic   [Entries-1:0]              captured_q [Buffers];
-  logic   [Entries-1:0]              fill_mask;
-  logic                              group_end;
-  logic   [Entries-1:0]              entry_hit;
-  state_t [Entries-1:0]              entry_data;
-  state_t [Buffers-1:0][Entries-1:0] buffer;
+  buf_t               fill_buf_q;
+  buf_t               read_buf_q;
+  logic [Entries-1:0] captured_q [Buffers];
+  logic [Entries-1:0] fill_mask;
+  logic               group_end;
 
   assign group_end = fill_meta.grp_last;
 
@@ -186,38 +181,12 @@ module fm_survivor_buf
     end
   end
 
-  // AND-OR selection of the column that writes each entry
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      entry_hit[e]  = 1'b0;
-      entry_data[e] = '0;
-      for (int c = 0; c < Columns; c++) begin
-        if (fill_meta.valid[c] && EntryW'(line_out[c].pos) == EntryW'(e)) begin
-          entry_hit[e]  = 1'b1;
-          entry_data[e] = entry_data[e] | line_out[c].state;
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < Buffers; b++) begin : g_buf
-    for (genvar e = 0; e < Entries; e++) begin : g_entry
-      state_t entry_q;
-
-      always_ff @(posedge clk) begin
-        if (entry_hit[e] && fill_buf_q == BufW'(b)) begin
-          entry_q <= entry_data[e];
-        end
-      end
-
-      assign buffer[b][e] = entry_q;
-    end
-  end
-
+  // The read buffer starts one behind the fill buffer, so a read never meets the fill write in
+  // a RAM, not even a select-bus read before the first group has ended.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_buf_q <= '0;
-      read_buf_q <= '0;
+      read_buf_q <= BufW'(Buffers - 1);
       for (int b = 0; b < Buffers; b++) begin
         captured_q[b] <= '0;
       end
@@ -266,9 +235,8 @@ module fm_survivor_buf
     pos_t [GMaxAll-1:0] pos;
   } win_req_t;
 
-  win_req_t               sel_req;
-  win_req_t               win_req;
-  state_t   [Entries-1:0] win_entries;
+  win_req_t sel_req;
+  win_req_t win_req;
 
   always_comb begin
     sel_req = '0;
@@ -299,39 +267,123 @@ module fm_survivor_buf
     assign win_req = sel_req;
   end
 
-  assign win_entries = buffer[late_buf[WinDelay]];
+  if (RamBuffers) begin : g_ram
 
-  for (genvar i = 0; i < GMaxAll; i++) begin : g_win
-    if (i < Columns) begin : g_used
-      always_ff @(posedge clk) begin
-        if (win_req.valid[i]) begin
-          win_state[i] <= win_entries[EntryW'(win_req.pos[i])];
-        end
+    // One RAM word per buffer entry
+    localparam int unsigned RamDepth = (1 << BufW) * Entries;
+
+    typedef struct packed {
+      buf_t              index;
+      logic [EntryW-1:0] entry;
+    } ram_addr_t;
+
+    ram_addr_t ram_wr_addr;
+    ram_addr_t ram_rd_addr;
+    state_t    ram_rd_data;
+
+    assign ram_wr_addr.index = fill_buf_q;
+    assign ram_wr_addr.entry = EntryW'(line_out[0].pos);
+    assign ram_rd_addr.index = late_buf[WinDelay];
+    assign ram_rd_addr.entry = EntryW'(win_req.pos[0]);
+
+    fm_ram_1r1w #(
+        .Depth (RamDepth),
+        .data_t(state_t)
+    ) u_buffers (
+        .clk    (clk),
+        .rd_en  (win_req.valid[0]),
+        .rd_addr(ram_rd_addr),
+        .rd_data(ram_rd_data),
+        .wr_en  (fill_meta.valid[0]),
+        .wr_addr(ram_wr_addr),
+        .wr_data(line_out[0].state)
+    );
+
+    for (genvar i = 0; i < GMaxAll; i++) begin : g_win
+      if (i == 0) begin : g_used
+        assign win_state[i] = ram_rd_data;
+      end else begin : g_unused
+        assign win_state[i] = '0;
       end
-    end else begin : g_unused
-      assign win_state[i] = '0;
     end
-  end
 
-  // Further reads, answered in the same cycle
-  if (Reads > 0) begin : g_reads
-    state_t [Entries-1:0] read_entries;
-
-    assign read_entries = buffer[late_buf[ReadDelay]];
-
-    for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
-      for (genvar r = 0; r < ReadPorts; r++) begin : g_read
-        if (i < Columns) begin : g_used
-          assign read_state[i][r] = read_entries[EntryW'(read_pos[i][r])];
-        end else begin : g_unused
-          assign read_state[i][r] = '0;
-        end
-      end
-    end
-  end else begin : g_no_reads
     for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
       assign read_state[i] = '0;
     end
+
+  end else begin : g_flops
+
+    // Each entry of each buffer is its own register with its own write enable, so no buffer
+    // is a memory: the column whose position names the entry writes it (positions are
+    // distinct within a cycle, a_distinct_positions), and the reads go through multiplexers.
+    logic   [Entries-1:0]              entry_hit;
+    state_t [Entries-1:0]              entry_data;
+    state_t [Buffers-1:0][Entries-1:0] buffer;
+    state_t [Entries-1:0]              win_entries;
+
+    // AND-OR selection of the column that writes each entry
+    always_comb begin
+      for (int e = 0; e < Entries; e++) begin
+        entry_hit[e]  = 1'b0;
+        entry_data[e] = '0;
+        for (int c = 0; c < Columns; c++) begin
+          if (fill_meta.valid[c] && EntryW'(line_out[c].pos) == EntryW'(e)) begin
+            entry_hit[e]  = 1'b1;
+            entry_data[e] = entry_data[e] | line_out[c].state;
+          end
+        end
+      end
+    end
+
+    for (genvar b = 0; b < Buffers; b++) begin : g_buf
+      for (genvar e = 0; e < Entries; e++) begin : g_entry
+        state_t entry_q;
+
+        always_ff @(posedge clk) begin
+          if (entry_hit[e] && fill_buf_q == BufW'(b)) begin
+            entry_q <= entry_data[e];
+          end
+        end
+
+        assign buffer[b][e] = entry_q;
+      end
+    end
+
+    assign win_entries = buffer[late_buf[WinDelay]];
+
+    for (genvar i = 0; i < GMaxAll; i++) begin : g_win
+      if (i < Columns) begin : g_used
+        always_ff @(posedge clk) begin
+          if (win_req.valid[i]) begin
+            win_state[i] <= win_entries[EntryW'(win_req.pos[i])];
+          end
+        end
+      end else begin : g_unused
+        assign win_state[i] = '0;
+      end
+    end
+
+    // Further reads, answered in the same cycle
+    if (Reads > 0) begin : g_reads
+      state_t [Entries-1:0] read_entries;
+
+      assign read_entries = buffer[late_buf[ReadDelay]];
+
+      for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
+        for (genvar r = 0; r < ReadPorts; r++) begin : g_read
+          if (i < Columns) begin : g_used
+            assign read_state[i][r] = read_entries[EntryW'(read_pos[i][r])];
+          end else begin : g_unused
+            assign read_state[i][r] = '0;
+          end
+        end
+      end
+    end else begin : g_no_reads
+      for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
+        assign read_state[i] = '0;
+      end
+    end
+
   end
 
   logic unused_inputs;
@@ -344,6 +396,8 @@ module fm_survivor_buf
     else $fatal(1, "fm_survivor_buf: InStage must lie between 1 and StSel - 3");
     assert (Buffers >= 2 && Buffers <= 4 && LateMax < Buffers)
     else $fatal(1, "fm_survivor_buf: a read d cycles late needs more than d buffers");
+    assert (!RamBuffers || (Columns == 1 && Reads == 0))
+    else $fatal(1, "fm_survivor_buf: RamBuffers needs one column and no further reads");
   end
 
   // Group bookkeeping for the checks: selects still owed to the group being read
@@ -405,6 +459,9 @@ module fm_survivor_buf
       end
     end
   end
+
+  a_fill_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_buf_q == next_buf(read_buf_q));
 
   a_select_in_group :
   assert property (@(posedge clk) disable iff (!rst_n) select_cycle |-> owed_q != '0);
