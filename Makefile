@@ -86,6 +86,7 @@ FORMAL_PROOFS := \
   acs_spread_step_coded:fm_acs:spread_step_coded \
   est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   survivor_buf_small:fm_survivor_buf:small \
+  survivor_buf_ram_small:fm_survivor_buf:ram_small \
   sched_spacing_tiny:fm_sched:spacing_tiny \
   ingress_accounting:fm_ingress:accounting \
   acs_spread_step_four_states:fm_acs:spread_step_four_states \

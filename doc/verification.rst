@@ -1061,6 +1061,12 @@ build's, with the pool shortened as stated.
      - bounded, depth 30
      - ``abc bmc3``
      - pass, 39.2 min (5.1 min)
+   * - ``survivor_buf_ram_small``
+     - ``a_copy_on_select``
+     - as ``survivor_buf_small``, with the butterfly buffers in the RAM (``RamBuffers``)
+     - bounded, depth 30
+     - ``abc bmc3``
+     - pass, 20.1 min (3.8 min)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6

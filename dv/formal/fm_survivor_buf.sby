@@ -2,11 +2,13 @@
 # k-induction) did not finish within the target's time, so both tasks are bounded.
 [tasks]
 small
+ram_small
 two_columns
 
 [options]
 mode bmc
 small: depth 30
+ram_small: depth 30
 two_columns: depth 26
 
 [engines]
@@ -14,6 +16,7 @@ abc bmc3
 
 [script]
 small: read_slang -D FORMAL -G GMax=1 -G InStage=2 -G StateBits=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
+ram_small: read_slang -D FORMAL -G GMax=1 -G InStage=2 -G StateBits=2 -G RamBuffers=1 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
 two_columns: read_slang -D FORMAL -G GMax=2 -G InStage=6 -G StateBits=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
 prep -top fm_survivor_buf_formal
 

@@ -4,7 +4,8 @@ module fm_survivor_buf_formal
 #(
     parameter int unsigned GMax = 1,
     parameter int unsigned InStage = StRead,
-    parameter int unsigned StateBits = 3
+    parameter int unsigned StateBits = 3,
+    parameter bit RamBuffers = 1'b0
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -246,9 +247,10 @@ module fm_survivor_buf_formal
   state_t [GMaxAll-1:0][0:0] unused_buf_reads;
 
   fm_survivor_buf #(
-      .CFG    (CFG),
-      .state_t(state_t),
-      .InStage(InStage)
+      .CFG       (CFG),
+      .state_t   (state_t),
+      .InStage   (InStage),
+      .RamBuffers(RamBuffers)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
