@@ -17,7 +17,7 @@ FM_BUILD ?= large
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK)
 
-.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage
+.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage memories
 
 all: lint elab test
 
@@ -64,6 +64,16 @@ storage:
 	@sed -n '/^array above/p; /^----/,$$p' build/storage/$(FM_BUILD).log >build/storage/$(FM_BUILD).txt
 	@grep -q '^total' build/storage/$(FM_BUILD).txt || { echo "storage: no table in build/storage/$(FM_BUILD).log"; exit 1; }
 	@cat build/storage/$(FM_BUILD).txt
+
+# Inferred memories of one build against the flow's limit, with the flow's own report, not run in CI
+memories:
+	@[[ -n "$${FLOW_HOME:-}" && -d "$${FLOW_HOME}" ]] || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p build/memories
+	FM_BUILD=$(FM_BUILD) yosys -q -c syn/memory_check.tcl >build/memories/$(FM_BUILD).log 2>&1 || \
+	  { tail -20 build/memories/$(FM_BUILD).log; exit 1; }
+	python3 $$FLOW_HOME/scripts/mem_dump.py --max-bits 4096 build/memories/$(FM_BUILD).json \
+	  >build/memories/$(FM_BUILD).txt || { tail -8 build/memories/$(FM_BUILD).txt; exit 1; }
+	@sed -n '/^Summary/,$$p' build/memories/$(FM_BUILD).txt
 
 # Layout flow, not run in CI
 synth pnr:

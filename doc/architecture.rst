@@ -173,6 +173,10 @@ source's column when G is at least U, and the predecessor digit y otherwise.
 ``fm_survivor_buf`` keeps the source states of a group from the read stage (stage 5 for
 ``fm_sova``, see Soft output) until the last select cycle of the group and returns the
 winner's state for each select lane.
+A group fills one butterfly buffer while the select cycles of the group before it read the
+other. With one column (``fm_ffe`` in both builds, ``fm_est`` in the small build) the two
+buffers are one 1R1W RAM of 32 words, written at StSel - 1 and read at StSel, and the winner's
+state comes out at StSel + 1 as it does from the flop buffers of the other instances.
 ``fm_sova`` uses it with a later winner read and extra reads per lane (see Soft output).
 
 The select bus repeats only the record fields that a unit reads after selection, because

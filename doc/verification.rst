@@ -1060,7 +1060,7 @@ build's, with the pool shortened as stated.
      - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
      - ``abc bmc3``
-     - pass, 39.2 min (5.1 min)
+     - pass, 20.7 min (3.9 min)
    * - ``survivor_buf_ram_small``
      - ``a_copy_on_select``
      - as ``survivor_buf_small``, with the butterfly buffers in the RAM (``RamBuffers``)

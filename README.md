@@ -87,6 +87,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make coverage` | Verilator line and branch coverage of `rtl/` per build (merged from the instrumented `make test` run) and the test plan's cover points | yes |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
+| `make memories` | memories that Yosys infers in one build (`FM_BUILD`) outside the macros, checked by the flow's `mem_dump.py` against its 4,096-bit limit | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
