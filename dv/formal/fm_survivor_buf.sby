@@ -1,5 +1,5 @@
 # Copy-on-select of fm_survivor_buf against one tracked source. Unbounded runs (abc pdr,
-# k-induction) did not finish within the target's time, so both tasks are bounded.
+# k-induction) did not finish within the target's time, so every task is bounded.
 [tasks]
 small
 ram_small
