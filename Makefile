@@ -21,7 +21,7 @@ ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)$(if $(FM_UNIT),_$(FM_UNIT))
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) \
             FM_DESIGN=$(FM_DESIGN) WORK_HOME=$(ORFS_WORK)
 
-.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage
+.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage memories
 
 all: lint elab test
 
@@ -69,6 +69,16 @@ storage:
 	@grep -q '^total' build/storage/$(FM_BUILD).txt || { echo "storage: no table in build/storage/$(FM_BUILD).log"; exit 1; }
 	@cat build/storage/$(FM_BUILD).txt
 
+# Inferred memories of one build against the flow's limit, with the flow's own report, not run in CI
+memories:
+	@[[ -n "$${FLOW_HOME:-}" && -d "$${FLOW_HOME}" ]] || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p build/memories
+	FM_BUILD=$(FM_BUILD) yosys -q -c syn/memory_check.tcl >build/memories/$(FM_BUILD).log 2>&1 || \
+	  { tail -20 build/memories/$(FM_BUILD).log; exit 1; }
+	python3 $$FLOW_HOME/scripts/mem_dump.py --max-bits 4096 build/memories/$(FM_BUILD).json \
+	  >build/memories/$(FM_BUILD).txt || { tail -8 build/memories/$(FM_BUILD).txt; exit 1; }
+	@sed -n '/^Summary/,$$p' build/memories/$(FM_BUILD).txt
+
 # Layout flow, not run in CI
 synth pnr:
 	@[[ -n "$${FLOW_HOME:-}" && -d "$${FLOW_HOME}" ]] || { echo "FLOW_HOME is not set"; exit 1; }
@@ -92,6 +102,7 @@ FORMAL_PROOFS := \
   acs_spread_step_coded:fm_acs:spread_step_coded \
   est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   survivor_buf_small:fm_survivor_buf:small \
+  survivor_buf_ram_small:fm_survivor_buf:ram_small \
   sched_spacing_tiny:fm_sched:spacing_tiny \
   ingress_accounting:fm_ingress:accounting \
   acs_spread_step_four_states:fm_acs:spread_step_four_states \

@@ -655,3 +655,21 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
        buffers are what keep the later read clear of the next fill.
      - documentation
      - fixed
+   * - B1
+     - The check on the RAM option allowed a late winner read. With the SOVA reliability
+       settings (two buffers, winner read one cycle late) in a one-column build, group A's
+       second winner read at cycle 17 names word {0, 0} in the cycle in which group C fills
+       it, and returns X.
+     - low
+     - No instance uses that setting. The elaboration check of ``fm_survivor_buf`` now
+       also requires ``WinDelay`` = 0 for ``RamBuffers``.
+     - ``make lint`` (elaboration check)
+     - fixed
+   * - B2
+     - The note said only the small build changes, but the layout configuration also has
+       one column, so its ``u_est`` and ``u_ffe`` buffers move to the RAM as well.
+     - low
+     - The storage table of the layout configuration comes from ``make storage
+       FM_BUILD=layout`` after the change.
+     - ``make storage FM_BUILD=layout``
+     - fixed
