@@ -34,11 +34,16 @@ def timing(path):
     worst = re.search(r"^worst slack max (\S+)", text, re.M)
     if not (tns and wns and worst):
         raise ValueError(f"{path}: no tns, wns or worst slack line")
-    block = text.split("worst path", 1)[1] if "worst path" in text else ""
+    block = text.split("worst path", 1)[1].split("worst register path", 1)[0] if "worst path" in text else ""
     start = re.search(r"^Startpoint: (\S+)", block, re.M)
     end = re.search(r"^Endpoint: (\S+)", block, re.M)
     path_text = f"{start.group(1)} to {end.group(1)}" if start and end else "no path"
-    return float(tns.group(1)), float(wns.group(1)), float(worst.group(1)), path_text
+    if "worst register path" not in text:
+        raise ValueError(f"{path}: no register path section")
+    block = text.split("worst register path", 1)[1].split("failing paths", 1)[0]
+    slack = re.search(r"^\s*(-?[\d.]+)\s+slack", block, re.M)
+    register = float(slack.group(1)) if slack else float("nan")
+    return float(tns.group(1)), float(wns.group(1)), float(worst.group(1)), register, path_text
 
 
 def main(folders):
@@ -55,10 +60,10 @@ def main(folders):
             print(error)
             failed += 1
     print(f"{'design':14} {'cells':>9} {'flops':>8} {'macros':>6} {'macro um2':>10} {'area um2':>10} "
-          f"{'WNS ps':>8} {'TNS ps':>10} {'worst ps':>8}  worst path")
-    for design, cells, flops, macros, macro_area, area, tns, wns, worst, path_text in rows:
+          f"{'WNS ps':>8} {'TNS ps':>10} {'worst ps':>8} {'reg ps':>8}  worst path")
+    for design, cells, flops, macros, macro_area, area, tns, wns, worst, register, path_text in rows:
         print(f"{design:14} {cells:9,} {flops:8,} {macros:6} {macro_area:10,.0f} {area:10,.0f} "
-              f"{wns:8.1f} {tns:10.1f} {worst:8.1f}  {path_text}")
+              f"{wns:8.1f} {tns:10.1f} {worst:8.1f} {register:8.1f}  {path_text}")
     return 1 if failed or not rows else 0
 
 

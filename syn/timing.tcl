@@ -17,6 +17,12 @@ report_worst_slack -max -digits 1
 puts "worst path"
 report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1
 
+# A unit synthesized alone sees the SDC's port budgets, so its register-to-register paths are
+# given apart from those that start or end at a port
+puts "worst register path"
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -fields {fanout} -digits 1
+
 puts "failing paths"
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
   -slack_max 0 -fields {fanout} -digits 1
