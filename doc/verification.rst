@@ -1410,17 +1410,17 @@ Old and new text are never edited. Text that now stands on several lines of the 
 reported as ambiguous and fails the run until the row is settled by hand.
 
 Two rows are waived as equivalent with a written reason (M009 and M012, both in the
-phase detector's saturation). M036 and M038 of ``fm_sova_update`` are marked equivalent.
-For them ``make mutants`` runs ``eqy`` with ``dv/mutants/fm_sova_update.eqy``, reading the
-unchanged tree as gold and the mutated copy as gate, and the row passes only when eqy
-reports PASS. A time-out of eqy (20 minutes by default) is no proof. Neither proof has
-finished on the shared machine yet, so both rows are listed in ``dv/known_issues.list`` as
-``mutant:M036`` and ``mutant:M038``. The runner reports a listed row that is neither
-caught nor proved as known, and such a row does not fail the run. M033 widens a register of ``fm_ffe_shared`` by two entries that nothing
-reads, so no simulation can see it. It is caught by ``unit_lint_ffe``, which runs
-Verilator ``-Wall`` and slang on ``fm_ffe`` and fails on the width warning. M045 widens
-``win_label`` of ``fm_sova`` in the same way and is caught by ``unit_lint_sova``. The
-runner counts the waivers and fails on more than two.
+phase detector's saturation). Four more are proved equivalent (M036, M038, M050 and M061).
+For a row whose status begins with ``equivalent``, ``make mutants`` runs ``eqy`` with the
+script ``dv/mutants/<file>.eqy`` of the row's RTL file, reading the unchanged tree as gold
+and the mutated copy as gate, and the row passes only when eqy reports PASS. An eqy error
+or time-out (20 minutes by default) is no proof. The runner reports a listed row that is
+neither caught nor proved as known, and such a row does not fail the run. M033 widens a
+register of ``fm_ffe_shared`` by two entries that nothing reads, so no simulation can see
+it. It is caught by ``unit_lint_ffe``, which runs Verilator ``-Wall`` and slang on
+``fm_ffe`` and fails on the width warning. M045 widens ``win_label`` of ``fm_sova`` in the
+same way and is caught by ``unit_lint_sova``. The runner counts the waivers and fails on
+more than two.
 
 Later draws only add rows, and a draw is committed before its rows are ever run. The
 second draw covered the register slave and the register block, which lost M024, M026,
@@ -1450,10 +1450,10 @@ removed because their lines are gone. Nine of the 15 new rows are caught. Six ar
      - ``fm_regs_tb`` never ends a burst that is only short or only odd and reads the flag
    * - M050
      - one bit more in the byte mask
-     - equivalent by reading, the extra top bit is cut off by the 32-bit assignment
+     - equivalent, proved by eqy, the extra top bit is cut off by the 32-bit assignment
    * - M056
      - ``>`` to ``>=`` in a saturation
-     - equivalent by reading, like the waived M009
+     - not equivalent, ``fm_ffe_tb`` has no tap update that ends exactly on the bound
    * - M058
      - a competitor-select stage leaves reset valid
      - no test checks the outputs in the cycles after reset
@@ -1462,11 +1462,96 @@ removed because their lines are gone. Nine of the 15 new rows are caught. Six ar
      - no ``fm_smu_tb`` read meets a hold write of its own row
    * - M061
      - the zero of the low half of a small ring word moved
-     - equivalent by reading, the low half comes from the hold copy
+     - equivalent, proved by eqy, the low half comes from the hold copy
 
-Each is listed as ``mutant:<id>`` in ``dv/known_issues.list`` until it gets a new check or
-an eqy proof. A listed row that is marked equivalent gets a 5-minute eqy limit
-(``--known-eqy-timeout``) instead of 20 minutes, and the equivalent rows start first.
+M050 and M061 are proved (see below). Each of the others is listed as ``mutant:<id>`` in
+``dv/known_issues.list`` until it gets a new check. A listed row that is marked equivalent
+gets a 5-minute eqy limit (``--known-eqy-timeout``) instead of 20 minutes, and the
+equivalent rows start first.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+Each eqy script proves only the module that holds the line, at one build's size. eqy
+pairs the nets of gold and gate by name and proves each partition between paired nets.
+Left to itself it cuts these modules into one partition per word, over a thousand in
+``fm_sova_update``, and starting a solver for each takes longer than the row's limit. So
+the scripts merge partitions (by pipeline stage in ``fm_sova_update``, and the active
+configuration outputs in ``fm_regs``) and prove a merged partition with ``abc scorr;
+pdr`` through SymbiYosys. ABC's signal correspondence pairs every register with its twin,
+and pdr then closes the proof. The small partitions that are left go to eqy's ``sat``
+strategy at depth 2, and scorr takes any that sat leaves undecided.
+
+Submodules and RAMs are black boxes, and eqy compares every input pin of a black box. The
+``fm_regs`` script keeps its five submodules as black boxes. The ``fm_smu_ring`` script
+reads the RAM wrapper with ``FM_SYNTH_MACROS`` and keeps ``fm_ram_1r1w_macro`` as a black
+box. Because slang cannot set a type parameter from the command line,
+``dv/mutants/fm_smu_ring_small.sv`` instantiates the ring with the small build's
+configuration and entry width, as ``fm_smu`` does. The ring script also purges logic that
+reaches no output or RAM pin, because the small build leaves the low half of the group
+write data unused, and it reads a constant index past the end of an array as a warning,
+as Verilator does.
+
+.. list-table:: Proved rows (``python3 scripts/mutants.py run --ids M036,M038,M050,M056,M061 --jobs 2``, 160 s in all at a load of about 12 on 8 cores)
+   :header-rows: 1
+
+   * - row
+     - script
+     - module and size
+     - eqy time
+   * - M036
+     - ``fm_sova_update.eqy``
+     - ``fm_sova_update``, large build
+     - 98 s
+   * - M038
+     - ``fm_sova_update.eqy``
+     - ``fm_sova_update``, large build
+     - 93 s
+   * - M050
+     - ``fm_regs.eqy``
+     - ``fm_regs``, small build, submodules as black boxes
+     - 58 s
+   * - M061
+     - ``fm_smu_ring.eqy``
+     - ``fm_smu_ring``, small build (the large build does not elaborate the line)
+     - 6 s
+
+M036 and M038 are proved for the large build only. M061 matters only where the ring has
+one column, which is the small build (the layout size has the same ring parameters).
+
+Every script was also run on a planted change that is not equivalent, in a scratch copy
+with the same gold and gate folders, and none of them passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - script
+     - planted change
+     - outcome
+   * - ``fm_sova_update.eqy``
+     - ``bound < rel_s1[a][x]`` to ``bound > rel_s1[a][x]``
+     - FAIL, partition ``lower`` not equivalent
+   * - ``fm_sova_update.eqy``
+     - the rank tie rule ``o < b`` to ``o <= b``
+     - FAIL, partition ``select`` not equivalent
+   * - ``fm_regs.eqy``
+     - byte 0 of the byte mask taken from ``acc_wstrb[1]``
+     - FAIL on ``err_next``, ``glb_clear`` and ``irq_en_q``
+   * - ``fm_smu_ring.eqy``
+     - the odd entry of a ring word inverted (``~wr_entry[0]``)
+     - FAIL on the ``wr_data`` pins of all four ring RAMs
+   * - ``fm_smu_ring.eqy``
+     - the low half of a ring word taken from the group register instead of the hold copy
+     - eqy stops with an error (conflicting matches), so no proof
+
+Note that ``fm_regs`` reads only the low seven bits of ``byte_mask`` (the error and global
+flag fields are 7 and 6 bits wide), so a change in bytes 1 to 3 of the mask is equivalent
+as well. A first try of the negative check on byte 3 was proved for that reason.
+
+M056 turned out not to be equivalent. With ``>=``, a tap update that lands exactly on
++32767 keeps its value but raises the saturation flag, so the mutant counts a saturation
+event that the reference model does not. eqy on ``fm_ffe_update`` at the small build's
+size fails on every ``tap_hit`` partition and proves the new taps equal.
 
 Coverage
 --------
