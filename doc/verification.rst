@@ -1516,8 +1516,10 @@ as Verilator does.
      - ``fm_smu_ring``, small build (the large build does not elaborate the line)
      - 6 s
 
-M036 and M038 are proved for the large build only. M061 matters only where the ring has
-one column, which is the small build (the layout size has the same ring parameters).
+In a complete ``make mutants MUTANT_JOBS=2``, which passed in 1141 s, the same proofs took
+82, 79, 68 and 6 s. M036 and M038 are proved for the large build only. M061 matters only
+where the ring has one column, which is the small build (the layout size has the same
+ring parameters).
 
 Every script was also run on a planted change that is not equivalent, in a scratch copy
 with the same gold and gate folders, and none of them passed:
