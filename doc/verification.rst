@@ -658,6 +658,15 @@ taps, the look-ahead output, mode 2 with its best-survivor error, saturation of 
 outputs, and a reset in mid-traffic. ``fm_phase_tb`` checks the filter-frame error of
 every select lane.
 
+Random taps almost never end an update on a bound, so bursts 4 and 5 of two contexts are
+edge bursts in mode 1 with full-length filters, samples of ±16 and one error for every
+destination. In the first, every tap component starts on +32767 or -32768 with α = 0.
+In the second, they start one LSB inside the bounds with α = 256, so a tap moves one LSB
+per step once its regressor is nonzero. Its first update then ends on the bound and the
+next one saturates. An update that ends on a bound is in range and counts no saturation
+event. The test fails unless updates ended on each bound with a zero and with a nonzero
+step.
+
 ``fm_control_tb`` (both builds) runs a per-survivor and a shared filter context at full
 rate and three contexts (mode 1, mode 2 and bypass, no tail) whose beats arrive 60 cycles
 apart. Its issue monitor requires the first pair of the burst on ``ahead`` at INIT, the
@@ -1499,9 +1508,10 @@ removed because their lines are gone. Nine of the 15 new rows are caught. Six ar
      - equivalent, proved by eqy, the low half comes from the hold copy
 
 M036, M038, M050 and M061 are proved (see below). M049 is now caught by the burst flag case
-of ``fm_regs_tb``, M058 by the valid monitor of ``fm_sova_tb`` and M060 by
-``fm_smu_small_tb`` (see Tests). The row of M060 names ``fm_smu_small_tb``, because the large
-build of ``fm_smu_tb`` has eight columns and does not contain the line. A row that is neither
+of ``fm_regs_tb``, M056 by the edge bursts of ``fm_ffe_tb``, M058 by the valid monitor of
+``fm_sova_tb`` and M060 by ``fm_smu_small_tb`` (see Tests). The row of M060 names
+``fm_smu_small_tb``, because the large build of ``fm_smu_tb`` has eight columns and does
+not contain the line. A row that is neither
 caught nor proved is listed as ``mutant:<id>`` in ``dv/known_issues.list`` until it gets a new
 check. A listed row that is marked equivalent
 gets a 5-minute eqy limit (``--known-eqy-timeout``) instead of 20 minutes, and the
@@ -1591,7 +1601,13 @@ as well. A first try of the negative check on byte 3 was proved for that reason.
 M056 turned out not to be equivalent. With ``>=``, a tap update that lands exactly on
 +32767 keeps its value but raises the saturation flag, so the mutant counts a saturation
 event that the reference model does not. eqy on ``fm_ffe_update`` at the small build's
-size fails on every ``tap_hit`` partition and proves the new taps equal.
+size fails on every ``tap_hit`` partition and proves the new taps equal. The edge bursts
+of ``fm_ffe_tb`` now catch it (``python3 scripts/mutants.py run --ids M056 --jobs 1``).
+The same change on the lower bound (``value < low`` to ``value <= low``) is caught as well,
+by ``fm_ffe_tb`` and ``fm_ffe_small_tb``, and so is M056 by ``fm_ffe_small_tb``. In the
+large build each edge burst catches both changes alone, and the testbench without the edge
+bursts lets both pass. These checks ran from a table and testbench copies under ``build/``
+that are not committed.
 
 Coverage
 --------

@@ -69,6 +69,7 @@ module fm_ffe_tb;
   int unsigned write_checks;
   int unsigned rot_checks;
   int unsigned saturations_seen;
+  int unsigned bound_landings[2][2];
   int unsigned mode_steps[3];
   longint now;
 
@@ -154,6 +155,18 @@ module fm_ffe_tb;
     return z;
   endfunction
 
+  // A sum that ends exactly on +32767 or -32768 is in range, so it must not count as a saturation
+  function automatic longint tap_sum(longint tap, longint step);
+    longint sum;
+    int high;
+    int moved;
+    sum   = tap - step;
+    high  = int'(sum > 0);
+    moved = int'(step != 0);
+    if (sum == 32767 || sum == -32768) bound_landings[high][moved]++;
+    return sum;
+  endfunction
+
   // One LMS step with error eps on regressor j; returns whether a component saturated
   function automatic bit lms_step(ref filter_t b, input cpx_t eps, input int alpha, input int m,
                                   input int j, input int len);
@@ -162,8 +175,8 @@ module fm_ffe_tb;
     for (int i = 0; i < len; i++) begin
       cpx_t g;
       g = mul(eps, regressor(m, j, i, len), 1'b1);
-      b[i].re = clamp(b[i].re - rnd(longint'(alpha) * g.re, 16), 16, hit);
-      b[i].im = clamp(b[i].im - rnd(longint'(alpha) * g.im, 16), 16, hit);
+      b[i].re = clamp(tap_sum(b[i].re, rnd(longint'(alpha) * g.re, 16)), 16, hit);
+      b[i].im = clamp(tap_sum(b[i].im, rnd(longint'(alpha) * g.im, 16)), 16, hit);
     end
     return hit;
   endfunction
@@ -218,6 +231,7 @@ module fm_ffe_tb;
   fm_step_e ctx_next[Contexts];
   longint ctx_ready_at[Contexts];
   fm_ff_taps_t ctx_start[Contexts];
+  int ctx_edge[Contexts];
 
   initial begin
 `ifdef FM_TB_SMALL
@@ -281,6 +295,18 @@ module fm_ffe_tb;
     return '{re: random_value(16, 300), im: random_value(16, 300)};
   endfunction
 
+  // Edge bursts use samples of ±16 and one error for every destination, so that each tap
+  // with a nonzero regressor moves by exactly one LSB per step
+  function automatic cpx_t next_sample(int m, int index);
+    if (ctx_edge[m] != 0) return '{re: (index % 2 == 1) ? 16 : -16, im: 0};
+    return random_sample();
+  endfunction
+
+  function automatic cpx_t next_eps(int m);
+    if (ctx_edge[m] != 0) return '{re: -16, im: 16};
+    return random_eps();
+  endfunction
+
   function automatic fm_tap_t to_tap(cpx_t c);
     fm_tap_t t;
     t.re = TapW'(c.re);
@@ -328,6 +354,10 @@ module fm_ffe_tb;
     });
     mode_pick = (m + ctx_bursts[m]) % 3;
     if (mode_pick == 2 && $urandom_range(3) == 0) mode_pick = 0;
+
+    // Bursts 4 and 5 of the first two contexts are edge bursts in mode 1
+    ctx_edge[m] = (m < 2 && ctx_bursts[m] inside {4, 5}) ? ctx_bursts[m] - 3 : 0;
+    if (ctx_edge[m] != 0) mode_pick = 0;
     cfg.ff_mode = fm_ff_e'((mode_pick == 0) ? FfSurvivor : (mode_pick == 1) ? FfShared : FfBypass);
     if (cfg.ff_mode == FfShared) begin
       set = shared_settings[$urandom_range(shared_settings.size()-1)];
@@ -350,7 +380,11 @@ module fm_ffe_tb;
       default: cfg.ff_mu = 16'($urandom_range(2000));
     endcase
     cfg.ff_base = 6'(ctx_block[m]);
-    ctx_cfg[m]  = cfg;
+    if (ctx_edge[m] != 0) begin
+      cfg.ff_len = 5'(Taps);
+      cfg.ff_mu  = (ctx_edge[m] == 1) ? 16'd0 : 16'd256;
+    end
+    ctx_cfg[m] = cfg;
     for (int i = 0; i < FfTapsAll; i++) begin
       case ($urandom_range(
           2
@@ -363,12 +397,29 @@ module fm_ffe_tb;
         end
       endcase
     end
+
+    // Edge burst 1 holds every tap on the bounds with α = 0. Edge burst 2 starts one LSB
+    // inside them with α = 256, so the first step of a tap ends exactly on the bound and
+    // the next one saturates.
+    if (ctx_edge[m] != 0) begin
+      int offset;
+      offset = ctx_edge[m] - 1;
+      for (int i = 0; i < FfTapsAll; i++) begin
+        if (i % 2 == 0) begin
+          ctx_start[m][i].re = TapW'(32767 - offset);
+          ctx_start[m][i].im = TapW'(-32768 + offset);
+        end else begin
+          ctx_start[m][i].re = TapW'(-32768 + offset);
+          ctx_start[m][i].im = TapW'(32767 - offset);
+        end
+      end
+    end
     ctx_steps_left[m] = (set.n >= 7) ? 3 : $urandom_range(12, 4);
     ctx_symbol[m] = 0;
     ctx_next[m] = StepInit;
-    $display("ctx %0d burst %0d: mode %s, %0d states, U %0d, taps %0d, alpha %0d, G %0d",
+    $display("ctx %0d burst %0d: mode %s, %0d states, U %0d, taps %0d, alpha %0d, G %0d%s",
              ctx_id[m], ctx_bursts[m], cfg.ff_mode.name(), 1 << set.n, 1 << set.k, cfg.ff_len,
-             cfg.ff_mu, 1 << geometry_of(cfg).g_log);
+             cfg.ff_mu, 1 << geometry_of(cfg).g_log, (ctx_edge[m] != 0) ? ", edge" : "");
   endfunction
 
   // Plan one step of context m starting at c0; 0 when a select cycle is taken
@@ -437,8 +488,8 @@ module fm_ffe_tb;
 
     // Samples: INIT brings s(0) and s(1), symbol step j brings s(2j + 2) and s(2j + 3)
     if (step == StepInit) begin
-      samples[m][0] = random_sample();
-      samples[m][1] = random_sample();
+      samples[m][0] = next_sample(m, 0);
+      samples[m][1] = next_sample(m, 1);
       ahead_even = samples[m][0];
       ahead_odd = samples[m][1];
     end else if (step != StepFinal) begin
@@ -446,8 +497,8 @@ module fm_ffe_tb;
         samples[m][2*j+2] = '{re: 0, im: 0};
         samples[m][2*j+3] = '{re: 0, im: 0};
       end else begin
-        samples[m][2*j+2] = random_sample();
-        samples[m][2*j+3] = random_sample();
+        samples[m][2*j+2] = next_sample(m, 2 * j + 2);
+        samples[m][2*j+3] = next_sample(m, 2 * j + 3);
       end
       ahead_even = samples[m][2*j+2];
       ahead_odd  = samples[m][2*j+3];
@@ -616,7 +667,7 @@ module fm_ffe_tb;
           col = int'(fm_column(StateW'(d), cfg.n, cfg.k, geom.g_log));
           y = (step == StepInit) ? 0 : $urandom_range(size_u - 1);
           src = int'(fm_pred(StateW'(d), cfg.n, cfg.k, LabelW'(y)));
-          eps = random_eps();
+          eps = next_eps(m);
           sv = $urandom_range(5) != 0;
           metric = (metric_base + $urandom_range(300)) % (1 << MetW);
           lane = fm_sel_lane_t'({4{random_word()}});
@@ -948,12 +999,25 @@ module fm_ffe_tb;
     check(write_checks > 200, $sformatf("only %0d slot writes checked", write_checks));
     check(rot_checks > 200, $sformatf("only %0d rotator inputs checked", rot_checks));
     check(saturations_seen > 5, $sformatf("only %0d saturation events seen", saturations_seen));
+    for (int high = 0; high < 2; high++) begin
+      for (int moved = 0; moved < 2; moved++) begin
+        check(bound_landings[high][moved] > 0, $sformatf(
+              "no tap update ended exactly on the %s bound with a %s step",
+              high ? "upper" : "lower",
+              moved ? "nonzero" : "zero"
+              ));
+      end
+    end
     for (int md = 0; md < 3; md++) begin
       check(mode_steps[md] > 20, $sformatf("only %0d steps in filter mode %0d", mode_steps[md], md
             ));
     end
     $display("fm_ffe_tb: %0d checks, %0d slot writes, %0d rotator inputs, %0d saturation events",
              checks, write_checks, rot_checks, saturations_seen);
+    $display(
+        "fm_ffe_tb: tap updates ending on +32767 %0d (%0d stepped), on -32768 %0d (%0d stepped)",
+        bound_landings[1][0] + bound_landings[1][1], bound_landings[1][1],
+        bound_landings[0][0] + bound_landings[0][1], bound_landings[0][1]);
     check(reset_at >= 0, "the run did not reach the mid-traffic reset");
     if (failures == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d failures", failures);
