@@ -515,7 +515,7 @@ recomputed and hold.
      - high
      - Three label buffers rotate, so a group stays until its competitor reads, and the
        winners are read one cycle after the select cycle, so that winner and competitors
-       meet at StSova. ``a_read_copy`` in ``fm_survivor_buf`` checks every extra read.
+       meet at StSova. ``a_read_copy`` in ``fm_sova_buf`` checks every extra read.
      - ``fm_sova_win_tb``, ``fm_sova_win_small_tb``
      - fixed, passes
    * - C2
@@ -661,8 +661,8 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
        second winner read at cycle 17 names word {0, 0} in the cycle in which group C fills
        it, and returns X.
      - low
-     - No instance uses that setting. The elaboration check of ``fm_survivor_buf`` now
-       also requires ``WinDelay`` = 0 for ``RamBuffers``.
+     - No instance uses that setting. ``fm_survivor_buf`` no longer has late or extra
+       reads, and its elaboration check requires one column for ``RamBuffers``.
      - ``make lint`` (elaboration check)
      - fixed
    * - B2

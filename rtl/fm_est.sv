@@ -181,21 +181,18 @@ module fm_est
     end
   end
 
-  survivor_t [GMaxAll-1:0][0:0] unused_buf_reads;
-
   fm_survivor_buf #(
       .CFG       (CFG),
       .state_t   (survivor_t),
       .InStage   (TailStage),
       .RamBuffers(CFG.g_max == 4'd1)
   ) u_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .src_state (src_survivor),
-      .sel       (sel),
-      .win_state (win_survivor),
-      .read_state(unused_buf_reads)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .src_state(src_survivor),
+      .sel      (sel),
+      .win_state(win_survivor)
   );
 
   // Update and write back

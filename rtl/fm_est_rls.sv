@@ -130,20 +130,17 @@ module fm_est_rls
     end
   end
 
-  survivor_t [GMaxAll-1:0][0:0] unused_buf_reads;
-
   fm_survivor_buf #(
       .CFG    (RlsCfg),
       .state_t(survivor_t),
       .InStage(TailStage)
   ) u_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (rls_issue),
-      .src_state (src_survivor),
-      .sel       (rls_sel),
-      .win_state (win_survivor),
-      .read_state(unused_buf_reads)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (rls_issue),
+      .src_state(src_survivor),
+      .sel      (rls_sel),
+      .win_state(win_survivor)
   );
 
   // Select-cycle values shared by the lanes

@@ -369,21 +369,18 @@ module fm_ffe
     buf_src[0].lag = lag6;
   end
 
-  source_t [GMaxAll-1:0][0:0] unused_buf_reads;
-
   fm_survivor_buf #(
       .CFG       (BufCfg),
       .state_t   (source_t),
       .InStage   (BufStage),
       .RamBuffers(1'b1)
   ) u_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (buf_issue),
-      .src_state (buf_src),
-      .sel       (buf_sel),
-      .win_state (buf_win),
-      .read_state(unused_buf_reads)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (buf_issue),
+      .src_state(buf_src),
+      .sel      (buf_sel),
+      .win_state(buf_win)
   );
 
   // Update and write back

@@ -269,20 +269,17 @@ module fm_phase
     end
   end
 
-  source_t [GMaxAll-1:0][0:0] unused_buf_reads;
-
   fm_survivor_buf #(
       .CFG    (CFG),
       .state_t(source_t),
       .InStage(StFwd)
   ) u_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .src_state (src_state),
-      .sel       (sel),
-      .win_state (win_state),
-      .read_state(unused_buf_reads)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .src_state(src_state),
+      .sel      (sel),
+      .win_state(win_state)
   );
 
   if (Cols < GMaxAll) begin : g_unused_lanes

@@ -105,20 +105,17 @@ module fm_smu
     end
   end
 
-  tail_t [GMaxAll-1:0][0:0] unused_buf_reads;
-
   fm_survivor_buf #(
       .CFG    (CFG),
       .state_t(tail_t),
       .InStage(TailStage)
   ) u_buf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .src_state (src_tail),
-      .sel       (sel),
-      .win_state (win_tail),
-      .read_state(unused_buf_reads)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .src_state(src_tail),
+      .sel      (sel),
+      .win_state(win_tail)
   );
 
   if (Cols < GMaxAll) begin : g_unused_lanes

@@ -4,35 +4,22 @@
 // before the select stage, where they fill one of two butterfly buffers in flops at the
 // winner position (the column when a group is one issue cycle, otherwise the predecessor
 // digit y). A group's buffer is read by its select cycles while the next group fills the
-// other one, and each select lane returns its winner's state one cycle later.
-//
-// Options for SOVA: the winner can be read WinDelay cycles after the select cycle, and each
-// lane can make Reads further reads ReadDelay cycles after it (the competitor sources). A read
-// d cycles late needs more than d buffers in rotation, so a buffer is never refilled while a
-// late read of its group is still owed. With one column and no further reads, RamBuffers puts
-// the buffers in one 1R1W RAM, written at the fill and read at the select cycle.
+// other one, and each select lane returns its winner's state one cycle later. With one column,
+// RamBuffers puts both buffers in one 1R1W RAM, written at the fill and read at the select cycle.
 module fm_survivor_buf
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     parameter type state_t = logic [31:0],
     parameter int unsigned InStage = StRead,
-    parameter int unsigned Buffers = 2,
-    parameter int unsigned WinDelay = 0,
-    parameter int unsigned Reads = 0,
-    parameter int unsigned ReadDelay = StSova - StSel,
-    parameter bit RamBuffers = 1'b0,
-    localparam int unsigned ReadPorts = (Reads > 0) ? Reads : 1
+    parameter bit RamBuffers = 1'b0
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  fm_issue_t                                          issue,
-    input  state_t    [GMaxAll-1:0]                            src_state,
-    input  fm_sel_t                                            sel,
-    output state_t    [GMaxAll-1:0]                            win_state,
-    input  logic      [GMaxAll-1:0][ReadPorts-1:0]             read_en = '0,
-    input  logic      [GMaxAll-1:0][ReadPorts-1:0][LabelW-1:0] read_pos = '0,
-    output state_t    [GMaxAll-1:0][ReadPorts-1:0]             read_state
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  fm_issue_t               issue,
+    input  state_t    [GMaxAll-1:0] src_state,
+    input  fm_sel_t                 sel,
+    output state_t    [GMaxAll-1:0] win_state
 );
 
   localparam int unsigned Columns = int'(CFG.g_max);
@@ -42,15 +29,11 @@ module fm_survivor_buf
   localparam int unsigned PtrW = $clog2(LineDepth);
   localparam int unsigned Entries = (Columns > UAll) ? Columns : UAll;
   localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned Buffers = 2;
   localparam int unsigned BufW = $clog2(Buffers);
-  localparam int unsigned LateMax = (Reads > 0 && ReadDelay > WinDelay) ? ReadDelay : WinDelay;
 
   typedef logic [LabelW-1:0] pos_t;
   typedef logic [BufW-1:0] buf_t;
-
-  function automatic buf_t next_buf(input buf_t index);
-    return (32'(index) == Buffers - 1) ? '0 : index + 1'b1;
-  endfunction
 
   typedef struct packed {
     pos_t   pos;
@@ -165,7 +148,7 @@ module fm_survivor_buf
 
   // Butterfly buffers
   buf_t               fill_buf_q;
-  buf_t               read_buf_q;
+  buf_t               read_buf;
   logic [Entries-1:0] captured_q [Buffers];
   logic [Entries-1:0] fill_mask;
   logic               group_end;
@@ -181,90 +164,23 @@ module fm_survivor_buf
     end
   end
 
-  // The read buffer starts one behind the fill buffer, so a read never meets the fill write in
-  // a RAM, not even a select-bus read before the first group has ended.
+  // The select cycles read the buffer that is not being filled, so a read never meets the fill
+  // write in the RAM, even before the first group has ended.
+  assign read_buf = ~fill_buf_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_buf_q <= '0;
-      read_buf_q <= BufW'(Buffers - 1);
       for (int b = 0; b < Buffers; b++) begin
         captured_q[b] <= '0;
       end
     end else begin
       captured_q[fill_buf_q] <= captured_q[fill_buf_q] | fill_mask;
       if (group_end) begin
-        read_buf_q <= fill_buf_q;
-        fill_buf_q <= next_buf(fill_buf_q);
-        captured_q[next_buf(fill_buf_q)] <= '0;
+        fill_buf_q <= read_buf;
+        captured_q[read_buf] <= '0;
       end
     end
-  end
-
-  // Buffer read by the select cycle some cycles back
-  buf_t late_buf[LateMax+1];
-
-  if (LateMax > 0) begin : g_late
-    buf_t late_q[LateMax];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int d = 0; d < LateMax; d++) begin
-          late_q[d] <= '0;
-        end
-      end else begin
-        late_q[0] <= read_buf_q;
-        for (int d = 1; d < LateMax; d++) begin
-          late_q[d] <= late_q[d-1];
-        end
-      end
-    end
-
-    always_comb begin
-      late_buf[0] = read_buf_q;
-      for (int d = 1; d <= LateMax; d++) begin
-        late_buf[d] = late_q[d-1];
-      end
-    end
-  end else begin : g_now
-    assign late_buf[0] = read_buf_q;
-  end
-
-  // Winner per select lane
-  typedef struct packed {
-    logic [GMaxAll-1:0] valid;
-    pos_t [GMaxAll-1:0] pos;
-  } win_req_t;
-
-  win_req_t sel_req;
-  win_req_t win_req;
-
-  always_comb begin
-    sel_req = '0;
-    for (int i = 0; i < GMaxAll; i++) begin
-      sel_req.valid[i] = sel.valid && sel.lane[i].valid;
-      sel_req.pos[i]   = sel.lane[i].win_pos;
-    end
-  end
-
-  if (WinDelay > 0) begin : g_win_delay
-    win_req_t win_req_q[WinDelay];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int d = 0; d < WinDelay; d++) begin
-          win_req_q[d] <= '0;
-        end
-      end else begin
-        win_req_q[0] <= sel_req;
-        for (int d = 1; d < WinDelay; d++) begin
-          win_req_q[d] <= win_req_q[d-1];
-        end
-      end
-    end
-
-    assign win_req = win_req_q[WinDelay-1];
-  end else begin : g_win_now
-    assign win_req = sel_req;
   end
 
   if (RamBuffers) begin : g_ram
@@ -283,15 +199,15 @@ module fm_survivor_buf
 
     assign ram_wr_addr.index = fill_buf_q;
     assign ram_wr_addr.entry = EntryW'(line_out[0].pos);
-    assign ram_rd_addr.index = late_buf[WinDelay];
-    assign ram_rd_addr.entry = EntryW'(win_req.pos[0]);
+    assign ram_rd_addr.index = read_buf;
+    assign ram_rd_addr.entry = EntryW'(sel.lane[0].win_pos);
 
     fm_ram_1r1w #(
         .Depth (RamDepth),
         .data_t(state_t)
     ) u_buffers (
         .clk    (clk),
-        .rd_en  (win_req.valid[0]),
+        .rd_en  (sel.valid && sel.lane[0].valid),
         .rd_addr(ram_rd_addr),
         .rd_data(ram_rd_data),
         .wr_en  (fill_meta.valid[0]),
@@ -305,10 +221,6 @@ module fm_survivor_buf
       end else begin : g_unused
         assign win_state[i] = '0;
       end
-    end
-
-    for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
-      assign read_state[i] = '0;
     end
 
   end else begin : g_flops
@@ -349,13 +261,13 @@ module fm_survivor_buf
       end
     end
 
-    assign win_entries = buffer[late_buf[WinDelay]];
+    assign win_entries = buffer[read_buf];
 
     for (genvar i = 0; i < GMaxAll; i++) begin : g_win
       if (i < Columns) begin : g_used
         always_ff @(posedge clk) begin
-          if (win_req.valid[i]) begin
-            win_state[i] <= win_entries[EntryW'(win_req.pos[i])];
+          if (sel.valid && sel.lane[i].valid) begin
+            win_state[i] <= win_entries[EntryW'(sel.lane[i].win_pos)];
           end
         end
       end else begin : g_unused
@@ -363,41 +275,18 @@ module fm_survivor_buf
       end
     end
 
-    // Further reads, answered in the same cycle
-    if (Reads > 0) begin : g_reads
-      state_t [Entries-1:0] read_entries;
-
-      assign read_entries = buffer[late_buf[ReadDelay]];
-
-      for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
-        for (genvar r = 0; r < ReadPorts; r++) begin : g_read
-          if (i < Columns) begin : g_used
-            assign read_state[i][r] = read_entries[EntryW'(read_pos[i][r])];
-          end else begin : g_unused
-            assign read_state[i][r] = '0;
-          end
-        end
-      end
-    end else begin : g_no_reads
-      for (genvar i = 0; i < GMaxAll; i++) begin : g_lane
-        assign read_state[i] = '0;
-      end
-    end
-
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{issue, sel, src_state, in_valid, before_fill_valid, read_en, read_pos};
+  assign unused_inputs = ^{issue, sel, src_state, in_valid, before_fill_valid};
 
   // Assertions
 `ifndef SYNTHESIS
   initial begin
     assert (InStage >= 1 && Delay >= 2)
     else $fatal(1, "fm_survivor_buf: InStage must lie between 1 and StSel - 3");
-    assert (Buffers >= 2 && Buffers <= 4 && LateMax < Buffers)
-    else $fatal(1, "fm_survivor_buf: a read d cycles late needs more than d buffers");
-    assert (!RamBuffers || (Columns == 1 && Reads == 0 && WinDelay == 0))
-    else $fatal(1, "fm_survivor_buf: RamBuffers needs one column and no late reads");
+    assert (!RamBuffers || Columns == 1)
+    else $fatal(1, "fm_survivor_buf: RamBuffers needs one column");
   end
 
   // Group bookkeeping for the checks: selects still owed to the group being read
@@ -407,7 +296,7 @@ module fm_survivor_buf
   logic select_cycle;
 
   assign select_cycle = sel.valid && sel.step != StepFinal;
-  assign read_ctx = group_ctx_q[read_buf_q];
+  assign read_ctx = group_ctx_q[read_buf];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -430,7 +319,7 @@ module fm_survivor_buf
       a_win_captured :
       assert property (@(posedge clk) disable iff (!rst_n)
           select_cycle && sel.step != StepInit && sel.lane[i].valid |->
-          captured_q[read_buf_q][EntryW'(sel.lane[i].win_pos)]);
+          captured_q[read_buf][EntryW'(sel.lane[i].win_pos)]);
 
       a_source_known :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -459,9 +348,6 @@ module fm_survivor_buf
       end
     end
   end
-
-  a_fill_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_buf_q == next_buf(read_buf_q));
 
   a_select_in_group :
   assert property (@(posedge clk) disable iff (!rst_n) select_cycle |-> owed_q != '0);
@@ -503,7 +389,7 @@ module fm_survivor_buf
       issue.src[track_column_q].valid;
   assign track_window = track_ended_q && track_age_q >= TrackAgeW'(StSel) &&
       track_age_q < TrackAgeW'(StSel) + (TrackAgeW'(1) << track_out_q);
-  assign track_done = track_ended_q && track_age_q >= TrackAgeW'(StSel + LateMax) +
+  assign track_done = track_ended_q && track_age_q >= TrackAgeW'(StSel) +
       (TrackAgeW'(1) << track_out_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -545,59 +431,11 @@ module fm_survivor_buf
     end
   end
 
-  // Late winner reads are checked as many cycles later
-  logic [Columns-1:0] track_win_check;
-
-  if (WinDelay > 0) begin : g_track_late
-    logic [Columns-1:0] track_late_q[WinDelay];
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        for (int d = 0; d < WinDelay; d++) begin
-          track_late_q[d] <= '0;
-        end
-      end else begin
-        track_late_q[0] <= track_expect_q;
-        for (int d = 1; d < WinDelay; d++) begin
-          track_late_q[d] <= track_late_q[d-1];
-        end
-      end
-    end
-
-    assign track_win_check = track_late_q[WinDelay-1];
-  end else begin : g_track_now
-    assign track_win_check = track_expect_q;
-  end
-
   for (genvar i = 0; i < GMaxAll; i++) begin : g_check_copy
     if (i < Columns) begin : g_used
       a_copy_on_select :
       assert property (@(posedge clk) disable iff (!rst_n)
-          track_win_check[i] |-> win_state[i] == track_state_q);
-    end
-  end
-
-  // Further reads of the tracked source's position return its state as well
-  if (Reads > 0) begin : g_check_reads
-    logic [ReadDelay-1:0] track_sel_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        track_sel_q <= '0;
-      end else begin
-        track_sel_q <= ReadDelay'({
-          track_sel_q, track_window && select_cycle && sel.step != StepInit
-        });
-      end
-    end
-
-    for (genvar i = 0; i < Columns; i++) begin : g_lane
-      for (genvar r = 0; r < Reads; r++) begin : g_read
-        a_read_copy :
-        assert property (@(posedge clk) disable iff (!rst_n)
-            track_sel_q[ReadDelay-1] && read_en[i][r] && read_pos[i][r] == track_pos_q |->
-            read_state[i][r] == track_state_q);
-      end
+          track_expect_q[i] |-> win_state[i] == track_state_q);
     end
   end
 

@@ -244,21 +244,18 @@ module fm_survivor_buf_formal
   // Design under proof
   state_t [GMaxAll-1:0] win_state;
 
-  state_t [GMaxAll-1:0][0:0] unused_buf_reads;
-
   fm_survivor_buf #(
       .CFG       (CFG),
       .state_t   (state_t),
       .InStage   (InStage),
       .RamBuffers(RamBuffers)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .src_state (src_state),
-      .sel       (sel),
-      .win_state (win_state),
-      .read_state(unused_buf_reads)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .issue    (issue),
+      .src_state(src_state),
+      .sel      (sel),
+      .win_state(win_state)
   );
 
   // Shadow of one source, chosen by the solver
