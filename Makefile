@@ -80,16 +80,15 @@ coverage:
 
 # SymbiYosys proofs at small sizes: name:file:task, the file in dv/formal, - for no task
 FORMAL_PROOFS := \
-  acs_owner_two_columns:fm_acs:owner_two_columns \
-  acs_spread_step:fm_acs:spread_step \
   acs_owner:fm_acs:owner \
-  acs_spread_step_coded:fm_acs:spread_step_coded \
-  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
-  survivor_buf_small:fm_survivor_buf:small \
-  sched_spacing_tiny:fm_sched:spacing_tiny \
-  ingress_accounting:fm_ingress:accounting \
+  acs_owner_two_columns:fm_acs:owner_two_columns \
   acs_spread_step_four_states:fm_acs:spread_step_four_states \
   acs_train_step_coded:fm_acs:train_step_coded \
+  survivor_buf_small:fm_survivor_buf:small \
+  acs_spread_step_coded:fm_acs:spread_step_coded \
+  ingress_accounting:fm_ingress:accounting \
+  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
+  sched_spacing_tiny:fm_sched:spacing_tiny \
   survivor_buf_two_columns:fm_survivor_buf:two_columns \
   est_owner:fm_est:owner \
   smu_owner:fm_smu:owner \
@@ -121,7 +120,9 @@ formal:
 	    failed=$$((failed + 1)); cat build/formal/$$name.result; \
 	  fi; \
 	done; \
-	echo "formal: $$known known issues, $$failed failed"; \
+	total=$$(sed -n -E 's/.*, ([0-9]+) s[,)].*/\1/p' $(FORMAL_NAMES:%=build/formal/%.result) | \
+	  awk '{ sum += $$1 } END { print sum + 0 }'); \
+	echo "formal: $$known known issues, $$failed failed, $$total s of task time in all"; \
 	[[ $$failed -eq 0 ]]
 
 # One proof. The kind comes from the file: prove mode is unbounded, bmc states its depth.

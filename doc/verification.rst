@@ -1009,13 +1009,24 @@ A run from reset needs about 21 cycles per step of a 2-state context, and more f
 trellises, so we check one step of the induction. In the spread tasks a context may start
 with any step, so its first step reads whatever the metric memory holds. The harness
 assumes that the entries read that way keep the levels and the closure, and checks every
-write. With the INIT step as the base case, every later step keeps them. The tasks run one
-context in a 4-row pool:
+write. With the INIT step as the base case, every later step keeps them.
 
-- ``spread_step``: 2-state uncoded trellises (n = k = 1, so D = 1), every step kind, M up
-  to 8 (depth 21).
-- ``spread_step_coded``: 2-state trellises, coded (ν = 1) or uncoded, with no TRAIN steps
-  for coded contexts, M up to 8 (depth 21).
+The spread tasks also fix when that step runs (option ``SingleStep``). Reset is asserted
+in the first cycle only, and the step issues in cycle 2, the first cycle that the traffic
+model allows. A step that issued later would meet the same empty pipeline and the same
+free memory, and only the phase of the free-running ring pointers of ``fm_acs`` would
+differ, so the solver no longer searches copies of one step shifted in time. Reset in
+mid-traffic and the ring phases are covered by the ownership tasks and the twin tests.
+For each task we checked with a scratch copy of the harness that a whole step fits in the
+depth. An extra assertion that a coded 4-state step with M = 2 never writes its last select
+cycle fails at step 21, both for a DATA step and for a TRAIN step after INIT.
+
+The tasks run one context in a 4-row pool:
+
+- ``spread_step_coded``: 2-state trellises (n = k = 1, so D = 1), coded (ν = 1) or
+  uncoded, every step kind, with no TRAIN steps for coded contexts, M up to 8 (depth 21).
+  Uncoded contexts take TRAIN steps at any point, so this task also holds everything that
+  the former uncoded-only task checked.
 - ``spread_step_four_states``: trellises of up to 4 states (n = 2 and k = 1 gives D = 2),
   coded or uncoded, with no TRAIN steps for coded contexts, in a build with M up to 2
   (``-G MMax=2``). Such a step issues four cycles and selects over four, so its last write

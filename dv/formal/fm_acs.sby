@@ -2,11 +2,10 @@
 # the induction step of the stored spread levels, valid closure and metric update (one
 # context, 4-row pool) for trellises of 2 states (D = 1) and of up to 4 states (D = 2, with M
 # up to 2 so that a step fits in 22 cycles). A spread task is one step of an induction from a
-# free start, so it is bounded at the depth that holds the context's first step. The TRAIN
-# task checks that TRAIN steps after INIT keep every valid metric equal, coded trellises
-# included.
+# free start, issued in the first cycle after reset, so it is bounded at the depth that holds
+# that step. The TRAIN task checks that TRAIN steps after INIT keep every valid metric equal,
+# coded trellises included.
 [tasks]
-spread_step
 spread_step_coded
 spread_step_four_states
 train_step_coded
@@ -14,8 +13,6 @@ owner
 owner_two_columns
 
 [options]
-spread_step: mode bmc
-spread_step: depth 21
 spread_step_coded: mode bmc
 spread_step_coded: depth 21
 spread_step_four_states: mode bmc
@@ -28,13 +25,16 @@ owner_two_columns: mode bmc
 owner_two_columns: depth 40
 
 [engines]
-abc bmc3
+spread_step_coded: smtbmc bitwuzla
+spread_step_four_states: smtbmc bitwuzla
+train_step_coded: smtbmc bitwuzla
+owner: abc bmc3
+owner_two_columns: abc bmc3
 
 [script]
-spread_step: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=1 -G Uncoded=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-spread_step_coded: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=1 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-spread_step_four_states: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-train_step_coded: read_slang -D FORMAL -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G TrainEqual=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+spread_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=1 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+spread_step_four_states: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+train_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G TrainEqual=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 owner: read_slang -D FORMAL -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 owner_two_columns: read_slang -D FORMAL -G GMax=2 -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 prep -top fm_acs_formal

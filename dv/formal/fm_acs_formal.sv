@@ -9,6 +9,7 @@ module fm_acs_formal
     parameter int unsigned MMax = FM_CFG_SMALL.m_max,
     parameter bit Uncoded = 1'b0,
     parameter bit FreeStart = 1'b0,
+    parameter bit SingleStep = 1'b0,
     parameter bit FullState = 1'b0,
     parameter bit CodedTrain = 1'b1,
     parameter bit TrainEqual = 1'b0,
@@ -78,6 +79,16 @@ module fm_acs_formal
     if (!rst_n) assume (config_legal);
   end
 
+  // With SingleStep the context's first step issues in the first cycle that the traffic model
+  // allows, and reset stays off after it. A step that issued later would meet the same empty
+  // pipeline and the same free memory, so the proof only drops copies of one step shifted in
+  // time, which a bounded run could not finish anyway.
+  logic [1:0] since_reset_q = 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (since_reset_q != 2'd3) since_reset_q <= since_reset_q + 1'b1;
+  end
+
   // Traffic. The select bus of the traffic model is not used, the ACS drives its own.
   fm_ctx_cfg_t                cfg            [Contexts];
   logic        [Contexts-1:0] enabled;
@@ -132,6 +143,13 @@ module fm_acs_formal
       .owner_tag      (owner_tag),
       .sel            (traffic_sel)
   );
+
+  if (SingleStep) begin : g_single_step
+    always_ff @(posedge clk) begin
+      if (!first_q) assume (rst_n);
+      if (since_reset_q == 2'd2) assume (issue.valid);
+    end
+  end
 
   // Branch results at StBm: free metrics, allowed as the branch lanes rule it. A TRAIN step
   // allows a branch whose subset holds the known symbol and a TAIL step the known label x. The
