@@ -4,7 +4,8 @@
 # up to 2 so that a step fits in 22 cycles). A spread task is one step of an induction from a
 # free start, issued in the first cycle after reset, so it is bounded at the depth that holds
 # that step. The TRAIN task checks that TRAIN steps after INIT keep every valid metric equal,
-# coded trellises included.
+# coded trellises included. The two-column ownership task lets INIT take either bank, so the
+# first steps write both banks within its shorter depth.
 [tasks]
 spread_step_coded
 spread_step_four_states
@@ -22,7 +23,7 @@ train_step_coded: depth 22
 owner: mode bmc
 owner: depth 40
 owner_two_columns: mode bmc
-owner_two_columns: depth 40
+owner_two_columns: depth 32
 
 [engines]
 spread_step_coded: smtbmc bitwuzla
@@ -36,7 +37,7 @@ spread_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4
 spread_step_four_states: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 train_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G TrainEqual=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 owner: read_slang -D FORMAL -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-owner_two_columns: read_slang -D FORMAL -G GMax=2 -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+owner_two_columns: read_slang -D FORMAL -G GMax=2 -G FreeBank=1 -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 prep -top fm_acs_formal
 # Bit-level cone of the ownership assertions: sby keeps whole words of a flop or memory, so
 # the metrics and SOVA rivals would stay in the model

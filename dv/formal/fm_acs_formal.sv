@@ -10,6 +10,7 @@ module fm_acs_formal
     parameter bit Uncoded = 1'b0,
     parameter bit FreeStart = 1'b0,
     parameter bit SingleStep = 1'b0,
+    parameter bit FreeBank = 1'b0,
     parameter bit FullState = 1'b0,
     parameter bit CodedTrain = 1'b1,
     parameter bit TrainEqual = 1'b0,
@@ -112,7 +113,8 @@ module fm_acs_formal
       .FullState     (FullState),
       .FreeStart     (FreeStart),
       .CodedTrain    (CodedTrain),
-      .TrainAfterInit(TrainEqual)
+      .TrainAfterInit(TrainEqual),
+      .FreeBank      (FreeBank)
   ) u_traffic (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -19,6 +19,7 @@ module fm_formal_traffic
     parameter bit Filter = 1'b0,
     parameter bit CodedTrain = 1'b1,
     parameter bit TrainAfterInit = 1'b0,
+    parameter bit FreeBank = 1'b0,
     localparam int unsigned CtxIdW = (Contexts > 1) ? $clog2(Contexts) : 1
 ) (
     input logic clk,
@@ -256,6 +257,11 @@ module fm_formal_traffic
 
   assign start = start_choice && next_ok;
 
+  // An INIT step reads no bank, so with FreeBank it may write either one
+  logic next_bank;
+
+  assign next_bank = (FreeBank && next_step == StepInit) ? known_choice[0] : bank_q[next_ctx];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= FreeStart ? '1 : '0;
@@ -294,7 +300,7 @@ module fm_formal_traffic
         run_step_q <= next_step;
         run_cycle_q <= '0;
         run_last_q <= (next_step == StepFinal) ? '0 : (CycW'(1) << next_geom.cyc_log) - 1'b1;
-        run_bank_q <= bank_q[next_ctx];
+        run_bank_q <= next_bank;
         run_ring_row_q <= ring_row_choice;
         run_final_q <= final_choice & ((StateW'(1) << next_cfg.n) - 1'b1);
         run_sample_q <= (next_step == StepInit || next_step == StepFinal) ? '0 : sample_choice;
@@ -307,7 +313,7 @@ module fm_formal_traffic
           run_known_q <= '0;
         end
         if (next_step != StepFinal) begin
-          bank_q[next_ctx] <= !bank_q[next_ctx];
+          bank_q[next_ctx] <= !next_bank;
           tag_q[next_ctx]  <= tag_q[next_ctx] + 1'b1;
         end
         started_q[next_ctx]  <= next_step != StepFinal;
