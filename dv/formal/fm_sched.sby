@@ -1,5 +1,6 @@
 # fm_sched: round-robin bound, select-bus spacing and step spacing. abc pdr did not finish
-# within the target's time, so every task is bounded.
+# within the target's time, so every task is bounded. The spacing tasks run several times
+# faster on bitwuzla than on abc bmc3, the fairness task does not.
 [tasks]
 fairness_small
 spacing_small
@@ -12,7 +13,9 @@ spacing_small: depth 16
 spacing_tiny: depth 20
 
 [engines]
-abc bmc3
+fairness_small: abc bmc3
+spacing_small: smtbmc bitwuzla
+spacing_tiny: smtbmc bitwuzla
 
 [script]
 fairness_small: read_slang -D FORMAL -G ContextCount=8 -G StateCount=16 -G Columns=1 -G CheckSpacing=0 fm_pkg.sv fm_sched.sv fm_sched_formal.sv --top fm_sched_formal
