@@ -257,14 +257,18 @@ module fm_formal_traffic
 
   assign start = start_choice && next_ok;
 
-  // An INIT step reads no bank, so with FreeBank it may write either one
-  logic next_bank;
+  // An INIT step reads no bank, so with FreeBank it may write either one. So may the first
+  // step after reset, which with FreeStart stands for a step of a burst already under way.
+  logic [Contexts-1:0] fresh_q;
+  logic                next_bank;
 
-  assign next_bank = (FreeBank && next_step == StepInit) ? known_choice[0] : bank_q[next_ctx];
+  assign next_bank = (FreeBank && (next_step == StepInit || fresh_q[next_ctx])) ?
+      known_choice[0] : bank_q[next_ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= FreeStart ? '1 : '0;
+      fresh_q <= '1;
       training_q <= FreeStart ? '1 : '0;
       bank_q <= '0;
       tag_q <= '0;
@@ -317,6 +321,7 @@ module fm_formal_traffic
           tag_q[next_ctx]  <= tag_q[next_ctx] + 1'b1;
         end
         started_q[next_ctx]  <= next_step != StepFinal;
+        fresh_q[next_ctx]    <= 1'b0;
         training_q[next_ctx] <= next_step == StepInit || next_step == StepTrain;
       end else if (at_last) begin
         run_valid_q <= 1'b0;
