@@ -10,7 +10,7 @@ small: depth 30
 two_columns: depth 26
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 small: read_slang -D FORMAL -G GMax=1 -G InStage=2 -G StateBits=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
