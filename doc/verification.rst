@@ -873,7 +873,8 @@ when a task asks for it) and INIT again after FINAL, sources from ``fm_source``,
 its select cycles after its last issue cycle (21 cycles later for an RLS context and one
 cycle later for a per-survivor filter, as ``fm_sched`` spaces them), and a step's first group ending no earlier
 than the last select cycle already claimed. The sample and the known symbol are fixed for
-a step. Reset may come back at any cycle, and a new configuration is taken then.
+a step. Reset may come back at any cycle, and a new configuration is taken then. With
+``FreeBank`` an INIT step and a context's first step after reset take either bank.
 
 The model also keeps the select schedule. A group leaves StSel cycles after its last issue
 cycle and holds 2^out select cycles, and each of them is owned by the group's context and
@@ -1040,22 +1041,17 @@ simulation only, by the twin test below.
 Results
 ~~~~~~~
 
-The table gives the latest result of every check with its wall-clock time and, in
-parentheses, its process time. Each row comes from ``make formal.<name>`` on the current
-harnesses, run two to five at a time while the shared machine carried a load of 30 to 54
-from other jobs on its 8 cores, so the wall-clock figures are several times what an idle
-machine gives. The process time is the better guide to the cost of a task. The two rows without a
-result say how far their runs got.
-
-A complete ``make formal FORMAL_JOBS=6`` on the merged design took 812 seconds of wall
-time, with the machine carrying other test runs: 18 tasks passed and the two listed tasks
-stopped at their 300-second limit (``acs_spread_step_four_states`` had reached frame 19 of
-22). The longest tasks in that run were ``acs_owner_two_columns`` (812 s), ``acs_owner``
-(444 s), ``acs_spread_step_coded`` (426 s), ``acs_spread_step`` (423 s) and
-``survivor_buf_small`` (402 s). Every other task took under five minutes. ``make formal``
-starts the longest tasks first, gives every task a limit of 30 minutes (``FORMAL_TIMEOUT``)
-and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``), and prints each task's time. Every configuration is the small
-build's, with the pool shortened as stated.
+The table gives the result of every check in the last complete ``make formal
+FORMAL_JOBS=3``, with its wall-clock time and, in parentheses, its process time from the
+SymbiYosys summary. The shared machine carried other jobs during the run (load 13 to 15 on
+its 8 cores), so the wall-clock figures are above what an idle machine gives. The run
+took 14 min 34 s of wall time, and its tasks took 2,601 s in all, which ``make formal``
+prints as its last line. Their process times add up to 1,750 s, so we expect about 15
+minutes on a 2-core machine and about 5 minutes with eight jobs on 8 cores, where the
+longest task (``acs_owner``, 298 s of process time) sets the end. Neither has been run.
+``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
+(``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
+configuration is the small build's, with the pool shortened as stated.
 
 .. list-table::
    :header-rows: 1
@@ -1066,126 +1062,210 @@ build's, with the pool shortened as stated.
      - kind
      - engine
      - result, time
+   * - ``acs_owner``
+     - ``a_write_owner``, metric memory
+     - 2 contexts, 16-row pool, INIT first
+     - bounded, depth 40
+     - ``abc bmc3``
+     - pass, 392 s (298 s)
+   * - ``acs_owner_two_columns``
+     - ``a_write_owner``, metric memory
+     - the same with two columns, free start, free first bank
+     - bounded, depth 32
+     - ``abc bmc3``
+     - pass, 264 s (208 s)
+   * - ``acs_spread_step_coded``
+     - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
+     - one context, 2-state coded or uncoded trellises, M up to 8, free start, one step
+     - bounded, depth 21
+     - ``smtbmc bitwuzla``
+     - pass, 173 s (122 s)
+   * - ``acs_spread_step_four_states``
+     - the same
+     - one context, up to 4 states coded or uncoded, M up to 2, free start, one step
+     - bounded, depth 22
+     - ``smtbmc bitwuzla``
+     - pass, 247 s (205 s)
+   * - ``acs_train_step_coded``
+     - the same and ``a_train_equal``
+     - the same with TRAIN steps after INIT on every context
+     - bounded, depth 22
+     - ``smtbmc bitwuzla``
+     - pass, 262 s (182 s)
    * - ``survivor_buf_small``
      - ``a_copy_on_select``
      - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
-     - ``abc bmc3``
-     - pass, 39.2 min (5.1 min)
+     - ``smtbmc bitwuzla``
+     - pass, 199 s (139 s)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
      - bounded, depth 26
-     - ``abc bmc3``
-     - pass, 8.7 min (1.9 min)
+     - ``smtbmc bitwuzla``
+     - pass, 67 s (43 s)
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
      - bounded, depth 20
      - ``abc bmc3``
-     - pass, 1.7 min (0.1 min)
+     - pass, 13 s (5 s)
    * - ``sched_spacing_small``
      - ``a_select_spacing``
      - small build, 8 contexts
      - bounded, depth 16
-     - ``abc bmc3``
-     - pass, 5.5 min (0.5 min)
+     - ``smtbmc bitwuzla``
+     - pass, 47 s (21 s)
    * - ``sched_spacing_tiny``
      - ``a_select_spacing``
      - 4 contexts, 4 states, two columns
      - bounded, depth 20
-     - ``abc bmc3``
-     - pass, 32.1 min (4.5 min)
+     - ``smtbmc bitwuzla``
+     - pass, 64 s (48 s)
    * - ``ingress_accounting``
      - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
      - 2 contexts, 4 pairs each
      - bounded, depth 18
      - ``abc bmc3``
-     - pass, 26.1 min (3.2 min)
+     - pass, 175 s (113 s)
    * - ``ingress_order``
      - ``a_queue_order``
      - 2 contexts, 4 pairs each
      - bounded, depth 16
      - ``abc bmc3``
-     - pass, 1.8 min (0.6 min)
-   * - ``acs_spread_step``
-     - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
-     - one context, 2-state uncoded trellises, M up to 8, free start
-     - bounded, depth 21
-     - ``abc bmc3``
-     - pass, 36.0 min (8.0 min)
-   * - ``acs_spread_step_coded``
-     - the same
-     - one context, 2-state coded or uncoded trellises, M up to 8, free start
-     - bounded, depth 21
-     - ``abc bmc3``
-     - pass, 36.2 min (7.5 min)
-   * - ``acs_spread_step_four_states``
-     - the same
-     - one context, up to 4 states coded or uncoded, M up to 2, free start
-     - bounded, depth 22
-     - ``abc bmc3``
-     - no result, the conversion to AIG was killed (signal 9) after 29 min on the loaded machine
-   * - ``acs_train_step_coded``
-     - the same and ``a_train_equal``
-     - the same with TRAIN steps after INIT on every context
-     - bounded, depth 22
-     - ``abc bmc3``
-     - no result, frames 0 to 20 of 22 passed when the run was stopped after 58 min
-   * - ``acs_owner``
-     - ``a_write_owner``, metric memory
-     - 2 contexts, 16-row pool
-     - bounded, depth 40
-     - ``abc bmc3``
-     - pass, 53.5 min (7.7 min)
-   * - ``acs_owner_two_columns``
-     - ``a_write_owner``, metric memory
-     - the same with two columns
-     - bounded, depth 40
-     - ``abc bmc3``
-     - pass, 94.8 min (17.1 min)
+     - pass, 74 s (34 s)
    * - ``est_owner``
      - ``a_write_owner``, tap memory
      - 2 contexts, 16-row pool
      - proof
      - ``abc pdr``
-     - pass, 8.8 min (0.8 min)
+     - pass, 219 s (109 s)
    * - ``phase_owner``
      - ``a_write_owner``, phase memory
      - 2 contexts, 16-row pool
      - proof
      - ``abc pdr``
-     - pass, 5.3 min (0.4 min)
+     - pass, 79 s (40 s)
    * - ``smu_owner``
      - ``a_write_owner``, tail memory and ring
      - 2 contexts, 16-row pool
      - proof
      - ``abc pdr``
-     - pass, 6.6 min (0.6 min)
+     - pass, 83 s (45 s)
    * - ``est_rls_owner``
      - ``a_write_owner``, RLS entries
      - 2 contexts, one column, 64-slot RLS pool
      - bounded, depth 64
      - ``abc bmc3``
-     - pass, 2.2 min (0.7 min)
+     - pass, 80 s (40 s)
    * - ``est_rls_owner_four_lanes``
      - ``a_write_owner``, RLS entries
      - 2 contexts, four columns, 64-slot RLS pool
      - bounded, depth 64
      - ``abc bmc3``
-     - pass, 22.3 min (5.8 min), run with ``sby`` on the same script
+     - pass, 96 s (68 s)
    * - ``ffe_owner``
      - ``a_write_owner``, filter slots, histories, records, best errors
      - 2 contexts, 16-row pool, two filter blocks
      - proof
      - ``abc pdr``
-     - pass, 3.3 min (0.4 min)
+     - pass, 30 s (13 s)
    * - ``ffe_owner_two_columns``
      - the same
      - the same with two columns
      - proof
      - ``abc pdr``
-     - pass, 2.7 min (0.3 min)
+     - pass, 37 s (17 s)
+
+The spread, TRAIN, copy-on-select and scheduler spacing tasks run on ``smtbmc`` with
+bitwuzla, which was faster on them than ``abc bmc3``. The table below gives the single
+runs that chose the engines and options, made while up to two other runs of ours and other
+jobs shared the machine, as wall-clock time and, in parentheses, process time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - run
+     - result, time
+   * - ``acs_spread_step_four_states``
+     - ``abc bmc3``, step issued at any cycle
+     - frame 19 of 22 after 144 s of the engine, stopped
+   * - ``acs_spread_step_four_states``
+     - ``abc bmc3``, ``SingleStep``
+     - pass, 259 s (246 s)
+   * - ``acs_spread_step_four_states``
+     - ``smtbmc bitwuzla``, ``SingleStep``
+     - pass, 213 s (195 s)
+   * - ``acs_train_step_coded``
+     - ``abc bmc3``, ``SingleStep``
+     - pass, 446 s (385 s)
+   * - ``acs_train_step_coded``
+     - ``smtbmc bitwuzla``, ``SingleStep``
+     - pass, 203 s (159 s)
+   * - 2-state uncoded spread task
+     - ``smtbmc bitwuzla``, ``SingleStep``
+     - pass, 172 s (144 s)
+   * - 2-state uncoded spread task
+     - ``smtbmc yices``, ``SingleStep``
+     - step 19 of 21 after 127 s, against 96 s for bitwuzla, stopped
+   * - ``acs_owner``
+     - ``abc bmc3``
+     - pass, 310 s (245 s)
+   * - ``acs_owner``
+     - ``smtbmc yices``
+     - step 30 of 40 after 255 s, stopped
+   * - ``acs_owner``
+     - ``abc bmc3``, first step issued in cycle 2
+     - no faster than without, frame for frame, stopped at frame 31
+   * - ``acs_owner_two_columns``
+     - ``abc bmc3``, depth 40
+     - frame 35 of 40 after 543 s of the engine, stopped
+   * - ``acs_owner_two_columns``
+     - ``abc bmc3`` with Glucose or CaDiCaL, depth 40
+     - 1.7 and 13 times the time of the default solver at frames 23 and 20, stopped
+   * - ``acs_owner_two_columns``
+     - ``scorr`` then ``abc pdr``
+     - ``scorr`` removed 38 of 2,004 latches, ``pdr`` at frame 18 after 334 s, stopped
+   * - ``acs_owner_two_columns``
+     - ``abc bmc3``, n up to 3
+     - no faster frame for frame, stopped
+   * - ``acs_owner_two_columns``
+     - ``abc bmc3``, depth 32, free start and bank
+     - pass, 178 s (165 s)
+   * - ``survivor_buf_small``
+     - ``abc bmc3``
+     - frame 28 of 30 after 144 s of the engine, stopped
+   * - ``survivor_buf_small``
+     - ``smtbmc bitwuzla``
+     - pass, 116 s (113 s)
+   * - ``survivor_buf_two_columns``
+     - ``smtbmc bitwuzla``
+     - pass, 44 s (45 s)
+   * - ``sched_spacing_tiny``
+     - ``abc bmc3``
+     - pass, 227 s (196 s)
+   * - ``sched_spacing_tiny``
+     - ``smtbmc bitwuzla``
+     - pass, 52 s (47 s)
+   * - ``sched_spacing_small``
+     - ``smtbmc bitwuzla``
+     - pass, 20 s (19 s)
+   * - ``sched_fairness_small``
+     - ``smtbmc bitwuzla``
+     - pass, 21 s (20 s), slower than ``abc bmc3``
+   * - ``ingress_accounting``
+     - ``abc bmc3``
+     - pass, 136 s (116 s)
+   * - ``ingress_accounting``
+     - ``smtbmc bitwuzla``
+     - pass, 101 s (98 s)
+   * - ``ingress_order``
+     - ``smtbmc bitwuzla``
+     - step 15 of 16 after 48 s, slower than ``abc bmc3``, stopped
+
+The ingress tasks stay on ``abc bmc3``, because bitwuzla was slower on the order check and
+gained only 18 seconds on the accounting check.
 
 The ownership tasks of ``fm_acs``, ``fm_est``, ``fm_phase``, ``fm_smu``, ``fm_est_rls``
 and ``fm_ffe`` map the memories, flatten the words to bits and clean the netlist before
@@ -1200,13 +1280,26 @@ only the cone of the property in any case, so the bounded tasks gain little, but
 ``abc pdr`` gains a lot. The filter ownership proof went from 5.7 minutes of the engine to
 under half a minute of process time.
 
-The two ownership tasks of ``fm_acs`` run 40 cycles. The second step of a context can
-issue 20 cycles after its first at the earliest, and the step of a 2-state trellis selects
-14 cycles after it issues, so depth 40 holds two steps of each context for the shortest
-steps, including back-to-back groups of the two. The spread tasks hold the whole first
-step of every configuration they take (21 cycles for a 2-state step with M = 8, 21 for a
-4-state step with M = 2), so with the INIT step as the base case each is a complete
-induction step for those trellises.
+The one-column ownership task of ``fm_acs`` runs 40 cycles. The second step of a context
+can issue 20 cycles after its first at the earliest, and the step of a 2-state trellis
+selects 14 cycles after it issues, so depth 40 holds two steps of each context for the
+shortest steps, including back-to-back groups of the two. The two-column task took about
+17 minutes of process time at depth 40, so it runs 32 cycles. That holds the first step of
+each context and their groups back to back, but not a context's second step, whose
+selects start at cycle 36. So that these first steps still cover every step kind and both
+banks, the task takes the free start of the spread tasks (a context may begin with any
+step) and lets a context's first step and every INIT step pick its bank (option
+``FreeBank``). An INIT step reads no bank, and a free first step stands for a step of a
+burst already under way, so both are legal schedules. A scratch copy of the harness with
+an assertion that column 1 never writes bank 0 in the last select cycle of a DATA step
+fails at step 17. A context's second step in two columns is checked by
+``fm_formal_acs_owner_twin`` in simulation only.
+
+The spread tasks hold the whole first step of every configuration they take (21 cycles for
+a 2-state step with M = 8, 21 for a 4-state step with M = 2), so with the INIT step as the
+base case each is a complete induction step for those trellises. The scratch assertion
+that a coded DATA step with M = 8 never writes its last select cycle fails at step 19 in
+``spread_step_coded``.
 
 Unbounded engines were tried on every new check. ``abc pdr`` proves the ownership of the
 tap, phase, tail, ring and filter memories, so these run in prove mode. On the ``fm_acs``
@@ -1218,7 +1311,8 @@ depth 29 in 16 minutes while a step of one context takes about 21 cycles, and
 stopped it. The free-start task on 4-state trellises with M up to 8 finished frame 21 with
 ``abc bmc3`` in 4 minutes and then did not finish frame 22 in 18 minutes, and
 ``smtbmc bitwuzla`` was still on step 20 after 17 minutes, which is why the 4-state task
-takes M up to 2.
+takes M up to 2. With ``SingleStep`` and bitwuzla the same task with M up to 8 (depth 28)
+reached step 22 in 5 minutes and was stopped, so M stays at 2.
 
 The RLS and spread tasks were also tried with ``abc pdr`` and with k-induction
 (``smtbmc yices``, depth 32), each with a limit of 5 minutes unless stated:
@@ -1230,9 +1324,9 @@ The RLS and spread tasks were also tried with ``abc pdr`` and with k-induction
   without a result on a model that still held the memories as flops and was stopped. With
   the memories cut out it ran 4.4 minutes without a result. k-induction passed the base
   case at depth 32 and did not finish the induction step.
-- ``spread_step``: ``abc pdr`` ran 3 minutes after a conversion of 1.6 minutes without a
-  result. k-induction reached step 18 of the base case and step 28 of the induction
-  (counting down from 32) in 5 minutes and was stopped.
+- 2-state uncoded spread task, before ``SingleStep``: ``abc pdr`` ran 3 minutes after a
+  conversion of 1.6 minutes without a result. k-induction reached step 18 of the base case
+  and step 28 of the induction (counting down from 32) in 5 minutes and was stopped.
 
 The RLS tasks cut the entry and saved-P memories out of the model and leave their read
 data free, because no such data reaches a write enable or address. The cut names the two
