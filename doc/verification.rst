@@ -1400,6 +1400,8 @@ columns, so shared-filter steps of a single issue cycle come back to back.
 Each twin was shown to fail once. We planted one-line bugs with ``scripts/mutants.py run``
 and a scratch table outside the repository, so every bug lived only in a copy under
 ``build/mutants``, and ran the twin on it. The same copies were also run through SymbiYosys.
+The formal results of the two ``fm_acs`` faults that change a metric or a row come from the
+current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one line changed.
 
 .. list-table::
    :header-rows: 1
@@ -1419,7 +1421,7 @@ and a scratch table outside the repository, so every bug lived only in a copy un
    * - ``fm_acs`` writes every metric one row up
      - ``fm_formal_acs_owner_twin``
      - fails, ``a_write_owner``
-     - not run
+     - ``acs_owner_two_columns`` fails at step 17 (``abc bmc3``, depth 32)
    * - ``fm_smu`` writes the tails to the read bank
      - ``fm_formal_smu_twin``
      - fails, ``a_write_owner``
@@ -1431,7 +1433,8 @@ and a scratch table outside the repository, so every bug lived only in a copy un
    * - ``fm_acs`` adds 16 times the branch metric
      - ``fm_formal_acs_spread_twin``
      - fails, first on ``a_spread_level1`` in ``fm_acs``
-     - not run
+     - ``acs_spread_step_four_states`` fails at step 18 on ``a_metric_update``
+       (``smtbmc bitwuzla``, depth 22)
    * - ``fm_acs`` adds the metric difference to every stored metric
      - ``fm_formal_acs_spread_twin``
      - fails at 475 ns, ``a_metric_update``
