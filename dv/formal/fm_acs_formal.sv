@@ -80,10 +80,9 @@ module fm_acs_formal
     if (!rst_n) assume (config_legal);
   end
 
-  // With SingleStep the context's first step issues in the first cycle that the traffic model
-  // allows, and reset stays off after it. A step that issued later would meet the same empty
-  // pipeline and the same free memory, so the proof only drops copies of one step shifted in
-  // time, which a bounded run could not finish anyway.
+  // With SingleStep the first step issues in cycle 2, the earliest the traffic model allows,
+  // and reset stays off. A later step would meet the same empty pipeline and free memory, so
+  // this drops only copies of one step shifted in time and the ring pointer phases they meet.
   logic [1:0] since_reset_q = 2'd0;
 
   always_ff @(posedge clk) begin
