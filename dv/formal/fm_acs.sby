@@ -29,8 +29,10 @@ owner_two_columns: depth 32
 spread_step_coded: smtbmc bitwuzla
 spread_step_four_states: smtbmc bitwuzla
 train_step_coded: smtbmc bitwuzla
-owner: abc bmc3
-owner_two_columns: abc bmc3
+# dc2 rewrites the AIG before it is unrolled, which cut the run time of the ownership tasks
+# by half or more
+owner: abc dc2; bmc3
+owner_two_columns: abc dc2; bmc3
 
 [script]
 spread_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=1 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal

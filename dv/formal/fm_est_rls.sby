@@ -11,7 +11,9 @@ owner: depth 64
 owner_four_lanes: depth 64
 
 [engines]
-abc bmc3
+# dc2 rewrites the AIG before it is unrolled, which cut the run time of these tasks by half
+# or more
+abc dc2; bmc3
 
 [script]
 owner: read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_est_rls_recip.sv fm_est_rls_lane.sv fm_est_rls.sv fm_formal_traffic.sv fm_formal_owner.sv fm_est_rls_formal.sv --top fm_est_rls_formal

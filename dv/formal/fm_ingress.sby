@@ -10,7 +10,9 @@ accounting: depth 18
 order: depth 16
 
 [engines]
-abc bmc3
+# dc2 rewrites the AIG before it is unrolled, which cut the run time of these tasks by half
+# or more
+abc dc2; bmc3
 
 [script]
 accounting: read_slang -D FORMAL -G ContextCount=2 -G QueueDepth=8 -G CheckOrder=0 fm_pkg.sv fm_ram_1r1w.sv fm_ingress.sv fm_ingress_formal.sv --top fm_ingress_formal

@@ -13,7 +13,8 @@ spacing_small: depth 16
 spacing_tiny: depth 20
 
 [engines]
-fairness_small: abc bmc3
+# dc2 rewrites the AIG before it is unrolled
+fairness_small: abc dc2; bmc3
 spacing_small: smtbmc bitwuzla
 spacing_tiny: smtbmc bitwuzla
 
