@@ -12,7 +12,8 @@ owner_two_columns
 mode prove
 
 [engines]
-abc pdr
+# dc2 rewrites the AIG before pdr starts, which shortened the tap proof from minutes to seconds
+abc dc2; pdr
 
 [script]
 owner: read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_ffe_dot.sv fm_ffe_update.sv fm_ffe_shared.sv fm_ffe.sv fm_formal_traffic.sv fm_formal_owner.sv fm_ffe_formal.sv --top fm_ffe_formal

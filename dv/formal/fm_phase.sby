@@ -7,7 +7,8 @@ owner
 mode prove
 
 [engines]
-abc pdr
+# dc2 rewrites the AIG before pdr starts, which shortened the tap proof from minutes to seconds
+abc dc2; pdr
 
 [script]
 read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_trig_table.sv fm_phase.sv fm_formal_traffic.sv fm_formal_owner.sv fm_phase_formal.sv --top fm_phase_formal
