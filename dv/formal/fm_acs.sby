@@ -26,11 +26,11 @@ owner_two_columns: mode bmc
 owner_two_columns: depth 32
 
 [engines]
-spread_step_coded: smtbmc bitwuzla
-spread_step_four_states: smtbmc bitwuzla
-train_step_coded: smtbmc bitwuzla
 # dc2 rewrites the AIG before it is unrolled, which cut the run time of the ownership tasks
-# by half or more
+# by half or more. On the TRAIN task bitwuzla was as fast and used less process time.
+spread_step_coded: abc dc2; bmc3
+spread_step_four_states: abc dc2; bmc3
+train_step_coded: smtbmc bitwuzla
 owner: abc dc2; bmc3
 owner_two_columns: abc dc2; bmc3
 
