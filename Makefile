@@ -80,16 +80,16 @@ coverage:
 
 # SymbiYosys proofs at small sizes: name:file:task, the file in dv/formal, - for no task
 FORMAL_PROOFS := \
-  acs_owner:fm_acs:owner \
-  acs_owner_two_columns:fm_acs:owner_two_columns \
-  acs_spread_step_four_states:fm_acs:spread_step_four_states \
   acs_train_step_coded:fm_acs:train_step_coded \
+  acs_owner:fm_acs:owner \
+  acs_spread_step_four_states:fm_acs:spread_step_four_states \
   survivor_buf_small:fm_survivor_buf:small \
+  acs_owner_two_columns:fm_acs:owner_two_columns \
   acs_spread_step_coded:fm_acs:spread_step_coded \
   ingress_accounting:fm_ingress:accounting \
-  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   sched_spacing_tiny:fm_sched:spacing_tiny \
   survivor_buf_two_columns:fm_survivor_buf:two_columns \
+  est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \
   est_owner:fm_est:owner \
   smu_owner:fm_smu:owner \
   est_rls_owner:fm_est_rls:owner \
