@@ -1043,12 +1043,12 @@ Results
 
 The table gives the result of every check in the last complete ``make formal
 FORMAL_JOBS=3``, with its wall-clock time and, in parentheses, its process time from the
-SymbiYosys summary. The shared machine carried other jobs during the run (load 13 to 15 on
+SymbiYosys summary. The shared machine carried other jobs during the run (load 9 to 11 on
 its 8 cores), so the wall-clock figures are above what an idle machine gives. The run
-took 14 min 34 s of wall time, and its tasks took 2,601 s in all, which ``make formal``
-prints as its last line. Their process times add up to 1,750 s, so we expect about 15
-minutes on a 2-core machine and about 5 minutes with eight jobs on 8 cores, where the
-longest task (``acs_owner``, 298 s of process time) sets the end. Neither has been run.
+took 8 min 56 s of wall time, and its tasks took 1,578 s in all, which ``make formal``
+prints as its last line. Their process times add up to 1,368 s, so we expect about
+12 minutes on a 2-core machine and about 4 minutes with eight jobs on 8 cores, where the
+longest task (``acs_owner``, 212 s of process time) sets the end. Neither has been run.
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
@@ -1066,121 +1066,126 @@ configuration is the small build's, with the pool shortened as stated.
      - ``a_write_owner``, metric memory
      - 2 contexts, 16-row pool, INIT first
      - bounded, depth 40
-     - ``abc bmc3``
-     - pass, 392 s (298 s)
+     - ``abc dc2; bmc3``
+     - pass, 225 s (212 s)
    * - ``acs_owner_two_columns``
      - ``a_write_owner``, metric memory
      - the same with two columns, free start, free first bank
      - bounded, depth 32
-     - ``abc bmc3``
-     - pass, 264 s (208 s)
+     - ``abc dc2; bmc3``
+     - pass, 191 s (162 s)
    * - ``acs_spread_step_coded``
      - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
      - one context, 2-state coded or uncoded trellises, M up to 8, free start, one step
      - bounded, depth 21
-     - ``smtbmc bitwuzla``
-     - pass, 173 s (122 s)
+     - ``abc dc2; bmc3``
+     - pass, 121 s (122 s)
    * - ``acs_spread_step_four_states``
      - the same
      - one context, up to 4 states coded or uncoded, M up to 2, free start, one step
      - bounded, depth 22
-     - ``smtbmc bitwuzla``
-     - pass, 247 s (205 s)
+     - ``abc dc2; bmc3``
+     - pass, 173 s (175 s)
    * - ``acs_train_step_coded``
      - the same and ``a_train_equal``
      - the same with TRAIN steps after INIT on every context
      - bounded, depth 22
      - ``smtbmc bitwuzla``
-     - pass, 262 s (182 s)
+     - pass, 187 s (177 s)
    * - ``survivor_buf_small``
      - ``a_copy_on_select``
      - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
      - ``smtbmc bitwuzla``
-     - pass, 199 s (139 s)
+     - pass, 163 s (140 s)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
      - bounded, depth 26
      - ``smtbmc bitwuzla``
-     - pass, 67 s (43 s)
+     - pass, 51 s (43 s)
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
      - bounded, depth 20
-     - ``abc bmc3``
-     - pass, 13 s (5 s)
+     - ``abc dc2; bmc3``
+     - pass, 13 s (7 s)
    * - ``sched_spacing_small``
      - ``a_select_spacing``
      - small build, 8 contexts
      - bounded, depth 16
      - ``smtbmc bitwuzla``
-     - pass, 47 s (21 s)
+     - pass, 38 s (24 s)
    * - ``sched_spacing_tiny``
      - ``a_select_spacing``
      - 4 contexts, 4 states, two columns
      - bounded, depth 20
      - ``smtbmc bitwuzla``
-     - pass, 64 s (48 s)
+     - pass, 68 s (54 s)
    * - ``ingress_accounting``
      - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
      - 2 contexts, 4 pairs each
      - bounded, depth 18
-     - ``abc bmc3``
-     - pass, 175 s (113 s)
+     - ``abc dc2; bmc3``
+     - pass, 93 s (71 s)
    * - ``ingress_order``
      - ``a_queue_order``
      - 2 contexts, 4 pairs each
      - bounded, depth 16
-     - ``abc bmc3``
-     - pass, 74 s (34 s)
+     - ``abc dc2; bmc3``
+     - pass, 33 s (26 s)
    * - ``est_owner``
      - ``a_write_owner``, tap memory
      - 2 contexts, 16-row pool
      - proof
-     - ``abc pdr``
-     - pass, 219 s (109 s)
+     - ``abc dc2; pdr``
+     - pass, 21 s (18 s)
    * - ``phase_owner``
      - ``a_write_owner``, phase memory
      - 2 contexts, 16-row pool
      - proof
-     - ``abc pdr``
-     - pass, 79 s (40 s)
+     - ``abc dc2; pdr``
+     - pass, 32 s (17 s)
    * - ``smu_owner``
      - ``a_write_owner``, tail memory and ring
      - 2 contexts, 16-row pool
      - proof
-     - ``abc pdr``
-     - pass, 83 s (45 s)
+     - ``abc dc2; pdr``
+     - pass, 23 s (20 s)
    * - ``est_rls_owner``
      - ``a_write_owner``, RLS entries
      - 2 contexts, one column, 64-slot RLS pool
      - bounded, depth 64
-     - ``abc bmc3``
-     - pass, 80 s (40 s)
+     - ``abc dc2; bmc3``
+     - pass, 33 s (25 s)
    * - ``est_rls_owner_four_lanes``
      - ``a_write_owner``, RLS entries
      - 2 contexts, four columns, 64-slot RLS pool
      - bounded, depth 64
-     - ``abc bmc3``
-     - pass, 96 s (68 s)
+     - ``abc dc2; bmc3``
+     - pass, 58 s (44 s)
    * - ``ffe_owner``
      - ``a_write_owner``, filter slots, histories, records, best errors
      - 2 contexts, 16-row pool, two filter blocks
      - proof
-     - ``abc pdr``
-     - pass, 30 s (13 s)
+     - ``abc dc2; pdr``
+     - pass, 31 s (16 s)
    * - ``ffe_owner_two_columns``
      - the same
      - the same with two columns
      - proof
-     - ``abc pdr``
-     - pass, 37 s (17 s)
+     - ``abc dc2; pdr``
+     - pass, 24 s (15 s)
 
-The spread, TRAIN, copy-on-select and scheduler spacing tasks run on ``smtbmc`` with
-bitwuzla, which was faster on them than ``abc bmc3``. The table below gives the single
-runs that chose the engines and options, made while up to two other runs of ours and other
-jobs shared the machine, as wall-clock time and, in parentheses, process time.
+Most tasks run on ``abc`` after a ``dc2`` rewrite of the AIG (``abc dc2; bmc3`` and
+``abc dc2; pdr`` in the engine lines), which cut their run time by half or more. The tap
+ownership proof, for example, went from 198 s of ``pdr`` to 9 s. The TRAIN,
+copy-on-select and scheduler spacing tasks run on ``smtbmc`` with bitwuzla, which was as
+fast or faster there. The table below gives the single runs that chose the engines and
+options, made while up to two other runs of ours and other jobs shared the machine, as
+wall-clock time and, in parentheses, process time. Rows that name a make target were run
+that way, and the others ran ``sby`` on a copy of the task's file under ``build`` with the
+engine or option changed.
 
 .. list-table::
    :header-rows: 1
@@ -1197,27 +1202,42 @@ jobs shared the machine, as wall-clock time and, in parentheses, process time.
    * - ``acs_spread_step_four_states``
      - ``smtbmc bitwuzla``, ``SingleStep``
      - pass, 213 s (195 s)
+   * - ``acs_spread_step_four_states``
+     - ``abc dc2; bmc3``, ``SingleStep``
+     - pass, 153 s (152 s)
    * - ``acs_train_step_coded``
      - ``abc bmc3``, ``SingleStep``
      - pass, 446 s (385 s)
    * - ``acs_train_step_coded``
      - ``smtbmc bitwuzla``, ``SingleStep``
      - pass, 203 s (159 s)
+   * - ``acs_train_step_coded``
+     - ``abc dc2; bmc3``, ``SingleStep``
+     - pass, 202 s (202 s)
    * - 2-state uncoded spread task
      - ``smtbmc bitwuzla``, ``SingleStep``
      - pass, 172 s (144 s)
    * - 2-state uncoded spread task
      - ``smtbmc yices``, ``SingleStep``
      - step 19 of 21 after 127 s, against 96 s for bitwuzla, stopped
+   * - ``acs_spread_step_coded``
+     - ``smtbmc bitwuzla``, ``SingleStep``
+     - pass, 156 s (144 s), ``make formal.acs_spread_step_coded``
+   * - ``acs_spread_step_coded``
+     - ``abc dc2; bmc3``, ``SingleStep``
+     - pass, 94 s (95 s)
    * - ``acs_owner``
      - ``abc bmc3``
-     - pass, 310 s (245 s)
+     - pass, 310 s (245 s), ``make formal.acs_owner``
    * - ``acs_owner``
      - ``smtbmc yices``
      - step 30 of 40 after 255 s, stopped
    * - ``acs_owner``
      - ``abc bmc3``, first step issued in cycle 2
      - no faster than without, frame for frame, stopped at frame 31
+   * - ``acs_owner``
+     - ``abc dc2; bmc3``
+     - pass, 167 s (161 s)
    * - ``acs_owner_two_columns``
      - ``abc bmc3``, depth 40
      - frame 35 of 40 after 543 s of the engine, stopped
@@ -1232,10 +1252,19 @@ jobs shared the machine, as wall-clock time and, in parentheses, process time.
      - no faster frame for frame, stopped
    * - ``acs_owner_two_columns``
      - ``abc bmc3``, depth 32, free start and bank
-     - pass, 178 s (165 s)
+     - pass, 178 s (165 s), ``make formal.acs_owner_two_columns``
+   * - ``acs_owner_two_columns``
+     - ``abc dc2; bmc3``, depth 40, free start and bank
+     - frame 38 of 40 after 353 s of the engine, stopped
+   * - ``acs_owner_two_columns``
+     - ``abc dc2; bmc3``, depth 32, free start and bank
+     - pass, 125 s, ``make formal.acs_owner_two_columns``
    * - ``survivor_buf_small``
      - ``abc bmc3``
      - frame 28 of 30 after 144 s of the engine, stopped
+   * - ``survivor_buf_small``
+     - ``abc dc2; bmc3``
+     - frame 27 of 30 after 94 s of the engine, stopped
    * - ``survivor_buf_small``
      - ``smtbmc bitwuzla``
      - pass, 116 s (113 s)
@@ -1244,7 +1273,7 @@ jobs shared the machine, as wall-clock time and, in parentheses, process time.
      - pass, 44 s (45 s)
    * - ``sched_spacing_tiny``
      - ``abc bmc3``
-     - pass, 227 s (196 s)
+     - pass, 227 s (196 s), ``make formal.sched_spacing_tiny``
    * - ``sched_spacing_tiny``
      - ``smtbmc bitwuzla``
      - pass, 52 s (47 s)
@@ -1256,16 +1285,29 @@ jobs shared the machine, as wall-clock time and, in parentheses, process time.
      - pass, 21 s (20 s), slower than ``abc bmc3``
    * - ``ingress_accounting``
      - ``abc bmc3``
-     - pass, 136 s (116 s)
+     - pass, 136 s (116 s), ``make formal.ingress_accounting``
    * - ``ingress_accounting``
      - ``smtbmc bitwuzla``
      - pass, 101 s (98 s)
+   * - ``ingress_accounting``
+     - ``abc dc2; bmc3``
+     - pass, 53 s (53 s)
    * - ``ingress_order``
      - ``smtbmc bitwuzla``
      - step 15 of 16 after 48 s, slower than ``abc bmc3``, stopped
-
-The ingress tasks stay on ``abc bmc3``, because bitwuzla was slower on the order check and
-gained only 18 seconds on the accounting check.
+   * - ``ingress_order``
+     - ``abc dc2; bmc3``
+     - pass, 24 s (24 s)
+   * - ``est_rls_owner_four_lanes``
+     - ``abc bmc3``
+     - pass, 83 s (75 s), ``make formal.est_rls_owner_four_lanes``
+   * - ``est_rls_owner_four_lanes``
+     - ``abc dc2; bmc3``
+     - pass, 42 s (42 s)
+   * - ``est_owner``
+     - ``abc dc2; pdr``
+     - pass, 18 s (18 s), where ``pdr`` alone took 198 s of the engine in the earlier
+       complete run
 
 The ownership tasks of ``fm_acs``, ``fm_est``, ``fm_phase``, ``fm_smu``, ``fm_est_rls``
 and ``fm_ffe`` map the memories, flatten the words to bits and clean the netlist before
@@ -1284,7 +1326,8 @@ The one-column ownership task of ``fm_acs`` runs 40 cycles. The second step of a
 can issue 20 cycles after its first at the earliest, and the step of a 2-state trellis
 selects 14 cycles after it issues, so depth 40 holds two steps of each context for the
 shortest steps, including back-to-back groups of the two. The two-column task took about
-17 minutes of process time at depth 40, so it runs 32 cycles. That holds the first step of
+17 minutes of process time at depth 40, and with the ``dc2`` rewrite described under
+Results it still had not finished after 6 minutes, so it runs 32 cycles. That holds the first step of
 each context and their groups back to back, but not a context's second step, whose
 selects start at cycle 36. So that these first steps still cover every step kind and both
 banks, the task takes the free start of the spread tasks (a context may begin with any
@@ -1304,7 +1347,8 @@ that a coded DATA step with M = 8 never writes its last select cycle fails at st
 Unbounded engines were tried on every new check. ``abc pdr`` proves the ownership of the
 tap, phase, tail, ring and filter memories, so these run in prove mode. On the ``fm_acs``
 ownership tasks ``abc pdr`` ran for 50 minutes without a result on the word-level model,
-and for 10 minutes without a result on the bit-level one, so they stay bounded. For the
+and for 10 minutes without a result on the bit-level one. After a ``dc2`` rewrite it was
+at frame 21 of the one-column task after 7 minutes and was stopped, so they stay bounded. For the
 spread we ran ``abc bmc3`` from reset with one context of up to 4 states, which reached
 depth 29 in 16 minutes while a step of one context takes about 21 cycles, and
 ``smtbmc yices`` on the same task, which had reached step 19 after 4.5 minutes when we
