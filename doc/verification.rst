@@ -1465,7 +1465,8 @@ current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one lin
    * - ``fm_acs`` writes every metric one row up
      - ``fm_formal_acs_owner_twin``
      - fails, ``a_write_owner``
-     - ``acs_owner_two_columns`` fails at step 17 (``abc bmc3``, depth 32)
+     - ``acs_owner_two_columns`` fails at step 17 (``abc bmc3`` with and without
+       ``dc2``, depth 32)
    * - ``fm_smu`` writes the tails to the read bank
      - ``fm_formal_smu_twin``
      - fails, ``a_write_owner``
@@ -1478,7 +1479,7 @@ current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one lin
      - ``fm_formal_acs_spread_twin``
      - fails, first on ``a_spread_level1`` in ``fm_acs``
      - ``acs_spread_step_four_states`` fails at step 18 on ``a_metric_update``
-       (``smtbmc bitwuzla``, depth 22)
+       (``abc dc2; bmc3`` and ``smtbmc bitwuzla``, depth 22)
    * - ``fm_acs`` adds the metric difference to every stored metric
      - ``fm_formal_acs_spread_twin``
      - fails at 475 ns, ``a_metric_update``
