@@ -1,20 +1,22 @@
-# fm_sched: round-robin bound, select-bus spacing and step spacing. abc pdr did not finish
-# within the target's time, so every task is bounded. The spacing tasks run several times
-# faster on bitwuzla than on abc bmc3, the fairness task does not.
+# fm_sched: round-robin bound, select-bus spacing and step spacing. abc pdr proves the
+# round-robin bound after a dc2 rewrite. It did not finish on the spacing tasks within the
+# target's time, so they are bounded, and they run several times faster on bitwuzla than on
+# abc bmc3.
 [tasks]
 fairness_small
 spacing_small
 spacing_tiny
 
 [options]
-mode bmc
-fairness_small: depth 20
+fairness_small: mode prove
+spacing_small: mode bmc
 spacing_small: depth 16
+spacing_tiny: mode bmc
 spacing_tiny: depth 20
 
 [engines]
-# dc2 rewrites the AIG before it is unrolled
-fairness_small: abc dc2; bmc3
+# dc2 rewrites the AIG before pdr starts, without which pdr did not finish
+fairness_small: abc dc2; pdr
 spacing_small: smtbmc bitwuzla
 spacing_tiny: smtbmc bitwuzla
 
