@@ -1107,9 +1107,10 @@ configuration is the small build's, with the pool shortened as stated.
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
-     - bounded, depth 20
-     - ``abc dc2; bmc3``
-     - pass, 13 s (7 s)
+     - proof
+     - ``abc dc2; pdr``
+     - pass, 22 s (21 s), run alone after the complete run, which had it bounded at
+       depth 20 (13 s)
    * - ``sched_spacing_small``
      - ``a_select_spacing``
      - small build, 8 contexts
@@ -1283,6 +1284,9 @@ engine or option changed.
    * - ``sched_fairness_small``
      - ``smtbmc bitwuzla``
      - pass, 21 s (20 s), slower than ``abc bmc3``
+   * - ``sched_fairness_small``
+     - ``abc dc2; pdr``, prove mode
+     - pass, 15 s (14 s)
    * - ``ingress_accounting``
      - ``abc bmc3``
      - pass, 136 s (116 s), ``make formal.ingress_accounting``
@@ -1345,7 +1349,8 @@ that a coded DATA step with M = 8 never writes its last select cycle fails at st
 ``spread_step_coded``.
 
 Unbounded engines were tried on every new check. ``abc pdr`` proves the ownership of the
-tap, phase, tail, ring and filter memories, so these run in prove mode. On the ``fm_acs``
+tap, phase, tail, ring and filter memories, and after a ``dc2`` rewrite the round-robin
+bound of the scheduler, so these run in prove mode. On the ``fm_acs``
 ownership tasks ``abc pdr`` ran for 50 minutes without a result on the word-level model,
 and for 10 minutes without a result on the bit-level one. After a ``dc2`` rewrite it was
 at frame 21 of the one-column task after 7 minutes and was stopped, so they stay bounded. For the
