@@ -6,14 +6,15 @@ owner
 owner_four_lanes
 
 [options]
-mode bmc
-owner: depth 64
+owner: mode prove
+owner_four_lanes: mode bmc
 owner_four_lanes: depth 64
 
 [engines]
-# dc2 rewrites the AIG before it is unrolled, which cut the run time of these tasks by half
-# or more
-abc dc2; bmc3
+# dc2 rewrites the AIG first. pdr then proves the one-column task, which it did not finish
+# without the rewrite, and it halves the run time of the bounded one.
+owner: abc dc2; pdr
+owner_four_lanes: abc dc2; bmc3
 
 [script]
 owner: read_slang -D FORMAL fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_est_rls_recip.sv fm_est_rls_lane.sv fm_est_rls.sv fm_formal_traffic.sv fm_formal_owner.sv fm_est_rls_formal.sv --top fm_est_rls_formal
