@@ -1156,9 +1156,10 @@ configuration is the small build's, with the pool shortened as stated.
    * - ``est_rls_owner``
      - ``a_write_owner``, RLS entries
      - 2 contexts, one column, 64-slot RLS pool
-     - bounded, depth 64
-     - ``abc dc2; bmc3``
-     - pass, 33 s (25 s)
+     - proof
+     - ``abc dc2; pdr``
+     - pass, 58 s (55 s), run alone after the complete run, which had it bounded at
+       depth 64 (33 s)
    * - ``est_rls_owner_four_lanes``
      - ``a_write_owner``, RLS entries
      - 2 contexts, four columns, 64-slot RLS pool
@@ -1308,6 +1309,9 @@ engine or option changed.
    * - ``est_rls_owner_four_lanes``
      - ``abc dc2; bmc3``
      - pass, 42 s (42 s)
+   * - ``est_rls_owner``
+     - ``abc dc2; pdr``, prove mode
+     - pass, 59 s (56 s)
    * - ``est_owner``
      - ``abc dc2; pdr``
      - pass, 18 s (18 s), where ``pdr`` alone took 198 s of the engine in the earlier
@@ -1350,7 +1354,7 @@ that a coded DATA step with M = 8 never writes its last select cycle fails at st
 
 Unbounded engines were tried on every new check. ``abc pdr`` proves the ownership of the
 tap, phase, tail, ring and filter memories, and after a ``dc2`` rewrite the round-robin
-bound of the scheduler, so these run in prove mode. On the ``fm_acs``
+bound of the scheduler and the one-column RLS ownership, so these run in prove mode. On the ``fm_acs``
 ownership tasks ``abc pdr`` ran for 50 minutes without a result on the word-level model,
 and for 10 minutes without a result on the bit-level one. After a ``dc2`` rewrite it was
 at frame 21 of the one-column task after 7 minutes and was stopped, so they stay bounded. For the
@@ -1380,11 +1384,13 @@ The RLS and spread tasks were also tried with ``abc pdr`` and with k-induction
 The RLS tasks cut the entry and saved-P memories out of the model and leave their read
 data free, because no such data reaches a write enable or address. The cut names the two
 memories. Cutting every memory of ``fm_est_rls`` also frees the address pipelines of the
-update lanes, which Yosys keeps as memories, and the task then fails at once. The RLS depth of
-64 holds the first step of both contexts, whose writes start at about cycle 40, including
-their back-to-back select cycles. A context's second step can issue no earlier than about
-45 cycles after its first, so its writes lie beyond the depth, and the bank alternation of
-the RLS pool is checked by the twin test only.
+update lanes, which Yosys keeps as memories, and the task then fails at once. With a
+``dc2`` rewrite, ``abc pdr`` proves the one-column task, so every later step and the bank
+alternation of the RLS pool are covered there. The four-column task stays bounded. Its
+depth of 64 holds the first step of both contexts, whose writes start at about cycle 40,
+including their back-to-back select cycles. A context's second step can issue no earlier
+than about 45 cycles after its first, so its writes lie beyond the depth, and the bank
+alternation with four RLS lanes is checked by the twin test only.
 
 The round-robin check first failed at cycle 14 on a real starvation case: while the issue
 window was busy, a short-burst pick moved the round-robin pointer past a context that waited
