@@ -1043,12 +1043,12 @@ Results
 
 The table gives the result of every check in the last complete ``make formal
 FORMAL_JOBS=3``, with its wall-clock time and, in parentheses, its process time from the
-SymbiYosys summary. The shared machine carried other jobs during the run (load 9 to 11 on
+SymbiYosys summary. The shared machine carried other jobs during the run (load 6 to 8 on
 its 8 cores), so the wall-clock figures are above what an idle machine gives. The run
-took 8 min 56 s of wall time, and its tasks took 1,578 s in all, which ``make formal``
-prints as its last line. Their process times add up to 1,368 s, so we expect about
-12 minutes on a 2-core machine and about 4 minutes with eight jobs on 8 cores, where the
-longest task (``acs_owner``, 212 s of process time) sets the end. Neither has been run.
+took 7 min 22 s of wall time, and its tasks took 1,318 s in all, which ``make formal``
+prints as its last line. Their process times add up to 1,315 s, so we expect about
+11 minutes on a 2-core machine and about 4 minutes with eight jobs on 8 cores, where the
+longest task (``acs_owner``, 188 s of process time) sets the end. Neither has been run.
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
@@ -1067,117 +1067,115 @@ configuration is the small build's, with the pool shortened as stated.
      - 2 contexts, 16-row pool, INIT first
      - bounded, depth 40
      - ``abc dc2; bmc3``
-     - pass, 225 s (212 s)
+     - pass, 189 s (188 s)
    * - ``acs_owner_two_columns``
      - ``a_write_owner``, metric memory
      - the same with two columns, free start, free first bank
      - bounded, depth 32
      - ``abc dc2; bmc3``
-     - pass, 191 s (162 s)
+     - pass, 146 s (148 s)
    * - ``acs_spread_step_coded``
      - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
      - one context, 2-state coded or uncoded trellises, M up to 8, free start, one step
      - bounded, depth 21
      - ``abc dc2; bmc3``
-     - pass, 121 s (122 s)
+     - pass, 100 s (107 s)
    * - ``acs_spread_step_four_states``
      - the same
      - one context, up to 4 states coded or uncoded, M up to 2, free start, one step
      - bounded, depth 22
      - ``abc dc2; bmc3``
-     - pass, 173 s (175 s)
+     - pass, 171 s (177 s)
    * - ``acs_train_step_coded``
      - the same and ``a_train_equal``
      - the same with TRAIN steps after INIT on every context
      - bounded, depth 22
      - ``smtbmc bitwuzla``
-     - pass, 187 s (177 s)
+     - pass, 172 s (175 s)
    * - ``survivor_buf_small``
      - ``a_copy_on_select``
      - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
      - ``smtbmc bitwuzla``
-     - pass, 163 s (140 s)
+     - pass, 141 s (137 s)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
      - bounded, depth 26
      - ``smtbmc bitwuzla``
-     - pass, 51 s (43 s)
+     - pass, 37 s (38 s)
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
      - proof
      - ``abc dc2; pdr``
-     - pass, 22 s (21 s), run alone after the complete run, which had it bounded at
-       depth 20 (13 s)
+     - pass, 12 s (10 s)
    * - ``sched_spacing_small``
      - ``a_select_spacing``
      - small build, 8 contexts
      - bounded, depth 16
      - ``smtbmc bitwuzla``
-     - pass, 38 s (24 s)
+     - pass, 25 s (22 s)
    * - ``sched_spacing_tiny``
      - ``a_select_spacing``
      - 4 contexts, 4 states, two columns
      - bounded, depth 20
      - ``smtbmc bitwuzla``
-     - pass, 68 s (54 s)
+     - pass, 48 s (47 s)
    * - ``ingress_accounting``
      - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
      - 2 contexts, 4 pairs each
      - bounded, depth 18
      - ``abc dc2; bmc3``
-     - pass, 93 s (71 s)
+     - pass, 64 s (63 s)
    * - ``ingress_order``
      - ``a_queue_order``
      - 2 contexts, 4 pairs each
      - bounded, depth 16
      - ``abc dc2; bmc3``
-     - pass, 33 s (26 s)
+     - pass, 27 s (26 s)
    * - ``est_owner``
      - ``a_write_owner``, tap memory
      - 2 contexts, 16-row pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 21 s (18 s)
+     - pass, 28 s (27 s)
    * - ``phase_owner``
      - ``a_write_owner``, phase memory
      - 2 contexts, 16-row pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 32 s (17 s)
+     - pass, 15 s (14 s)
    * - ``smu_owner``
      - ``a_write_owner``, tail memory and ring
      - 2 contexts, 16-row pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 23 s (20 s)
+     - pass, 24 s (24 s)
    * - ``est_rls_owner``
      - ``a_write_owner``, RLS entries
      - 2 contexts, one column, 64-slot RLS pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 58 s (55 s), run alone after the complete run, which had it bounded at
-       depth 64 (33 s)
+     - pass, 41 s (38 s)
    * - ``est_rls_owner_four_lanes``
      - ``a_write_owner``, RLS entries
      - 2 contexts, four columns, 64-slot RLS pool
      - bounded, depth 64
      - ``abc dc2; bmc3``
-     - pass, 58 s (44 s)
+     - pass, 43 s (43 s)
    * - ``ffe_owner``
      - ``a_write_owner``, filter slots, histories, records, best errors
      - 2 contexts, 16-row pool, two filter blocks
      - proof
      - ``abc dc2; pdr``
-     - pass, 31 s (16 s)
+     - pass, 18 s (15 s)
    * - ``ffe_owner_two_columns``
      - the same
      - the same with two columns
      - proof
      - ``abc dc2; pdr``
-     - pass, 24 s (15 s)
+     - pass, 17 s (16 s)
 
 Most tasks run on ``abc`` after a ``dc2`` rewrite of the AIG (``abc dc2; bmc3`` and
 ``abc dc2; pdr`` in the engine lines), which cut their run time by half or more. The tap
@@ -1185,9 +1183,8 @@ ownership proof, for example, went from 198 s of ``pdr`` to 9 s. The TRAIN,
 copy-on-select and scheduler spacing tasks run on ``smtbmc`` with bitwuzla, which was as
 fast or faster there. The table below gives the single runs that chose the engines and
 options, made while up to two other runs of ours and other jobs shared the machine, as
-wall-clock time and, in parentheses, process time. Rows that name a make target were run
-that way, and the others ran ``sby`` on a copy of the task's file under ``build`` with the
-engine or option changed.
+wall-clock time and, in parentheses, process time. Rows named by their make target were
+run that way.
 
 .. list-table::
    :header-rows: 1
@@ -1288,6 +1285,9 @@ engine or option changed.
    * - ``sched_fairness_small``
      - ``abc dc2; pdr``, prove mode
      - pass, 15 s (14 s)
+   * - ``sched_spacing_small``
+     - ``abc dc2; pdr``, prove mode
+     - no result after 5 minutes, stopped
    * - ``ingress_accounting``
      - ``abc bmc3``
      - pass, 136 s (116 s), ``make formal.ingress_accounting``
@@ -1312,6 +1312,21 @@ engine or option changed.
    * - ``est_rls_owner``
      - ``abc dc2; pdr``, prove mode
      - pass, 59 s (56 s)
+   * - ``est_rls_owner_four_lanes``
+     - ``abc dc2; pdr``, prove mode
+     - three of the four column assertions proved, the fourth open after 7 minutes, stopped
+   * - ``survivor_buf_two_columns``
+     - ``abc dc2; pdr``, prove mode
+     - no result after 5 minutes, stopped
+   * - ``ingress_order``
+     - ``abc dc2; pdr``, prove mode
+     - no result after 5 minutes, stopped
+   * - ``acs_owner``
+     - ``abc dc2; pdr``, prove mode
+     - at frame 21 after 7 minutes, stopped
+   * - ``acs_spread_step_four_states``
+     - ``abc dc2; bmc3``, ``SingleStep``, M up to 8, depth 28
+     - frame 22 of 28 after 469 s of the engine, stopped
    * - ``est_owner``
      - ``abc dc2; pdr``
      - pass, 18 s (18 s), where ``pdr`` alone took 198 s of the engine in the earlier
