@@ -1183,8 +1183,9 @@ ownership proof, for example, went from 198 s of ``pdr`` to 9 s. The TRAIN,
 copy-on-select and scheduler spacing tasks run on ``smtbmc`` with bitwuzla, which was as
 fast or faster there. The table below gives the single runs that chose the engines and
 options, made while up to two other runs of ours and other jobs shared the machine, as
-wall-clock time and, in parentheses, process time. Rows named by their make target were
-run that way.
+wall-clock time and, in parentheses, process time. Rows that name a make target were run
+that way, and the others ran ``sby`` on a copy of the task's file under ``build`` with the
+engine or option changed.
 
 .. list-table::
    :header-rows: 1
