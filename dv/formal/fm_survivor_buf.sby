@@ -12,7 +12,11 @@ ram_small: depth 30
 two_columns: depth 26
 
 [engines]
-abc bmc3
+# bitwuzla was the fastest engine on the flop buffers, but took over eight minutes on the RAM
+# task, where ABC's bmc3 after dc2 is used
+small: smtbmc bitwuzla
+ram_small: abc dc2; bmc3
+two_columns: smtbmc bitwuzla
 
 [script]
 small: read_slang -D FORMAL -G GMax=1 -G InStage=2 -G StateBits=2 fm_pkg.sv fm_ram_1r1w.sv fm_survivor_buf.sv fm_survivor_buf_formal.sv --top fm_survivor_buf_formal
