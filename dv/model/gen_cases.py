@@ -410,6 +410,26 @@ def case_small_qpsk16() -> Case:
     return case
 
 
+def case_gate_small_qpsk() -> Case:
+    """Short enough for an Icarus run of the synthesized netlist"""
+    case = Case("gate_small_qpsk", "small",
+                "small build, 16-state QPSK DFSE (K=2, L=3), LMS and phase loop, one short burst")
+    rng = np.random.default_rng(ch.SEED_CASES + 76)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_LMS, bm_shift=4,
+                        mu=mu_word(0.01), g1=g1_word(0.05), g2=g2_word(0.0005),
+                        pre_len=8, tail_len=2, tb_depth=20, lock_thr=40)
+    set_taps(cfg, [0.9, 0.3 - 0.1j, 0.1j, 0.0])
+    channel = [0.85 + 0.1j, 0.35 - 0.2j, -0.15 + 0.1j, 0.08]
+    _, labels = make_labels(cfg, 40, rng)
+    case.configure({2: cfg})
+    case.burst(2, channel_words(2, labels, channel, 18, rng, phase=ch.frequency_offset(40, 0.0005, 0.2)),
+               data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.counters(2)
+    return case
+
+
 def interleaved_configs() -> dict[int, tuple[ContextConfig, dict]]:
     """Eight different configurations with disjoint slot rows (large build)"""
     out = {}
@@ -2982,6 +3002,7 @@ CASES.update({
     "stats_llr_calibration": case_stats_llr_calibration,
     "sova_reset_mid_burst_large": lambda: case_sova_reset_mid_burst("large"),
     "sova_reset_mid_burst_small": lambda: case_sova_reset_mid_burst("small"),
+    "gate_small_qpsk": case_gate_small_qpsk,
 })
 
 
