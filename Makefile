@@ -17,7 +17,8 @@ FM_BUILD ?= large
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) WORK_HOME=$(ORFS_WORK)
 
-.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage
+.PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage \
+  xstart gatesim pnr-check
 
 all: lint elab test
 
@@ -73,6 +74,20 @@ synth pnr:
 	$(if $(filter synth,$@),FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/fm_mlse_$(FM_BUILD)/base/1_2_yosys.v FM_TOP=fm_mlse_$(FM_BUILD) \
 	  FM_SDC=syn/constraint.sdc sta -no_init -no_splash -exit syn/timing.tcl >$(ORFS_WORK)/timing_wc.rpt)
+	$(if $(filter pnr,$@),$(MAKE) -k pnr-check gatesim)
+
+# Release checks after the flow, not run in CI. xstart starts the RTL from X in Icarus, gatesim
+# does the same and replays one case on the flow's netlist (GATE_NETLIST to name another), and
+# pnr-check reads the reports of a finished make pnr.
+xstart:
+	@syn/gate_sim.sh rtl $(FM_BUILD)
+
+gatesim:
+	@syn/gate_sim.sh netlist $(FM_BUILD) $(GATE_NETLIST)
+
+pnr-check:
+	@python3 syn/pnr_check.py --build $(FM_BUILD) --work $(ORFS_WORK) \
+	  --corners $(shell sed -n "s/^export CORNERS *= *//p" syn/config.mk)
 
 # Line, branch and cover point coverage of every Verilator test
 coverage:
