@@ -69,10 +69,11 @@ case $mode in
     [[ -f $case_file ]] || fail "missing $case_file"
     plusargs=("+case=$case_file")
 
-    # Timing checks of the cell models are off, because the netlist has no delays.
+    # Timing checks of the cell models are off, because the netlist has no delays. SYNTHESIS
+    # leaves out the concurrent assertions of the macro models, which Icarus cannot parse.
     sources=("$netlist" "$cells"/*RVT*.v "$cells/empty.v" syn/models/fm_fakeregfile_model.sv
       syn/models/fm_fakeram_model.sv syn/models/fakeregfile_*.sv syn/models/fakeram7_*.sv)
-    iverilog_args=(-gno-specify)
+    iverilog_args=(-gno-specify -DSYNTHESIS)
     ;;
   *)
     fail "unknown mode $mode"
