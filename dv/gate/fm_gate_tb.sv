@@ -1,8 +1,4 @@
-// Start from X and replay of one case file on a flattened netlist of the block, for Icarus.
-// Every register and memory of the netlist starts at X, as Icarus leaves them. We hold rst_n
-// low for a few cycles, offer a read of ID in the first cycle after its release and require
-// every control output to be known in every cycle from then on. With +case= the commands of
-// a case file from dv/model/gen_cases.py are replayed and every output beat is compared.
+// Start from X and case replay on a flattened netlist of the block, for Icarus
 `timescale 1ps / 1ps
 
 `ifndef FM_GATE_TOP
@@ -34,6 +30,7 @@ module fm_gate_tb;
   localparam int CmdSample = 2;
   localparam int CmdIdle = 3;
   localparam int CmdSync = 4;
+  localparam int CmdOutput = 5;
 
   logic                clk;
   logic                rst_n;
@@ -168,6 +165,7 @@ module fm_gate_tb;
     reg [8*16-1:0] word;
     reg [31:0] arg[4];
     reg [8*16-1:0] build;
+    logic build_seen;
 
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -176,6 +174,7 @@ module fm_gate_tb;
     end
 
     line_number = 0;
+    build_seen  = 1'b0;
     while ($fgets(
         text, fd
     ) != 0) begin
@@ -194,6 +193,7 @@ module fm_gate_tb;
       if (word == "build") begin
         fields = $sscanf(text, "%s %s", word, build);
         if (fields != 2 || build != `FM_GATE_BUILD) fail("the case is for another build");
+        build_seen = 1'b1;
         continue;
       end else if (word == "W") begin
         kind   = CmdWrite;
@@ -220,14 +220,14 @@ module fm_gate_tb;
         end else begin
           fields = 0;
         end
-        kind = CmdSync + 1;
+        kind = CmdOutput;
       end
 
       // Commands that this testbench does not drive make the case fail rather than pass short
       if (kind < 0 || !fields) begin
         $display("FAIL  case line %0d: cannot replay '%0s'", line_number, word);
         failures = failures + 1;
-      end else if (kind <= CmdSync) begin
+      end else if (kind != CmdOutput) begin
         if (command_count == MaxCommands) begin
           fail("too many commands in the case file");
         end else begin
@@ -240,6 +240,7 @@ module fm_gate_tb;
       end
     end
     $fclose(fd);
+    if (!build_seen) fail("the case file names no build");
     if (command_count == 0) fail("the case file has no commands");
   endtask
 

@@ -88,6 +88,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
+| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist (with one top-level case), and the sign-off figures of a finished `make pnr`, which runs the last two itself (`syn/README.rst`) | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
 
