@@ -400,7 +400,12 @@ module fm_gate_tb;
         CmdRead: begin
           axil_read(command_arg[index][0][19:0], read_data, read_resp);
           if (read_resp !== 2'd0 || (read_data & command_arg[index][2]) !== command_arg[index][1])
-            fail("register read differs from the case file");
+          begin
+            $display("FAIL  cycle %0d: read %05x: %0d %08x mask %08x, expected 0 %08x", cycle,
+                     command_arg[index][0][19:0], read_resp, read_data, command_arg[index][2],
+                     command_arg[index][1]);
+            failures = failures + 1;
+          end
         end
         CmdSample:
         send_sample(command_arg[index][0][CtxBits-1:0], command_arg[index][1][23:0],
