@@ -89,6 +89,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
 | `make memories` | memories that Yosys infers in one build (`FM_BUILD`) outside the macros, checked by the flow's `mem_dump.py` against its 4,096-bit limit | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
+| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist (with one top-level case), and the sign-off figures of a finished `make pnr`, which runs the last two itself (`syn/README.rst`) | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
 
