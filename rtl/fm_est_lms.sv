@@ -191,13 +191,16 @@ module fm_est_lms
         end
       end
 
+      // An INIT write has a zero gradient, but its regressor comes from a tail that may never
+      // have been written, so the products are cleared to keep unknown values out of a
+      // four-state simulation.
       always_ff @(posedge clk) begin
         if (valid1_q[c]) begin
           for (int i = 0; i < Taps; i++) begin
-            prod_rr2_q[i] <= prod_rr[i];
-            prod_ii2_q[i] <= prod_ii[i];
-            prod_ir2_q[i] <= prod_ir[i];
-            prod_ri2_q[i] <= prod_ri[i];
+            prod_rr2_q[i] <= init1_q ? '0 : prod_rr[i];
+            prod_ii2_q[i] <= init1_q ? '0 : prod_ii[i];
+            prod_ir2_q[i] <= init1_q ? '0 : prod_ir[i];
+            prod_ri2_q[i] <= init1_q ? '0 : prod_ri[i];
           end
           taps2_q <= init1_q ? init_taps1_q : win_taps[c];
           row2_q  <= row1_q;
