@@ -28,6 +28,14 @@ contexts=$(awk -v config="$config" '
 defines=(-DFM_GATE_TOP="$top" -DFM_GATE_BUILD="\"$build\"" -DFM_GATE_CONTEXTS="$contexts")
 plusargs=()
 
+# The top-level case of the build, from the bit-exact model. The layout configuration has none,
+# so its start from X on the RTL runs without one.
+case $build in
+  small) case_file=dv/tests/cases/gate_small_qpsk.vec ;;
+  large) case_file=dv/tests/cases/one_ctx_qpsk64_lms_phase.vec ;;
+  *) case_file= ;;
+esac
+
 case $mode in
   rtl)
     # Icarus cannot read the RTL itself (type parameters and assignment patterns), so Yosys
@@ -47,6 +55,10 @@ case $mode in
       write_verilog -noattr $design" >/dev/null 2>&1 || fail "yosys, see $out/rtl_netlist.log"
     sources=("$design" "$(yosys-config --datdir)/simlib.v")
     iverilog_args=()
+    if [[ -n $case_file ]]; then
+      [[ -f $case_file ]] || fail "missing $case_file"
+      plusargs=("+case=$case_file")
+    fi
     ;;
   netlist)
     # Netlist of the flow, the routed one when it exists
@@ -60,12 +72,7 @@ case $mode in
     cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
     compgen -G "$cells/*RVT*.v" >/dev/null || fail "no ASAP7 cell models in $cells"
 
-    # The top-level case of the build, from the bit-exact model
-    case $build in
-      small) case_file=dv/tests/cases/gate_small_qpsk.vec ;;
-      large) case_file=dv/tests/cases/one_ctx_qpsk64_lms_phase.vec ;;
-      *) fail "no case file for the $build build" ;;
-    esac
+    [[ -n $case_file ]] || fail "no case file for the $build build"
     [[ -f $case_file ]] || fail "missing $case_file"
     plusargs=("+case=$case_file")
 
