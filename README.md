@@ -63,15 +63,18 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | above the one-step traceback limit of 107 Msym/s | 132.85 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
-at a 320 MHz clock in simulation. The clock itself is shown for the small build only, and
-only before placement: `make synth FM_BUILD=small` on a commit before soft output was
-connected gives no failing path at the WC corner (worst setup slack +585 ps). The large build
-has not finished synthesis. Its last attempt, hierarchical so that technology mapping runs per
-module, stopped at the flow's memory check on three 5,648-bit compare arrays of `fm_acs`,
-which are packed registers now, and has not been repeated. No synthesis run includes the
-soft-output logic, and placement and routing have not been run. `make storage` counts the
-flop and RAM bits of every unit without technology mapping. `syn/README.rst` has the details,
-and the reduced layout configuration `fm_mlse_layout` that it describes.
+at a 320 MHz clock in simulation. The clock is shown before placement only. The whole large
+build does not fit through synthesis in this machine's 24 GB, so `make synth FM_BUILD=large
+FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the large build's configuration
+with the same flow settings and constraints. Seven of the ten units have finished, and every
+register-to-register path of them meets 3,125 ps at the WC corner with at least +383 ps. Two
+units miss on paths that start at a unit port carrying the constraints' 1,000-ps budget
+(`fm_regs` -395 ps, `fm_control` -610 ps), although in the assembled design those ports are
+driven by flops. The small build last finished `make synth` before the soft output was
+connected (worst setup slack +585 ps). Placement and routing have not been run. `make
+storage` counts the flop and RAM bits of every unit without technology mapping, and `make
+xstart` starts the RTL from X in Icarus and replays a case of the small build. `syn/README.rst`
+has the details, and the reduced layout configuration `fm_mlse_layout` that it describes.
 
 ## Running the checks
 
