@@ -1744,7 +1744,9 @@ as Verilator does.
      - ``fm_smu_ring``, small build (the large build does not elaborate the line)
      - 6 s
 
-In a complete ``make mutants MUTANT_JOBS=2``, which passed in 1141 s, the same proofs took
+In the last ``.ci/run`` (4 jobs on 8 cores) ``make mutants`` passed in 644 s with 49 rows
+killed, 4 proved and 2 waived. In a complete ``make mutants MUTANT_JOBS=2``, which passed in
+1141 s before M049, M056, M058 and M060 were caught, the same proofs took
 82, 79, 68 and 6 s. M036 and M038 are proved for the large build only. M061 matters only
 where the ring has one column, which is the small build (the layout size has the same
 ring parameters).
