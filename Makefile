@@ -22,7 +22,7 @@ ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(F
             FM_DESIGN=$(FM_DESIGN) WORK_HOME=$(ORFS_WORK)
 
 .PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage \
-  memories xstart gatesim pnr-check
+  memories xstart gatesim pnr-check timing-buffered
 
 all: lint elab test
 
@@ -90,7 +90,19 @@ synth pnr:
 	$(if $(filter synth,$@),FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
 	  FM_SDC=syn/constraint.sdc sta -no_init -no_splash -exit syn/timing.tcl >$(ORFS_WORK)/timing_wc.rpt)
+	$(if $(filter synth,$@),$(MAKE) timing-buffered)
 	$(if $(filter pnr,$@),$(MAKE) -k pnr-check gatesim)
+
+# WC timing of the synthesized netlist after the buffering that placement adds
+timing-buffered:
+	@FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  FM_LEFS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
+	    sed 's/^[A-Z_]*: //' | tr '\n' ' ')" \
+	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
+	  FM_SDC=syn/constraint.sdc openroad -no_init -no_splash -exit syn/buffered_timing.tcl \
+	  >$(ORFS_WORK)/timing_buffered.rpt 2>&1 || { tail -5 $(ORFS_WORK)/timing_buffered.rpt; exit 1; }
+	@grep -q '^worst slack max' $(ORFS_WORK)/timing_buffered.rpt || \
+	  { echo "timing-buffered: no worst slack in $(ORFS_WORK)/timing_buffered.rpt"; exit 1; }
 
 # Release checks after the flow, not run in CI. xstart starts the RTL from X in Icarus, gatesim
 # does the same and replays one case on the flow's netlist (GATE_NETLIST to name another), and
