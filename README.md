@@ -64,13 +64,15 @@ test plan. `sw/fm_mlse_regs.h` is the register header.
 
 The figures count data symbols from the first accepted input beat to the last output beat
 at a 320 MHz clock in simulation. The clock is shown before placement only. The whole large
-build does not fit through synthesis in this machine's 24 GB, so `make synth FM_BUILD=large
-FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the large build's configuration
-with the same flow settings and constraints. Seven of the ten units have finished, and every
-register-to-register path of them meets 3,125 ps at the WC corner with at least +383 ps. Two
-units miss on paths that start at a unit port carrying the constraints' 1,000-ps budget
-(`fm_regs` -395 ps, `fm_control` -610 ps), although in the assembled design those ports are
-driven by flops. The small build last finished `make synth` before the soft output was
+build was killed for lack of memory in synthesis (10.8 GB while other jobs shared the 24 GB),
+so `make synth FM_BUILD=large FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the large build's configuration
+with the same flow settings and constraints. Eight of the ten units have finished (`fm_est`
+and `fm_ffe` have not). After the buffering that OpenROAD adds ahead of placement (`make
+timing-buffered`), every register-to-register path of them meets 3,125 ps at the WC corner
+with at least +319 ps. `fm_control` still misses on paths from its `active_cfg` input, which
+the constraints give a 1,000-ps budget although the active configuration registers of
+`fm_regs` drive it (-401 ps remain on `status_room` to `s_axis_tready` with a 100-ps input
+delay). The small build last finished `make synth` before the soft output was
 connected (worst setup slack +585 ps). Placement and routing have not been run. `make
 storage` counts the flop and RAM bits of every unit without technology mapping, and `make
 xstart` starts the RTL from X in Icarus and replays a case of the small build. `syn/README.rst`
