@@ -66,13 +66,13 @@ The figures count data symbols from the first accepted input beat to the last ou
 at a 320 MHz clock in simulation. The clock is shown before placement only. The whole large
 build was killed for lack of memory in synthesis (10.8 GB while other jobs shared the 24 GB),
 so `make synth FM_BUILD=large FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the large build's configuration
-with the same flow settings and constraints. Eight of the ten units have finished (`fm_est`
-and `fm_ffe` have not). After the buffering that OpenROAD adds ahead of placement (`make
+with the same flow settings and constraints. Nine of the ten units have finished (`fm_est`
+has not). After the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`), every register-to-register path of them meets 3,125 ps at the WC corner
-with at least +319 ps. `fm_control` still misses on paths from its `active_cfg` input, which
-the constraints give a 1,000-ps budget although the active configuration registers of
-`fm_regs` drive it (-401 ps remain on `status_room` to `s_axis_tready` with a 100-ps input
-delay). The small build last finished `make synth` before the soft output was
+with at least +319 ps. `fm_control` and `fm_ffe` still miss on paths from an input that the
+constraints give a 1,000-ps budget although a register of another unit drives it
+(`active_cfg` and `sel_eps`). With a 100-ps input delay on `active_cfg`, -401 ps remain on
+`status_room` to `s_axis_tready`. The small build last finished `make synth` before the soft output was
 connected (worst setup slack +585 ps). Placement and routing have not been run. `make
 storage` counts the flop and RAM bits of every unit without technology mapping, and `make
 xstart` starts the RTL from X in Icarus and replays a case of the small build. `syn/README.rst`
