@@ -545,7 +545,7 @@ def main():
     run_cmd.add_argument("--ids", help="comma-separated ids")
     run_cmd.add_argument("--root", default=str(ROOT), help="tree holding rtl/, dv/ and scripts/")
     run_cmd.add_argument("--table", default=str(TABLE))
-    run_cmd.add_argument("--jobs", type=int, default=max(2, (os.cpu_count() or 2) // 2))
+    run_cmd.add_argument("--jobs", type=int, default=max(2, len(os.sched_getaffinity(0)) // 2))
     run_cmd.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
     run_cmd.add_argument("--eqy-timeout", type=int, default=1200, help="wall-clock seconds per eqy proof")
     run_cmd.add_argument("--known-eqy-timeout", type=int, default=300,
