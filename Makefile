@@ -80,7 +80,8 @@ memories:
 	  >build/memories/$(FM_BUILD).txt || { tail -8 build/memories/$(FM_BUILD).txt; exit 1; }
 	@sed -n '/^Summary/,$$p' build/memories/$(FM_BUILD).txt
 
-# Layout flow, not run in CI
+# Layout flow, not run in CI. A unit laid out alone (FM_UNIT) has no top-level case, so its
+# make pnr reads the flow's reports without the netlist test.
 synth pnr:
 	@[[ -n "$${FLOW_HOME:-}" && -d "$${FLOW_HOME}" ]] || { echo "FLOW_HOME is not set"; exit 1; }
 	@[[ -f rtl/fm_mlse_$(FM_BUILD).sv ]] || { echo "rtl/fm_mlse_$(FM_BUILD).sv does not exist yet"; exit 1; }
@@ -91,7 +92,7 @@ synth pnr:
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
 	  FM_SDC=syn/constraint.sdc sta -no_init -no_splash -exit syn/timing.tcl >$(ORFS_WORK)/timing_wc.rpt)
 	$(if $(filter synth,$@),$(MAKE) timing-buffered)
-	$(if $(filter pnr,$@),$(MAKE) -k pnr-check gatesim)
+	$(if $(filter pnr,$@),$(MAKE) -k pnr-check $(if $(FM_UNIT),,gatesim))
 
 # WC timing of the synthesized netlist after the buffering that placement adds
 timing-buffered:
