@@ -47,8 +47,9 @@ First review
      - high
      - Separate RLS and filter bases, each checked against its own pool and for overlap.
        The filter pool is cut into blocks of 16 slots, one per per-survivor filter context.
-     - ``fm_regs_tb`` (pool end and overlap refusals, filter blocks), ``top_ff_pool_refused``
-     - passes for the slot and filter pools, the RLS pool belongs to a refused feature
+     - ``fm_regs_tb`` (pool end and overlap refusals, filter blocks), ``top_ff_pool_refused``,
+       ``top_rls_pool_refused``
+     - passes for the slot, filter and RLS pools
    * - R4
      - A context reset in mid-burst turned the rest of the burst into a phantom burst, or
        a flush deleted the next burst's preamble.
@@ -57,7 +58,7 @@ First review
        are kept, and the drop is counted.
      - ``fm_control_tb``, ``top_disable_mid_burst``, ``top_enable_mid_burst``,
        ``top_reset_context_mid_burst``
-     - passes, see the known issues for two top-level vectors
+     - passes
    * - R5
      - Queue pointers and burst state in RAM survived a reset, and X reached the ports at
        power-up.
@@ -156,7 +157,7 @@ Second review
      - While the filter adapts, f_0 keeps the value INIT wrote and is left out of the
        LMS and RLS updates.
      - ``fm_est_tb`` (LMS with the rule), ``top_ff_gain_hold``, ``top_ff_with_rls``
-     - passes for LMS, the RLS case waits for the RLS estimator
+     - passes
    * - S4
      - Two disabled contexts committed on the same rows and then enabled overwrite each
        other, and a disabled context's waiting traceback read another context's rows.
