@@ -2024,7 +2024,9 @@ register value 5243 for that reading on 50 bursts. 26 of them had not acquired a
 which 16-QAM cannot tell apart blind. We keep 583.
 
 Each burst is now 60,000 symbols long, and a burst leaves the run once it has
-acquired, so the run costs little more than the sum of the acquisition times. The
+acquired, so the run costs little more than the sum of the acquisition times. In the run of
+``make stats STATS_ARGS="--only lms_acquisition"`` under Measured figures the slowest of the
+100 bursts acquired at symbol 33,624, and every burst acquired in both models. The
 samples of a burst do not depend on its length, so a longer run extends the same bursts.
 
 Blind phase acquisition
