@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice by readers who had no part in it and were given only the
-requirements and the plan. Each finding below has its failing case, its severity, the
-fix now in the design or the reason there is none, and the test or run that covers it.
+The plan was reviewed twice, independently of the design work and from the requirements
+and the plan alone. Each finding below has its failing case, its severity, the fix now in
+the design or the reason there is none, and the test or run that covers it.
 A test name refers to an entry of ``dv/tests.list``. The status column says whether that
 test runs and passes on the current design.
 
@@ -180,8 +180,8 @@ Code table review
 -----------------
 
 The full-size code tables (the Code tables section of the architecture document, the
-SUBSET register and the Features table) were reviewed by a reader who had no part in
-them. The cases worked were the row rule for every U from 1 to 16 and every C·U up to
+SUBSET register and the Features table) were reviewed independently of the design work.
+The cases worked were the row rule for every U from 1 to 16 and every C·U up to
 256, the example of source 37, the table and bus sizes, every step geometry (G at least
 U, a butterfly over U/G cycles, one survivor over R cycles), back-to-back one-cycle steps
 of different contexts, a take that meets a row read of another context, and the small
@@ -247,10 +247,10 @@ depth and its write timing, and the mode-1 step length were recomputed and hold.
 Window read and ring packing review
 -----------------------------------
 
-Two area changes were reviewed before their RTL was merged, by a reader who had only the
-requirements and the changed architecture text: the SOVA window read at stage 5 without
+Two area changes were reviewed before their RTL was merged, from the requirements and the
+changed architecture text alone: the SOVA window read at stage 5 without
 the FINAL hold memory, and the paired decision ring with free-walker traceback and the
-registered soft-output select. The reader worked one-cycle steps back to back, 128-cycle
+registered soft-output select. The review worked one-cycle steps back to back, 128-cycle
 steps, R = 2 in the small build, contexts interleaved every cycle, INIT right after FINAL,
 FINALs of different contexts in consecutive cycles, a reset with a step in flight, every
 row-pairing geometry (g ≤ k, g > k, G = 1, 256 states, RLS, TRAIN and TAIL steps) and
@@ -269,7 +269,8 @@ itself, the pairing or the bank reads.
      - status
    * - W1
      - The late read halves the source delay line in bits (197,632 to 98,816 in the
-       large build), but the reliability line of a column (8 × 1,284 bits) is still
+       large build), but the reliability line of a column (8 × 1,284 bits, or 8 × 1,260
+       with the 63 ages built) is still
        tiled onto register files at least 32 words deep, so it takes as many tiles as a
        16-word line (21 to 28 tiles per column) and saves no macro. The label line
        becomes 16,640 flops.
@@ -277,7 +278,7 @@ itself, the pairing or the bank reads.
      - Not fixed. The Cost table gives bits, and no area saving is claimed until
        ``make synth`` includes SOVA. A flop shift line or a second read port are the
        options.
-     - ``make synth`` (not run with SOVA)
+     - ``make synth FM_BUILD=large FM_UNIT=fm_sova`` (large build only)
      - open, listed
    * - W2
      - The small build's butterfly buffers have 16 positions, but its build check allows
@@ -436,8 +437,9 @@ the worked example of the specification were recomputed and hold.
        bank through a hold memory (64 tiles, 524,288 bits, 66%). Three small entries per
        word are not built (``dv/known_issues.list``).
      - ``fm_smu_tb``, ``fm_smu_small_tb``, ``a_pair_same_row``, ``a_pair_lanes`` and
-       ``a_skipped_read_held`` in the top-level cases, ``make synth`` (not rerun)
-     - passes, tile counts not synthesized
+       ``a_skipped_read_held`` in the top-level cases, ``make synth FM_BUILD=large
+       FM_UNIT=fm_smu``
+     - passes, small-build tile count not synthesized
    * - V3
      - Round-robin walkers: full blocks of one 4-state TCM context that always land on
        the same walker between short jobs of other contexts give 5.6 cycles per symbol.
@@ -452,7 +454,7 @@ RLS review
 ----------
 
 The RLS change (specification, pool and step gap) was reviewed in the same way. The
-reviewers reran the reciprocal over every mantissa, the worked example, the width bounds
+review reran the reciprocal over every mantissa, the worked example, the width bounds
 and the stage table, and found them as stated.
 
 .. list-table::
@@ -492,8 +494,8 @@ Soft output connection review
 
 The plan to connect SOVA (competitors in the ACS and the branch lanes, the window unit,
 the ring entry with reliabilities and the terminal window) was reviewed before it was
-built, by a reader who had only the requirements and the changed design documents and
-buses. The window and ring sizes, the register-exchange argument, the windows of W = 1
+built, from the requirements and the changed design documents and buses alone. The window
+and ring sizes, the register-exchange argument, the windows of W = 1
 and W = 64 and the stage budget of ``fm_sova_select`` and ``fm_sova_update`` were
 recomputed and hold.
 
@@ -568,10 +570,12 @@ recomputed and hold.
      - The window memory is read at stage 5 with only the address carried from the issue
        cycle, and the FINAL hold memory is gone. The windows still wait seven stages in
        the line, 98,816 bits in the large build and 9,280 in the small build (197,632 and
-       18,560 before), counted from the widths. A read just before the buffer stage would
+       18,560 before), counted from the widths before the unused age was dropped (97,024
+       and 9,096 with the 63 ages built). A read just before the buffer stage would
        clash with the read of a FINAL, whose window must reach ``fm_smu`` at StFinal.
      - ``fm_sova_win_tb``, ``fm_sova_win_small_tb``, the ``top_sova_*`` cases,
-       ``a_read_not_written`` in ``fm_sova``, ``make synth`` (not run with SOVA)
+       ``a_read_not_written`` in ``fm_sova``, ``make synth FM_BUILD=large
+       FM_UNIT=fm_sova`` (large build only)
      - partly fixed, listed
    * - C7
      - The traceback figures depended on tb_depth alone. With SOVA a block walks d + 32
@@ -614,7 +618,7 @@ Butterfly buffer review
 Two memory changes were reviewed in the same way before they were built: the SOVA buffers
 sized by the build (a buffer unit of their own, 63 ages, the winner's labels read with the
 competitors, and a reliability RAM in one-column builds) and the butterfly buffers of
-``fm_survivor_buf`` in a 1R1W RAM where the unit has one column. The reviewer checked the
+``fm_survivor_buf`` in a 1R1W RAM where the unit has one column. The review checked the
 position bound, the age count, the tile counts, the line addressing, back-to-back groups of
 one and several cycles, R > 1 refills and a reset in mid-traffic, and found those sound.
 
@@ -628,34 +632,6 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
      - fix
      - covered by
      - status
-   * - S1
-     - Small build, 4-state TCM 8-PSK. A context is aborted after INIT, so its FINAL is
-       issued at cycle f, and another context's first TRAIN group follows at f + 1. With
-       both buffer pointers reset to 0, the FINAL lane reads reliability RAM word {0, 0}
-       at f + 14 while the first fill writes the same word, so the RAM returns X.
-     - medium
-     - The label read pointer resets one buffer behind the fill pointer, so the fill buffer
-       always follows the read buffer and a read never meets the fill on one word.
-       ``a_label_rotation`` in ``fm_sova_buf`` checks it in every cycle.
-     - ``a_label_rotation`` and the wrapper's ``a_no_collision`` in every SOVA test,
-       ``top_sova_final_hold_abort``
-     - fixed, passes
-   * - S2
-     - The reliability RAM of step 5 was counted with no flops, but a RAM read at the
-       select cycle needs the wrapper's 945-bit read register and a winner register as well.
-     - low
-     - The RAM follows the three-buffer label rotation and is read one cycle after the
-       select cycle, so its read data serves as the winner register.
-     - ``make storage FM_BUILD=small``
-     - fixed
-   * - S3
-     - The note claimed that every buffer read keeps its cycle, but the winner's labels move
-       from StSel + 1 to StSel + 2 and the reliability read moves with the RAM.
-     - low
-     - The architecture document gives the read cycles as built, and the three label
-       buffers are what keep the later read clear of the next fill.
-     - documentation
-     - fixed
    * - B1
      - The check on the RAM option allowed a late winner read. With the SOVA reliability
        settings (two buffers, winner read one cycle late) in a one-column build, group A's
@@ -673,4 +649,32 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
      - The storage table of the layout configuration comes from ``make storage
        FM_BUILD=layout`` after the change.
      - ``make storage FM_BUILD=layout``
+     - fixed
+   * - B3
+     - Small build, 4-state TCM 8-PSK. A context is aborted after INIT, so its FINAL is
+       issued at cycle f, and another context's first TRAIN group follows at f + 1. With
+       both buffer pointers reset to 0, the FINAL lane reads reliability RAM word {0, 0}
+       at f + 14 while the first fill writes the same word, so the RAM returns X.
+     - medium
+     - The label read pointer resets one buffer behind the fill pointer, so the fill buffer
+       always follows the read buffer and a read never meets the fill on one word.
+       ``a_label_rotation`` in ``fm_sova_buf`` checks it in every cycle.
+     - ``a_label_rotation`` and the wrapper's ``a_no_collision`` in every SOVA test,
+       ``top_sova_final_hold_abort``
+     - fixed, passes
+   * - B4
+     - The reliability RAM of step 5 was counted with no flops, but a RAM read at the
+       select cycle needs the wrapper's 945-bit read register and a winner register as well.
+     - low
+     - The RAM follows the three-buffer label rotation and is read one cycle after the
+       select cycle, so its read data serves as the winner register.
+     - ``make storage FM_BUILD=small``
+     - fixed
+   * - B5
+     - The note claimed that every buffer read keeps its cycle, but the winner's labels move
+       from StSel + 1 to StSel + 2 and the reliability read moves with the RAM.
+     - low
+     - The architecture document gives the read cycles as built, and the three label
+       buffers are what keep the later read clear of the next fill.
+     - documentation
      - fixed
