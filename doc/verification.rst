@@ -172,9 +172,10 @@ cycles from the first accepted sample to the last output beat, both included, an
 ``THROUGHPUT <case> <value> Msym/s target <target>``
 
 where the value is the number of data beats (O lines with tuser 0) times 320 MHz over that
-cycle count. The test fails below the target. The requirements set the first three targets. The TCM
-case has none there, and its 107 Msym/s is the ceiling of a traceback that reads one ring
-step per cycle (review R9), so the case fails whenever traceback limits it that way.
+cycle count. The test fails below the target. The requirements set the first three targets.
+The TCM case has none there, and its 107 Msym/s is the ceiling of a traceback that reads one
+ring step per cycle (Design review, section First review, R9), so the case fails whenever
+traceback limits it that way.
 
 .. list-table::
    :header-rows: 1
@@ -398,7 +399,7 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
        that must decode with no stale beat
    * - ``top_status_room_large``, ``top_status_room_small``
      - both
-     - status-record room (finding I3): ten bursts in each of four contexts, six of them
+     - status-record room (Design review, section Found during integration, I3): ten bursts in each of four contexts, six of them
        short (status beats only) or of one data symbol, with the output held for 20,000
        cycles, then every data and status beat compared
    * - ``top_dropped_flag``
@@ -573,7 +574,8 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
        mid-burst and fresh bursts after the new configuration
    * - ``top_throughput_walker_mix``
      - large
-     - the traceback mix of review V3 at full input rate, 107 Msym/s target
+     - the traceback mix of Design review, section Decision ring and SOVA review, V3, at full
+       input rate, 107 Msym/s target
    * - ``top_stats_tcm_wiener``, ``top_stats_dfse_rayleigh``, ``top_stats_lms_acquisition``,
        ``top_stats_rls_against_lms``, ``top_stats_llr_calibration``
      - large
@@ -627,9 +629,9 @@ to 20 cycles, long enough to fill the two-entry response queues, and the test re
 two responses in consecutive cycles on both response channels, back-to-back transfers on
 every request channel, and every response in order against its register model, SLVERR
 included.
-Its ``test_pool_union`` drives the order of review finding L1 in both builds, for the slot
-range and, in the large build, for the RLS range. A context runs on some rows, commits a
-move to other rows and keeps running. Another context's commit on the old rows, on the
+Its ``test_pool_union`` drives the order of finding L1 (Design review, section RLS review)
+in both builds, for the slot range and, in the large build, for the RLS range. A context
+runs on some rows, commits a move to other rows and keeps running. Another context's commit on the old rows, on the
 new rows and, after the first context is disabled with work still in flight, on the old
 rows again must be refused with reason 14. In the mirror order the second context holds
 the old rows in its active copy while the first is idle, and its enable must be refused
@@ -1866,11 +1868,12 @@ Results
 ~~~~~~~
 
 The figures per build come from ``.ci/run`` in a fresh clone of the merged design with an
-empty ``HOME`` on 8 cores. Its ``make test`` with ``VL_COVERAGE=1`` passed all 131 tests, and
-``make coverage`` merged their data. Every cover point of the test plan was hit, among them
-``c_back_to_back`` on all four AXI4-Lite channels (55 on the address channels, 36 on write
-data, 177 on write responses and 14 on read data), because the back-to-back driver now drops
-bready and rready in 7 of every 16 cycles.
+empty ``HOME`` on 8 cores. Its ``make test`` with ``VL_COVERAGE=1`` passed all 131 tests then
+in ``dv/tests.list``, and ``make coverage`` merged their data. Every cover point of the test
+plan was hit, among them ``c_back_to_back`` on all four AXI4-Lite channels (55 on the address
+channels, 36 on write data, 177 on write responses and 14 on read data), because the
+back-to-back driver now drops bready and rready in 7 of every 16 cycles. Verilator merges the
+two AXI4-Lite address channels into one point (``u_*_address``).
 
 .. list-table::
    :header-rows: 1
@@ -1891,95 +1894,6 @@ bready and rready in 7 of every 16 cycles.
 An earlier ``.ci/run`` of the CI changes alone, with ``JOBS=3`` on a machine with a load of
 35 to 70, gave 99.1 % and 99.3 % for the large build and 99.0 % and 98.8 % for the small
 one, with the two response points not yet hit.
-
-The older figures below were merged over both builds.
-
-Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
-machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish
-within the build timeout of ``scripts/run_test.sh``. Every other Verilator test then in
-``dv/tests.list`` passed, apart from ``top_dropped_flag``, a listed known issue whose data
-is not merged. The RLS and front-filter cases were added after that run, and as listed
-known issues they would add no data. The figures below come from those 55 tests, merged and reported with the
-script's own functions, so they leave out what the two register unit tests add.
-
-These figures predate the register slave with skid buffers and response queues. A third
-``make coverage`` run, started with ``JOBS=3`` on a machine with load near 25, had
-finished 6 of the 100 Verilator tests after about 40 minutes when it was stopped
-together with the shell that ran it. It was not started again, because at that rate it
-would not have finished within the time available, so no line or branch figure has been
-measured on the new slave.
-
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - line points
-     - branch points
-   * - ``fm_burst.sv``
-     - 30/30
-     - 104/106 (98.1 %)
-   * - ``fm_ingress.sv``
-     - 29/29
-     - 57/58 (98.3 %)
-   * - ``fm_regs.sv``
-     - 53/53
-     - 59/60 (98.3 %)
-   * - ``fm_regs_check.sv``
-     - 23/23
-     - 24/26 (92.3 %)
-   * - ``fm_regs_stats.sv``
-     - 14/14
-     - 14/16 (87.5 %)
-   * - the other 20 files with points
-     - 326/326
-     - 412/412
-   * - total
-     - 475/475 (100 %)
-     - 670/678 (98.8 %)
-
-``fm_regs_stats`` is the only file below 90 %, and ``fm_regs_tb`` covered its missed
-points in the earlier full run, whose total was 673/678 branch points. ``fm_control``,
-``fm_mlse_large``, ``fm_mlse_small`` and ``fm_pkg`` have no procedural code, and
-``fm_ram_1p`` is in the file lists but has no instance.
-
-Cover points
-~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - hits
-   * - ``c_held``: input, output, AXI4-Lite address (both), write data, read data, write response
-     - 10088, 65742, 2904, 2850, 911, 5853
-   * - ``c_back_to_back``: input, output
-     - 35319, 22638
-   * - ``c_back_to_back``: AXI4-Lite address (both), write data, write response, read data
-     - 16, 8, 57, 3 (two back-to-back tests only, see below)
-   * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
-     - 3107, 3107, 2085
-   * - ``c_write_slverr``, ``c_read_slverr``
-     - 10, 6
-   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
-     - 26, 7, 6
-   * - ``c_sample_held``, ``c_status_end``, ``c_irq``
-     - 10070, 240, 441
-   * - ``c_reset_with_output_waiting``
-     - 2
-   * - ``c_back_to_back`` of ``fm_sched``, top level and ``fm_control_tb``
-     - 17315, 3790
-
-Verilator merges the two AXI4-Lite address channels into one point
-(``u_*_address``). The AXI4-Lite ``c_back_to_back`` hits come from
-``top_registers_large_back_to_back`` and ``top_reconfigure_while_running_back_to_back``,
-run in one ``VL_COVERAGE=1`` build with the other large-build register cases of
-``dv/tests.list`` and summed from their coverage data, not from a whole ``make coverage``
-run. The address and write data points are hit because the slave takes AW, W and AR
-into skid buffers. The write response and read data points are hit because the
-back-to-back driver drops both response readies for 7 cycles in every 16, so two
-responses wait in the slave's queue and leave in consecutive cycles. ``fm_regs_tb``
-checks the same on both response channels with the readies held low, but it has no
-cover scope of its own.
 
 Statistical figures
 -------------------
