@@ -1604,9 +1604,10 @@ to a copy of the tree under ``build/mutants`` and runs that test there. The prod
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
 ``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, and then the second draw
-below, 61 in all. Five rows are marked removed because the register slave and the register
-block were rewritten and their lines are gone, which leaves 56 rows that run. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
-``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
+below, 61 in all. Six rows are marked removed because their lines are gone (M024, M026, M027,
+M028 and M030 when the register slave and the register block were rewritten, and M045 when
+``win_label`` of ``fm_sova`` changed its type), which leaves 55 rows that run. The unit name
+``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
 ``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
 ``--tests fm_sova=fm_sova_win_tb``.
 
@@ -1638,8 +1639,8 @@ or time-out (20 minutes by default) is no proof. The runner reports a listed row
 neither caught nor proved as known, and such a row does not fail the run. M033 widens a
 register of ``fm_ffe_shared`` by two entries that nothing reads, so no simulation can see
 it. It is caught by ``unit_lint_ffe``, which runs Verilator ``-Wall`` and slang on
-``fm_ffe`` and fails on the width warning. M045 widens ``win_label`` of ``fm_sova`` in the
-same way and is caught by ``unit_lint_sova``. The runner counts the waivers and fails on
+``fm_ffe`` and fails on the width warning. M045 widened ``win_label`` of ``fm_sova`` in the
+same way and was removed when its line went. The runner counts the waivers and fails on
 more than two.
 
 Later draws only add rows, and a draw is committed before its rows are ever run. The
