@@ -1607,8 +1607,8 @@ own tests first passed: 30 rows over the first units, then four each for ``fm_ff
 below, 61 in all. Six rows are marked removed because their lines are gone (M024, M026, M027,
 M028 and M030 when the register slave and the register block were rewritten, and M045 when
 ``win_label`` of ``fm_sova`` changed its type), which leaves 55 rows that run. The unit name
-``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
-``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
+``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of
+``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
 ``--tests fm_sova=fm_sova_win_tb``.
 
 Each row runs the quickest test that catches it, which is a unit test or a lint test of
