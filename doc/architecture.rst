@@ -321,7 +321,7 @@ A mode-1 context carries one survivor per issue cycle (``fm_geometry`` gives g =
 it in both builds), so one filter datapath of N_f complex taps serves every issue cycle.
 A step of a 16-state QPSK context then takes 16 issue cycles, and its slot-pool range is
 slot_base .. slot_base + S - 1. Alone, such a context runs one step every 16 + 19 + 1 + 4
-cycles, 8 Msym/s at 320 MHz. ``make test`` measured 7.52 Msym/s for one 16-state
+cycles, 8 Msym/s at 320 MHz. ``make test`` measured 7.50 Msym/s for one 16-state
 QPSK context with a 16-tap filter in the large build (``top_ff_throughput_large_1ctx``,
 which counts the preamble and the pipeline fill).
 

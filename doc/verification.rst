@@ -221,15 +221,14 @@ traceback limits it that way.
      - 107
 
 The walker mix puts one-step traceback jobs of short bursts between the full blocks of
-96 walked steps, the order in which round-robin walkers can put every full block on one
-walker (review V3). The architecture gives 5.6 cycles per symbol, or 57 Msym/s, for that
-order, and at most 1.54 cycles per symbol whenever the blocks spread over the walkers,
-which is faster than the input can deliver symbols. The target is the 107 Msym/s of the
-TCM case, so a traceback that stays in the V3 order for long fails it, while one that
-keeps up with the input passes. With round-robin walkers the case measured 111.71 Msym/s
-(``top_throughput_walker_mix``), so this mix does not keep traceback in that order. The
-testbench cannot force the job order itself, and the worst case stays listed as a known
-issue.
+96 walked steps. With round-robin walkers this order could put every full block on one
+walker, at 5.6 cycles per symbol or 57 Msym/s (Design review, section Decision ring and
+SOVA review, V3). Jobs now go to free walkers, and full blocks spread over the walkers need
+at most 1.54 cycles per symbol, which is faster than the input can deliver symbols. The
+target is the 107 Msym/s of the TCM case, so a traceback that falls behind the input fails
+it. With free walkers the case measured 118.85 Msym/s (``make test``,
+``top_throughput_walker_mix``). The testbench cannot force the job order, and the buffer
+limit of the mix stays a known issue.
 
 Running a case
 --------------
@@ -1608,8 +1607,8 @@ below, 61 in all. Six rows are marked removed because their lines are gone (M024
 M028 and M030 when the register slave and the register block were rewritten, and M045 when
 ``win_label`` of ``fm_sova`` changed its type), which leaves 55 rows that run. The unit name
 ``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of
-``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
-``--tests fm_sova=fm_sova_win_tb``.
+``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that
+file, ``--seed-name fm_sova_win`` and ``--tests fm_sova=fm_sova_win_tb``.
 
 Each row runs the quickest test that catches it, which is a unit test or a lint test of
 its unit (``dv/mutant_tests.map`` gives the test of each unit, and of a file where the
