@@ -9,20 +9,25 @@ its winning predecessor's state and updates it with the winning branch's error, 
 Polydoros and Tzou).
 
 ```
- s_axis: T/2 samples, context in tuser                         m_axis: symbols, LLRs, status
-        |                                                                     ^
-   +---------+    +---------+   issue bus   +-------+ +-------+ +--------------------+
-   | ingress |--->|  sched  |-------------->|  ffe  |>| phase | |        smu         |
-   | queues  |    |  burst  |<-- done --+   +-------+ +-------+ | tails, banked ring |
-   +---------+    +---------+           |   +-----------------+ | four walkers       |
-        ^              ^  traceback jobs ---| est (LMS, RLS)  |>+--------------------+
-        |              |                |   +-----------------+            |
-   +---------+         |                |   +-------------+           +---------+
-   |  regs   |<--------+                |   | branch lanes|           | egress  |
-   | AXI-Lite|                          |   +-------------+           +---------+
-   +---------+                          +------+-------------+
-                                               |     ACS     |-- select bus --> ffe, phase,
-                                               +-------------+                  est, smu
+ s_axis: T/2 samples, context in tuser                       m_axis: symbols, LLRs, status
+        |                                                                   ^
+        |                                                              +---------+
+        |                                                              | egress  |
+        v                                                              +---------+
+   +---------+    +---------+   issue bus   +-------+ +-------+             ^
+   | ingress |--->|  sched  |-------------->|  ffe  |>| phase |   +--------------------+
+   | queues  |    |  burst  |<-- done --+   +-------+ +-------+   |        smu         |
+   +---------+    +---------+           |   +-----------------+   | tails, banked ring |
+        ^              ^  traceback jobs ---| est (LMS, RLS)  |-->| four walkers       |
+        |              |                |   +-----------------+   +--------------------+
+   +---------+         |                |   +-------------+                      ^
+   |  regs   |<--------+                |   | branch lanes|        reliabilities |
+   | AXI-Lite|                          |   +-------------+                +-----------+
+   +---------+                          +------+-------------+             |   sova    |
+                                               |     ACS     |-- rivals -->| windows   |
+                                               +-------------+             +-----------+
+                                                  |
+                                                  +-- select bus --> ffe, phase, est, smu, sova
 ```
 
 ## Features
@@ -42,9 +47,9 @@ Polydoros and Tzou).
 | SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
-`doc/interface.rst`. `doc/architecture.rst` describes the units and the pipeline,
-`doc/design_review.rst` the review findings, and `doc/verification.rst` the testbench and
-test plan. `sw/fm_mlse_regs.h` is the register header.
+*Fennimore-MLSE interface specification*. *Fennimore-MLSE architecture* describes the units
+and the pipeline, *Design review* gives the review findings, and *Verification* the
+testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 
 ## Measured results
 
@@ -71,12 +76,14 @@ has not). After the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`), every register-to-register path of them meets 3,125 ps at the WC corner
 with at least +319 ps. `fm_control` and `fm_ffe` still miss on paths from an input that the
 constraints give a 1,000-ps budget although a register of another unit drives it
-(`active_cfg` and `sel_eps`). With a 100-ps input delay on `active_cfg`, -401 ps remain on
-`status_room` to `s_axis_tready`. The small build last finished `make synth` before the soft output was
+(`active_cfg` and `sel_eps`). Timed by hand with `buffered_timing.tcl` after the input delay
+of `active_cfg` was set to 100 ps (not a make target), -401 ps remain on `status_room` to
+`s_axis_tready`. The small build last finished `make synth` before the soft output was
 connected (worst setup slack +585 ps). Placement and routing have not been run. `make
 storage` counts the flop and RAM bits of every unit without technology mapping, and `make
-xstart` starts the RTL from X in Icarus and replays a case of the small build. `syn/README.rst`
-has the details, and the reduced layout configuration `fm_mlse_layout` that it describes.
+xstart` starts the RTL from X in Icarus and replays a case of the small build. *Synthesis and
+layout* gives the details, and its section Layout configuration describes the reduced layout
+configuration `fm_mlse_layout`.
 
 ## Running the checks
 
@@ -87,14 +94,14 @@ Everything runs from the repository root. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
 | `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` (CI sets `VL_COVERAGE=1`, so the same run gathers the coverage data) | yes |
-| `make formal` | SymbiYosys checks: scheduler fairness (unbounded), copy-on-select, scheduler spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step on trellises of 2 and 4 states, coded and uncoded, and on TRAIN steps of coded trellises), and slot ownership of the metric, tap, phase, tail, ring, RLS and front-filter memories (unbounded for taps, phase, tails, ring and filter, bounded for metrics and RLS) | yes |
+| `make formal` | SymbiYosys checks: scheduler fairness (unbounded), copy-on-select, scheduler spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step on trellises of 2 and 4 states, coded and uncoded, and on TRAIN steps of coded trellises), and slot ownership of the metric, tap, phase, tail, ring, RLS and front-filter memories (unbounded for taps, phase, tails, ring, filter and one-column RLS, bounded for metrics and four-lane RLS) | yes |
 | `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test, rows in parallel; rows marked equivalent go to eqy, which proves all four of them, and every other row is caught by its test but for the two waived | yes |
 | `make coverage` | Verilator line and branch coverage of `rtl/` per build (merged from the instrumented `make test` run) and the test plan's cover points | yes |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
 | `make memories` | memories that Yosys infers in one build (`FM_BUILD`) outside the macros, checked by the flow's `mem_dump.py` against its 4,096-bit limit | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
-| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist (with one top-level case), and the sign-off figures of a finished `make pnr`, which runs the last two itself (`syn/README.rst`) | no |
+| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist (with one top-level case), and the sign-off figures of a finished `make pnr`, which runs the last two itself (*Synthesis and layout*, section Checks after synthesis and layout) | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
 
@@ -103,12 +110,12 @@ The statistical targets are measured on the models by `make stats`. The last run
 | SER 1e-3, 4-state TCM 8-PSK, Wiener phase, step 0.2 | within 0.3 dB of floating point | 0.00 dB, 761 and 754 errors at 10 dB (`make stats STATS_ARGS="--only tcm_ser"`) |
 | SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | +0.07 dB, 1,224 and 1,190 errors at 30 dB (`make stats STATS_ARGS="--only dfse_ser"`) |
 | blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts of 6,000 symbols (error taken modulo the half turn that the code cannot see) | at most 20% above floating point, every burst acquiring | 354.6 against 355.7 symbols, every burst acquired in both models (`make stats STATS_ARGS="--only phase_acquisition"`) |
-| LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`--only lms_acquisition`) |
+| LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`make stats STATS_ARGS="--only lms_acquisition"`) |
 
 The SER crossings come from a line through the points near SER 1e-3, because on Rayleigh
-fading the neighbouring points differ by less than their scatter. `doc/verification.rst`
-explains this and also gives RLS against LMS acquisition, the front filter against bypass,
-the LLR calibration and the open-loop phase detector curve. A few bursts of every statistical
+fading the neighbouring points differ by less than their scatter. *Verification*, section
+Statistical figures, explains this and also gives RLS against LMS acquisition, the front
+filter against bypass, the LLR calibration and the open-loop phase detector curve. A few bursts of every statistical
 workload are replayed on the RTL bit for bit (`top_stats_*` in `make test`).
 
 The last `.ci/run` in a fresh clone on 8 cores passed in 25 minutes (lint 20 s, elab 3 min, test 8 min, coverage 6 s, formal 3 min, mutants 11 min) while other runs shared the machine, and printed 8,115 CPU seconds in all. Pinned to 2 cores with `taskset -c 0,1`, the same run passed in 51 minutes (test 23 min, formal 10 min, mutants 16 min, 6,010 CPU seconds). CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
