@@ -508,7 +508,7 @@ Per destination, a tap that saturates or a P entry that is clamped counts one sa
 event, the same single event that an LMS tap update counts. The forgetting factor must lie
 in 0xE000 .. 0xFFC0 (w from 0.875 to 0.99902), and a commit with an RLS record outside
 that range is refused with reason 10. The upper limit keeps the steady-state P, about
-(1 - w)/|a|² on each axis, above 2^15 in stored units. Because every stored entry is
+(1 - w)/\|a\|² on each axis, above 2^15 in stored units. Because every stored entry is
 in range and d ≥ 0.875·2^36, u, s, k and m fit in 40, 48, 32 and 45 signed bits, so no
 intermediate value wraps and k needs no saturation.
 

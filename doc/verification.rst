@@ -1,7 +1,7 @@
 Verification
 ============
 
-The engine is verified at the top level by replaying case files through a class-based
+The engine is checked at the top level by replaying case files through a class-based
 SystemVerilog testbench. A case file holds the register accesses, the input samples and
 the output beats that the bit-exact reference model expects, so the testbench needs no
 model of its own. It drives the samples in a random interleaving with random gaps,
