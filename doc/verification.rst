@@ -398,9 +398,10 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
        that must decode with no stale beat
    * - ``top_status_room_large``, ``top_status_room_small``
      - both
-     - status-record room (Design review, section Found during integration, I3): ten bursts in each of four contexts, six of them
-       short (status beats only) or of one data symbol, with the output held for 20,000
-       cycles, then every data and status beat compared
+     - status-record room (Design review, section Found during integration, I3): ten
+       bursts in each of four contexts, six of them short (status beats only) or of one
+       data symbol, with the output held for 20,000 cycles, then every data and status beat
+       compared
    * - ``top_dropped_flag``
      - small
      - ERR bit 6 after beats for a disabled context
@@ -630,11 +631,11 @@ every request channel, and every response in order against its register model, S
 included.
 Its ``test_pool_union`` drives the order of finding L1 (Design review, section RLS review)
 in both builds, for the slot range and, in the large build, for the RLS range. A context
-runs on some rows, commits a move to other rows and keeps running. Another context's commit on the old rows, on the
-new rows and, after the first context is disabled with work still in flight, on the old
-rows again must be refused with reason 14. In the mirror order the second context holds
-the old rows in its active copy while the first is idle, and its enable must be refused
-once the first context runs and has moved, and pass once the move has been taken.
+runs on some rows, commits a move to other rows and keeps running. Another context's commit
+on the old rows, on the new rows and, after the first context is disabled with work still in
+flight, on the old rows again must be refused with reason 14. In the mirror order the second
+context holds the old rows in its active copy while the first is idle, and its enable must
+be refused once the first context runs and has moved, and pass once the move has been taken.
 A copy of ``fm_regs_check`` that leaves the scanned context's active RLS range (the rows
 a mover is leaving) out of the comparison was built in a scratch folder, and
 ``fm_regs_tb`` fails on it in the RLS half of this test.

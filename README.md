@@ -115,8 +115,9 @@ The statistical targets are measured on the models by `make stats`. The last run
 The SER crossings come from a line through the points near SER 1e-3, because on Rayleigh
 fading the neighbouring points differ by less than their scatter. *Verification*, section
 Statistical figures, explains this and also gives RLS against LMS acquisition, the front
-filter against bypass, the LLR calibration and the open-loop phase detector curve. A few bursts of every statistical
-workload are replayed on the RTL bit for bit (`top_stats_*` in `make test`).
+filter against bypass, the LLR calibration and the open-loop phase detector curve. A few
+bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
+`make test`).
 
 The last `.ci/run` in a fresh clone on 8 cores passed in 25 minutes (lint 20 s, elab 3 min, test 8 min, coverage 6 s, formal 3 min, mutants 11 min) while other runs shared the machine, and printed 8,115 CPU seconds in all. Pinned to 2 cores with `taskset -c 0,1`, the same run passed in 51 minutes (test 23 min, formal 10 min, mutants 16 min, 6,010 CPU seconds). CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
