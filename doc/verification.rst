@@ -1,7 +1,7 @@
 Verification
 ============
 
-The engine is verified at the top level by replaying case files through a class-based
+The engine is checked at the top level by replaying case files through a class-based
 SystemVerilog testbench. A case file holds the register accesses, the input samples and
 the output beats that the bit-exact reference model expects, so the testbench needs no
 model of its own. It drives the samples in a random interleaving with random gaps,
@@ -172,9 +172,10 @@ cycles from the first accepted sample to the last output beat, both included, an
 ``THROUGHPUT <case> <value> Msym/s target <target>``
 
 where the value is the number of data beats (O lines with tuser 0) times 320 MHz over that
-cycle count. The test fails below the target. The requirements set the first three targets. The TCM
-case has none there, and its 107 Msym/s is the ceiling of a traceback that reads one ring
-step per cycle (review R9), so the case fails whenever traceback limits it that way.
+cycle count. The test fails below the target. The requirements set the first three targets.
+The TCM case has none there, and its 107 Msym/s is the ceiling of a traceback that reads one
+ring step per cycle (Design review, section First review, R9), so the case fails whenever
+traceback limits it that way.
 
 .. list-table::
    :header-rows: 1
@@ -220,15 +221,14 @@ step per cycle (review R9), so the case fails whenever traceback limits it that 
      - 107
 
 The walker mix puts one-step traceback jobs of short bursts between the full blocks of
-96 walked steps, the order in which round-robin walkers can put every full block on one
-walker (review V3). The architecture gives 5.6 cycles per symbol, or 57 Msym/s, for that
-order, and at most 1.54 cycles per symbol whenever the blocks spread over the walkers,
-which is faster than the input can deliver symbols. The target is the 107 Msym/s of the
-TCM case, so a traceback that stays in the V3 order for long fails it, while one that
-keeps up with the input passes. With round-robin walkers the case measured 111.71 Msym/s
-(``top_throughput_walker_mix``), so this mix does not keep traceback in that order. The
-testbench cannot force the job order itself, and the worst case stays listed as a known
-issue.
+96 walked steps. With round-robin walkers this order could put every full block on one
+walker, at 5.6 cycles per symbol or 57 Msym/s (Design review, section Decision ring and
+SOVA review, V3). Jobs now go to free walkers, and full blocks spread over the walkers need
+at most 1.54 cycles per symbol, which is faster than the input can deliver symbols. The
+target is the 107 Msym/s of the TCM case, so a traceback that falls behind the input fails
+it. With free walkers the case measured 118.85 Msym/s (``make test``,
+``top_throughput_walker_mix``). The testbench cannot force the job order, and the buffer
+limit of the mix stays a known issue.
 
 Running a case
 --------------
@@ -398,9 +398,10 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
        that must decode with no stale beat
    * - ``top_status_room_large``, ``top_status_room_small``
      - both
-     - status-record room (finding I3): ten bursts in each of four contexts, six of them
-       short (status beats only) or of one data symbol, with the output held for 20,000
-       cycles, then every data and status beat compared
+     - status-record room (Design review, section Found during integration, I3): ten
+       bursts in each of four contexts, six of them short (status beats only) or of one
+       data symbol, with the output held for 20,000 cycles, then every data and status beat
+       compared
    * - ``top_dropped_flag``
      - small
      - ERR bit 6 after beats for a disabled context
@@ -573,7 +574,8 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
        mid-burst and fresh bursts after the new configuration
    * - ``top_throughput_walker_mix``
      - large
-     - the traceback mix of review V3 at full input rate, 107 Msym/s target
+     - the traceback mix of Design review, section Decision ring and SOVA review, V3, at full
+       input rate, 107 Msym/s target
    * - ``top_stats_tcm_wiener``, ``top_stats_dfse_rayleigh``, ``top_stats_lms_acquisition``,
        ``top_stats_rls_against_lms``, ``top_stats_llr_calibration``
      - large
@@ -627,13 +629,13 @@ to 20 cycles, long enough to fill the two-entry response queues, and the test re
 two responses in consecutive cycles on both response channels, back-to-back transfers on
 every request channel, and every response in order against its register model, SLVERR
 included.
-Its ``test_pool_union`` drives the order of review finding L1 in both builds, for the slot
-range and, in the large build, for the RLS range. A context runs on some rows, commits a
-move to other rows and keeps running. Another context's commit on the old rows, on the
-new rows and, after the first context is disabled with work still in flight, on the old
-rows again must be refused with reason 14. In the mirror order the second context holds
-the old rows in its active copy while the first is idle, and its enable must be refused
-once the first context runs and has moved, and pass once the move has been taken.
+Its ``test_pool_union`` drives the order of finding L1 (Design review, section RLS review)
+in both builds, for the slot range and, in the large build, for the RLS range. A context
+runs on some rows, commits a move to other rows and keeps running. Another context's commit
+on the old rows, on the new rows and, after the first context is disabled with work still in
+flight, on the old rows again must be refused with reason 14. In the mirror order the second
+context holds the old rows in its active copy while the first is idle, and its enable must
+be refused once the first context runs and has moved, and pass once the move has been taken.
 A copy of ``fm_regs_check`` that leaves the scanned context's active RLS range (the rows
 a mover is leaving) out of the comparison was built in a scratch folder, and
 ``fm_regs_tb`` fails on it in the RLS half of this test.
@@ -641,14 +643,8 @@ Its ``test_events`` also ends one burst that is short but not odd and one that i
 not short, each with GLB_ERR clear, and reads GLB_ERR, the context's ERR and LAST_FLAGS
 after each. Either flag alone must set GLB_ERR bit 2, which catches M049.
 
-The front filter is contained in this release. The RLS and SOVA cases are generated by a
-model that contains those features, while the release build check still refuses them with
-reason 15. They fail until the RTL has the feature and are listed in
-``dv/known_issues.list`` until then. SOVA joins the release when ``FEATURE_SOVA`` is added
-to ``RELEASE_FEATURES`` in ``dv/model/fm_model.py``. The SOVA cases do not change with it,
-but ``config_refused_large`` then refuses ``sova_win`` 65 with reason 12 in place of the
-reason-15 refusal of window 16 and must be generated again, and the build-check tests of
-``model_selftest`` expect reason 15 no longer.
+The front filter, the RLS estimator and SOVA are contained in this release, and their
+cases run in ``make test`` like every other case.
 
 The unit test ``fm_ffe_tb`` (both builds) drives the front filter's issue and select
 buses directly and checks the rotator input, every filter slot write, the final taps and
@@ -1083,9 +1079,10 @@ FORMAL_JOBS=3``, with its wall-clock time and, in parentheses, its process time 
 SymbiYosys summary. The shared machine carried other jobs during the run (load 6 to 8 on
 its 8 cores), so the wall-clock figures are above what an idle machine gives. The run
 took 7 min 22 s of wall time, and its tasks took 1,318 s in all, which ``make formal``
-prints as its last line. Their process times add up to 1,315 s, so we expect about
-11 minutes on a 2-core machine and about 4 minutes with eight jobs on 8 cores, where the
-longest task (``acs_owner``, 188 s of process time) sets the end. Neither has been run.
+prints as its last line. Their process times add up to 1,315 s, and the longest task
+(``acs_owner``, 188 s of process time) sets the end. In the last ``.ci/run`` in a fresh
+clone, ``make formal`` took 3 minutes on 8 cores shared with other runs, and 10 minutes
+with the run pinned to 2 cores (``taskset -c 0,1``).
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
@@ -1607,11 +1604,12 @@ to a copy of the tree under ``build/mutants`` and runs that test there. The prod
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
 ``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, and then the second draw
-below, 61 in all. Five rows are marked removed because the register slave and the register
-block were rewritten and their lines are gone, which leaves 56 rows that run. The unit name ``fm_sova`` also takes ``fm_sova_select`` and
-``fm_sova_update``, so the four rows of ``rtl/fm_sova.sv`` (M043 to M046) were drawn with
-``--root`` on a tree that holds only that file, ``--seed-name fm_sova_win`` and
-``--tests fm_sova=fm_sova_win_tb``.
+below, 61 in all. Six rows are marked removed because their lines are gone (M024, M026, M027,
+M028 and M030 when the register slave and the register block were rewritten, and M045 when
+``win_label`` of ``fm_sova`` changed its type), which leaves 55 rows that run. The unit name
+``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of
+``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that
+file, ``--seed-name fm_sova_win`` and ``--tests fm_sova=fm_sova_win_tb``.
 
 Each row runs the quickest test that catches it, which is a unit test or a lint test of
 its unit (``dv/mutant_tests.map`` gives the test of each unit, and of a file where the
@@ -1641,8 +1639,8 @@ or time-out (20 minutes by default) is no proof. The runner reports a listed row
 neither caught nor proved as known, and such a row does not fail the run. M033 widens a
 register of ``fm_ffe_shared`` by two entries that nothing reads, so no simulation can see
 it. It is caught by ``unit_lint_ffe``, which runs Verilator ``-Wall`` and slang on
-``fm_ffe`` and fails on the width warning. M045 widens ``win_label`` of ``fm_sova`` in the
-same way and is caught by ``unit_lint_sova``. The runner counts the waivers and fails on
+``fm_ffe`` and fails on the width warning. M045 widened ``win_label`` of ``fm_sova`` in the
+same way and was removed when its line went. The runner counts the waivers and fails on
 more than two.
 
 Later draws only add rows, and a draw is committed before its rows are ever run. The
@@ -1872,11 +1870,12 @@ Results
 ~~~~~~~
 
 The figures per build come from ``.ci/run`` in a fresh clone of the merged design with an
-empty ``HOME`` on 8 cores. Its ``make test`` with ``VL_COVERAGE=1`` passed all 131 tests, and
-``make coverage`` merged their data. Every cover point of the test plan was hit, among them
-``c_back_to_back`` on all four AXI4-Lite channels (55 on the address channels, 36 on write
-data, 177 on write responses and 14 on read data), because the back-to-back driver now drops
-bready and rready in 7 of every 16 cycles.
+empty ``HOME`` on 8 cores. Its ``make test`` with ``VL_COVERAGE=1`` passed all 131 tests then
+in ``dv/tests.list``, and ``make coverage`` merged their data. Every cover point of the test
+plan was hit, among them ``c_back_to_back`` on all four AXI4-Lite channels (55 on the address
+channels, 36 on write data, 177 on write responses and 14 on read data), because the
+back-to-back driver now drops bready and rready in 7 of every 16 cycles. Verilator merges the
+two AXI4-Lite address channels into one point (``u_*_address``).
 
 .. list-table::
    :header-rows: 1
@@ -1897,95 +1896,6 @@ bready and rready in 7 of every 16 cycles.
 An earlier ``.ci/run`` of the CI changes alone, with ``JOBS=3`` on a machine with a load of
 35 to 70, gave 99.1 % and 99.3 % for the large build and 99.0 % and 98.8 % for the small
 one, with the two response points not yet hit.
-
-The older figures below were merged over both builds.
-
-Measured with ``make coverage``, which did not finish. In two runs on a heavily loaded
-machine the coverage builds of ``fm_regs_tb`` and ``fm_regs_small_tb`` did not finish
-within the build timeout of ``scripts/run_test.sh``. Every other Verilator test then in
-``dv/tests.list`` passed, apart from ``top_dropped_flag``, a listed known issue whose data
-is not merged. The RLS and front-filter cases were added after that run, and as listed
-known issues they would add no data. The figures below come from those 55 tests, merged and reported with the
-script's own functions, so they leave out what the two register unit tests add.
-
-These figures predate the register slave with skid buffers and response queues. A third
-``make coverage`` run, started with ``JOBS=3`` on a machine with load near 25, had
-finished 6 of the 100 Verilator tests after about 40 minutes when it was stopped
-together with the shell that ran it. It was not started again, because at that rate it
-would not have finished within the time available, so no line or branch figure has been
-measured on the new slave.
-
-.. list-table::
-   :header-rows: 1
-
-   * - file
-     - line points
-     - branch points
-   * - ``fm_burst.sv``
-     - 30/30
-     - 104/106 (98.1 %)
-   * - ``fm_ingress.sv``
-     - 29/29
-     - 57/58 (98.3 %)
-   * - ``fm_regs.sv``
-     - 53/53
-     - 59/60 (98.3 %)
-   * - ``fm_regs_check.sv``
-     - 23/23
-     - 24/26 (92.3 %)
-   * - ``fm_regs_stats.sv``
-     - 14/14
-     - 14/16 (87.5 %)
-   * - the other 20 files with points
-     - 326/326
-     - 412/412
-   * - total
-     - 475/475 (100 %)
-     - 670/678 (98.8 %)
-
-``fm_regs_stats`` is the only file below 90 %, and ``fm_regs_tb`` covered its missed
-points in the earlier full run, whose total was 673/678 branch points. ``fm_control``,
-``fm_mlse_large``, ``fm_mlse_small`` and ``fm_pkg`` have no procedural code, and
-``fm_ram_1p`` is in the file lists but has no instance.
-
-Cover points
-~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - cover point
-     - hits
-   * - ``c_held``: input, output, AXI4-Lite address (both), write data, read data, write response
-     - 10088, 65742, 2904, 2850, 911, 5853
-   * - ``c_back_to_back``: input, output
-     - 35319, 22638
-   * - ``c_back_to_back``: AXI4-Lite address (both), write data, write response, read data
-     - 16, 8, 57, 3 (two back-to-back tests only, see below)
-   * - ``c_address_before_data``, ``c_data_before_address``, ``c_address_with_data``
-     - 3107, 3107, 2085
-   * - ``c_write_slverr``, ``c_read_slverr``
-     - 10, 6
-   * - ``c_write_first_cycle``, ``c_read_first_cycle``, ``c_sample_first_cycle``
-     - 26, 7, 6
-   * - ``c_sample_held``, ``c_status_end``, ``c_irq``
-     - 10070, 240, 441
-   * - ``c_reset_with_output_waiting``
-     - 2
-   * - ``c_back_to_back`` of ``fm_sched``, top level and ``fm_control_tb``
-     - 17315, 3790
-
-Verilator merges the two AXI4-Lite address channels into one point
-(``u_*_address``). The AXI4-Lite ``c_back_to_back`` hits come from
-``top_registers_large_back_to_back`` and ``top_reconfigure_while_running_back_to_back``,
-run in one ``VL_COVERAGE=1`` build with the other large-build register cases of
-``dv/tests.list`` and summed from their coverage data, not from a whole ``make coverage``
-run. The address and write data points are hit because the slave takes AW, W and AR
-into skid buffers. The write response and read data points are hit because the
-back-to-back driver drops both response readies for 7 cycles in every 16, so two
-responses wait in the slave's queue and leave in consecutive cycles. ``fm_regs_tb``
-checks the same on both response channels with the readies held low, but it has no
-cover scope of its own.
 
 Statistical figures
 -------------------
@@ -2030,7 +1940,9 @@ register value 5243 for that reading on 50 bursts. 26 of them had not acquired a
 which 16-QAM cannot tell apart blind. We keep 583.
 
 Each burst is now 60,000 symbols long, and a burst leaves the run once it has
-acquired, so the run costs little more than the sum of the acquisition times. The
+acquired, so the run costs little more than the sum of the acquisition times. In the run of
+``make stats STATS_ARGS="--only lms_acquisition"`` under Measured figures the slowest of the
+100 bursts acquired at symbol 33,624, and every burst acquired in both models. The
 samples of a burst do not depend on its length, so a longer run extends the same bursts.
 
 Blind phase acquisition
