@@ -12,6 +12,8 @@ rtl/fm_est.sv
 rtl/fm_branch.sv
 rtl/fm_acs_route.sv
 rtl/fm_acs_best.sv
+rtl/fm_acs_compare.sv
+rtl/fm_acs_select.sv
 rtl/fm_acs.sv
 rtl/fm_trig_table.sv
 rtl/fm_ffe_dot.sv

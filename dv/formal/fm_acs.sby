@@ -35,11 +35,11 @@ owner: abc dc2; bmc3
 owner_two_columns: abc dc2; bmc3
 
 [script]
-spread_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=1 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-spread_step_four_states: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-train_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G TrainEqual=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-owner: read_slang -D FORMAL -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
-owner_two_columns: read_slang -D FORMAL -G GMax=2 -G FreeStart=1 -G FreeBank=1 -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_sova_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+spread_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=1 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs_compare.sv fm_sova_select.sv fm_acs_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+spread_step_four_states: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G CodedTrain=0 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs_compare.sv fm_sova_select.sv fm_acs_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+train_step_coded: read_slang -D FORMAL -G SingleStep=1 -G Contexts=1 -G Slots=4 -G NMax=2 -G MMax=2 -G TrainEqual=1 -G FreeStart=1 -G CheckOwner=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs_compare.sv fm_sova_select.sv fm_acs_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+owner: read_slang -D FORMAL -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs_compare.sv fm_sova_select.sv fm_acs_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
+owner_two_columns: read_slang -D FORMAL -G GMax=2 -G FreeStart=1 -G FreeBank=1 -G CheckSpread=0 fm_pkg.sv fm_ram_1r1w.sv fm_acs_route.sv fm_acs_best.sv fm_acs_compare.sv fm_sova_select.sv fm_acs_select.sv fm_acs.sv fm_formal_traffic.sv fm_formal_owner.sv fm_acs_formal.sv --top fm_acs_formal
 prep -top fm_acs_formal
 # Bit-level cone of the ownership assertions: sby keeps whole words of a flop or memory, so
 # the metrics and SOVA rivals would stay in the model
@@ -57,7 +57,9 @@ rtl/fm_pkg.sv
 rtl/fm_ram_1r1w.sv
 rtl/fm_acs_route.sv
 rtl/fm_acs_best.sv
+rtl/fm_acs_compare.sv
 rtl/fm_sova_select.sv
+rtl/fm_acs_select.sv
 rtl/fm_acs.sv
 dv/formal/fm_formal_traffic.sv
 dv/formal/fm_formal_owner.sv
