@@ -39,8 +39,14 @@ Units
    * - ``fm_acs``
      - path metrics and valid flags, folded add-compare-select, select bus, best state,
        SOVA rivals of every destination
+   * - ``fm_acs_compare``
+     - add stage, two-level compare tree and group accumulator of winners and SOVA rivals,
+       inside ``fm_acs``
+   * - ``fm_acs_select``
+     - select bus, drain of groups wider than G over several select cycles, SOVA competitor
+       bus, inside ``fm_acs``
    * - ``fm_sova_select``
-     - per-bit SOVA competitor and its scaled difference, inside ``fm_acs``
+     - per-bit SOVA competitor and its scaled difference, inside ``fm_acs_select``
    * - ``fm_sova``
      - per-survivor soft-output windows, competitor windows, window write, terminal
        window at FINAL

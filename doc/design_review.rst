@@ -346,7 +346,7 @@ one changed the design.
      - The scheduler starts the next step no earlier than
        1 + max(0, 2^out_prev - 2^grp_next) cycles after the previous step's last issue
        cycle. The round-robin winner waits instead of being overtaken.
-     - ``a_select_free`` in ``fm_acs``, ``fm_control_tb``, ``top_interleaved_8ctx``
+     - ``a_select_free`` in ``fm_acs_select``, ``fm_control_tb``, ``top_interleaved_8ctx``
      - passes
    * - I2
      - Software enabled a context and started sending at once. The enable waited for its

@@ -991,7 +991,7 @@ The ACS harness keeps a shadow of every metric memory row with the step tag of i
 write. When a valid metric is written, it is compared with every valid entry of the same
 context and the same step. The modulo distance must be at most D·4095, with D = ceil(n/k),
 which is the stored-spread bound of the architecture and well below 2^17. The candidate
-bound (D + 1)·4095 is checked by the assertions inside ``fm_acs`` (``a_spread_level1``,
+bound (D + 1)·4095 is checked by the assertions inside ``fm_acs_compare`` (``a_spread_level1``,
 ``a_spread_level2``, ``a_spread_group``), which run in every Verilator test that contains
 the unit.
 
@@ -1544,7 +1544,7 @@ current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one lin
      - fails at step 61 with ``abc pdr``, passes ``abc bmc3`` at depth 40
    * - ``fm_acs`` adds 16 times the branch metric
      - ``fm_formal_acs_spread_twin``
-     - fails, first on ``a_spread_level1`` in ``fm_acs``
+     - fails, first on ``a_spread_level1`` in ``fm_acs_compare``
      - ``acs_spread_step_four_states`` fails at step 18 on ``a_metric_update``
        (``abc dc2; bmc3`` and ``smtbmc bitwuzla``, depth 22)
    * - ``fm_acs`` adds the metric difference to every stored metric
