@@ -4,7 +4,8 @@
 // while fm_regs_check runs the build check, and a take from burst control copies the frozen
 // rows in one cycle to the active record, which sits in flops, and to the active tables
 // (fm_regs_active). Pending and frozen share storage, because writes are refused from the
-// commit until the take. Software accesses run one at a time through a small sequencer.
+// commit until the take. Software accesses run one at a time through a small sequencer
+// (fm_regs_core), and fm_regs_err keeps the error bits and the interrupt.
 module fm_regs
   import fm_pkg::*;
 #(
@@ -89,6 +90,9 @@ module fm_regs
   localparam int unsigned HiW = RowW + 1;
   localparam int unsigned ReasonW = 8;
   localparam int unsigned TableEntries = fm_table_entries(CFG);
+  localparam int unsigned FfTaps = int'(CFG.ff_taps);
+  localparam int unsigned ErrW = 7;
+  localparam int unsigned GlbW = 6;
 
   // Pending rows
   localparam int unsigned RecordWords = 10;
@@ -102,82 +106,10 @@ module fm_regs
   typedef logic [KnownWords-1:0][31:0] known_row_t;
   typedef logic [SubsetWords-1:0][31:0] subset_row_t;
 
-  // Word offsets inside a context block
-  localparam logic [7:0] WordCtrl = 8'(CtxCtrl >> 2);
-  localparam logic [7:0] WordStatus = 8'(CtxStatus >> 2);
-  localparam logic [7:0] WordErr = 8'(CtxErr >> 2);
-  localparam logic [7:0] WordRecord = 8'(CtxTrellis >> 2);
-  localparam logic [7:0] WordTaps = 8'(CtxInitTaps >> 2);
-  localparam logic [7:0] WordKnown = 8'(CtxKnown >> 2);
-  localparam logic [7:0] WordSubset = 8'(CtxSubset >> 2);
-  localparam logic [7:0] WordStats = 8'(CtxStats >> 2);
-  localparam logic [7:0] WordSaved = 8'(CtxSaved >> 2);
-  localparam logic [7:0] WordFfTaps = 8'(CtxFfInitTaps >> 2);
-  localparam int unsigned StatsWords = 6;
-  localparam int unsigned FfTaps = int'(CFG.ff_taps);
-  localparam int unsigned SavedWords = 32;  // through SAVED_FF_TAPS
-  localparam logic [7:0] SavedFfIndex = 8'((CtxSavedFf - CtxSaved) >> 2);
-  localparam logic [7:0] SavedFfTapsIndex = 8'((CtxSavedFfTaps - CtxSaved) >> 2);
-
-  // Global registers, as in the interface specification
-  localparam logic [9:0] GlobalId = 10'd0;
-  localparam logic [9:0] GlobalBuild0 = 10'd1;
-  localparam logic [9:0] GlobalBuild1 = 10'd2;
-  localparam logic [9:0] GlobalErr = 10'd3;
-  localparam logic [9:0] GlobalIrqEn = 10'd4;
-  localparam logic [9:0] GlobalDropCount = 10'd5;
-  localparam logic [31:0] IdValue = 32'h464D_4C01;
-  localparam logic [31:0] Build0Value = {8'(CFG.lanes), 8'(CFG.contexts), 16'(CFG.states)};
-  localparam logic [31:0] Build1Value = {
-    7'd0, CFG.rls, 3'd0, CFG.m_max, 7'd0, CFG.ff_taps, CFG.taps
-  };
-
-  // ERR bits
-  localparam int unsigned ErrW = 7;
-  localparam int unsigned ErrRefused = 0;
-  localparam int unsigned ErrFrozenWrite = 1;
-  localparam int unsigned ErrShort = 2;
-  localparam int unsigned ErrOdd = 3;
-  localparam int unsigned ErrAborted = 4;
-  localparam int unsigned ErrSaturation = 5;
-  localparam int unsigned ErrDropped = 6;
-
-  // GLB_ERR bits
-  localparam int unsigned GlbW = 6;
-  localparam int unsigned GlbRefused = 0;
-  localparam int unsigned GlbDropped = 1;
-  localparam int unsigned GlbBurst = 2;
-  localparam int unsigned GlbAborted = 3;
-  localparam int unsigned GlbSaturation = 4;
-  localparam int unsigned GlbFrozenWrite = 5;
-
   // CTRL bits
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlReset = 1;
   localparam int unsigned CtrlCommit = 2;
-
-  typedef enum logic [2:0] {
-    CoreIdle,
-    CoreExec,
-    CoreRam,
-    CoreEnable,
-    CoreReply
-  } core_state_e;
-
-  typedef enum logic [3:0] {
-    TgtUnused,
-    TgtGlobal,
-    TgtCtrl,
-    TgtStatus,
-    TgtErr,
-    TgtRecord,
-    TgtTaps,
-    TgtFfTaps,
-    TgtKnown,
-    TgtSubset,
-    TgtStats,
-    TgtSaved
-  } target_e;
 
   function automatic fm_ctx_cfg_t decode_record(logic [7:0][31:0] row);
     fm_ctx_cfg_t cfg;
@@ -267,7 +199,7 @@ module fm_regs
   logic [Contexts-1:0] active_valid_q;
   logic [Contexts-1:0] frozen_q;
   logic [Contexts-1:0] saved_exists_q;
-  logic [Contexts-1:0][ErrW-1:0] err_q;
+  logic [Contexts-1:0][ErrW-1:0] err;
   logic [ReasonW-1:0] reasons_q[Contexts];
   logic [RowW-1:0] active_lo_q[Contexts];
   logic [HiW-1:0] active_hi_q[Contexts];
@@ -283,23 +215,14 @@ module fm_regs
   logic [RlsRowW-1:0] frozen_rls_lo_q[Contexts];
   logic [RlsRowW:0] frozen_rls_hi_q[Contexts];
   fm_ctx_cfg_t active_cfg_q[Contexts];
-  logic [GlbW-1:0] glb_err_q;
-  logic [GlbW-1:0] irq_en_q;
-  logic irq_q;
+  logic [GlbW-1:0] glb_err;
+  logic [GlbW-1:0] irq_en;
 
   // Core
-  core_state_e core_q;
-  target_e target;
-  target_e target_q;
-  logic [7:0] ctx_word;
-  logic [7:0] word_index_q;
-  logic [31:0] rdata_q;
-  logic slverr_q;
-  logic core_ram_req;
-  logic core_ram_grant;
   logic [31:0] byte_mask;
-  logic [31:0] saved_word;
   logic pending_refused;
+  logic core_pending_req;
+  logic core_saved_req;
   logic core_pending_write;
   logic [1:0] core_group;
   logic [7:0] core_word;
@@ -348,6 +271,7 @@ module fm_regs
   logic [Contexts-1:0] use_saved;
 
   // Statistics
+  logic [2:0] stats_index;
   logic [31:0] stats_data;
   logic [31:0] drop_count;
 
@@ -378,7 +302,7 @@ module fm_regs
       .rls_sat_ctx(rls_sat_ctx[CW-1:0]),
       .rls_sat_count(rls_sat_count),
       .rd_ctx(acc_ctx),
-      .rd_index(3'(ctx_word - WordStats)),
+      .rd_index(stats_index),
       .rd_data(stats_data),
       .drop_count(drop_count)
   );
@@ -426,79 +350,60 @@ module fm_regs
       .done_rls_hi    (check_rls_hi)
   );
 
-  // Access decode
-  assign ctx_word = acc_word[7:0];
-
-  always_comb begin
-    target = TgtUnused;
-    if (acc_global) begin
-      target = TgtGlobal;
-    end else if (ctx_word == WordCtrl) begin
-      target = TgtCtrl;
-    end else if (ctx_word == WordStatus) begin
-      target = TgtStatus;
-    end else if (ctx_word == WordErr) begin
-      target = TgtErr;
-    end else if (ctx_word >= WordRecord && ctx_word < WordRecord + 8'(RecordWords)) begin
-      target = TgtRecord;
-    end else if (ctx_word >= WordTaps && ctx_word < WordTaps + 8'(TapsAll)) begin
-      target = TgtTaps;
-    end else if (ctx_word >= WordFfTaps && ctx_word < WordFfTaps + 8'(FfTaps)) begin
-      target = TgtFfTaps;
-    end else if (ctx_word >= WordKnown && ctx_word < WordKnown + 8'(KnownWords)) begin
-      target = TgtKnown;
-    end else if (ctx_word >= WordSubset && ctx_word < WordSubset + 8'(SubsetWords)) begin
-      target = TgtSubset;
-    end else if (ctx_word >= WordStats && ctx_word < WordStats + 8'(StatsWords)) begin
-      target = TgtStats;
-    end else if (ctx_word >= WordSaved && ctx_word < WordSaved + 8'(SavedWords)) begin
-      target = TgtSaved;
-    end
-  end
+  // Access sequencer
+  fm_regs_core #(
+      .CFG(CFG)
+  ) u_core (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .acc_valid         (acc_valid),
+      .acc_write         (acc_write),
+      .acc_global        (acc_global),
+      .acc_bad           (acc_bad),
+      .acc_ctx           (acc_ctx),
+      .acc_word          (acc_word),
+      .acc_low_strobe    (acc_wstrb[0]),
+      .acc_done          (acc_done),
+      .acc_rdata         (acc_rdata),
+      .acc_slverr        (acc_slverr),
+      .ctrl_write        (ctrl_write),
+      .err_write         (err_write),
+      .glb_err_write     (glb_err_write),
+      .irq_en_write      (irq_en_write),
+      .enable_set        (enable_set),
+      .core_pending_req  (core_pending_req),
+      .core_saved_req    (core_saved_req),
+      .core_group        (core_group),
+      .core_word         (core_word),
+      .pending_grant     (pending_grant),
+      .saved_grant       (saved_grant),
+      .pending_word      (pending_word),
+      .pending_refused   (pending_refused),
+      .core_pending_write(core_pending_write),
+      .saved_data        (saved_data),
+      .stats_index       (stats_index),
+      .stats_data        (stats_data),
+      .drop_count        (drop_count),
+      .ctx_enable        (enable_q),
+      .enable_want       (enable_want_q),
+      .check_busy        (check_busy),
+      .in_burst          (in_burst),
+      .active_valid      (active_valid_q),
+      .frozen            (frozen_q),
+      .saved_exists      (saved_exists_q),
+      .reasons           (reasons_q),
+      .err               (err),
+      .glb_err           (glb_err),
+      .irq_en            (irq_en)
+  );
 
   assign byte_mask = {{8{acc_wstrb[3]}}, {8{acc_wstrb[2]}}, {8{acc_wstrb[1]}}, {8{acc_wstrb[0]}}};
-
-  // RAM-backed targets wait in CoreExec for a read slot
-  always_comb begin
-    core_ram_req = 1'b0;
-    if (core_q == CoreExec && !acc_bad) begin
-      unique case (target)
-        TgtRecord, TgtTaps, TgtFfTaps, TgtKnown, TgtSubset: core_ram_req = 1'b1;
-        TgtSaved: core_ram_req = !acc_write && saved_exists_q[acc_ctx];
-        default: core_ram_req = 1'b0;
-      endcase
-    end
-    unique case (target)
-      TgtTaps: begin
-        core_group = 2'd1;
-        core_word  = ctx_word - WordTaps;
-      end
-      TgtFfTaps: begin
-        core_group = 2'd1;
-        core_word  = ctx_word - WordFfTaps + 8'(TapsAll);
-      end
-      TgtKnown: begin
-        core_group = 2'd2;
-        core_word  = ctx_word - WordKnown;
-      end
-      TgtSubset: begin
-        core_group = 2'd3;
-        core_word  = ctx_word - WordSubset;
-      end
-      default: begin
-        core_group = 2'd0;
-        core_word  = ctx_word - WordRecord;
-      end
-    endcase
-  end
-
-  assign core_ram_grant = (target == TgtSaved) ? saved_grant : pending_grant;
   assign take_read = take_valid && frozen_q[take_ctx];
 
   // The refusal is decided in the cycle that forms the response, which is where a take meets it
   assign pending_refused = frozen_q[acc_ctx] || check_busy[acc_ctx]
       || (take_valid && take_ctx == acc_ctx);
-  assign core_pending_write = core_q == CoreRam && acc_write && target_q != TgtSaved;
+  assign refused_pulse = core_pending_write && pending_refused;
 
   fm_regs_pending #(
       .CFG(CFG)
@@ -510,7 +415,7 @@ module fm_regs
       .record_rd_req  (record_rd_req),
       .record_rd_ctx  (record_rd_ctx),
       .record_rd_grant(record_rd_grant),
-      .core_req       (core_ram_req && target != TgtSaved),
+      .core_req       (core_pending_req),
       .core_group     (core_group),
       .core_ctx       (acc_ctx),
       .core_word      (core_word),
@@ -526,112 +431,6 @@ module fm_regs
   );
 
   assign record_cfg = decode_record(record_row[7:0]);
-
-  // Saved state words
-  always_comb begin
-    saved_word = '0;
-    if (word_index_q == 8'd0) begin
-      saved_word = 32'(saved_data.phase);
-    end else if (word_index_q == 8'd1) begin
-      saved_word = 32'(unsigned'(saved_data.freq));
-    end else if (word_index_q < 8'(2 + TapsAll)) begin
-      saved_word = saved_data.taps[3'(word_index_q-8'd2)];
-    end else if (word_index_q == SavedFfIndex) begin
-      saved_word = 32'(saved_data.ff_saved);
-    end else if (word_index_q >= SavedFfTapsIndex && word_index_q < SavedFfTapsIndex + 8'(FfTaps)) begin
-      saved_word = saved_data.ff_taps[4'(word_index_q-SavedFfTapsIndex)];
-    end
-  end
-
-  // Core sequencing
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      core_q <= CoreIdle;
-    end else begin
-      unique case (core_q)
-        CoreIdle: begin
-          if (acc_valid) begin
-            core_q <= CoreExec;
-          end
-        end
-        CoreExec: begin
-          if (core_ram_req && core_ram_grant) begin
-            core_q <= CoreRam;
-          end else if (!core_ram_req) begin
-            core_q <= enable_set ? CoreEnable : CoreReply;
-          end
-        end
-        CoreRam:   core_q <= CoreReply;
-        // An enable is answered once its pool check has finished, so samples sent after
-        // the response find the context enabled.
-        CoreEnable: begin
-          if (!enable_want_q[acc_ctx]) begin
-            core_q <= CoreReply;
-          end
-        end
-        CoreReply: core_q <= CoreIdle;
-        default:   core_q <= CoreIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (core_q == CoreExec) begin
-      target_q <= target;
-      slverr_q <= acc_bad;
-      rdata_q <= '0;
-      word_index_q <= ctx_word - WordSaved;
-      if (!acc_bad && !acc_write) begin
-        unique case (target)
-          TgtGlobal: begin
-            unique case (acc_word)
-              GlobalId: rdata_q <= IdValue;
-              GlobalBuild0: rdata_q <= Build0Value;
-              GlobalBuild1: rdata_q <= Build1Value;
-              GlobalErr: rdata_q <= 32'(glb_err_q);
-              GlobalIrqEn: rdata_q <= 32'(irq_en_q);
-              GlobalDropCount: rdata_q <= drop_count;
-              default: rdata_q <= '0;
-            endcase
-          end
-          TgtCtrl:  rdata_q <= 32'(enable_q[acc_ctx]);
-          TgtStatus: begin
-            rdata_q <= {
-              16'd0,
-              reasons_q[acc_ctx],
-              4'd0,
-              check_busy[acc_ctx],
-              in_burst[acc_ctx],
-              active_valid_q[acc_ctx],
-              frozen_q[acc_ctx]
-            };
-          end
-          TgtErr:   rdata_q <= 32'(err_q[acc_ctx]);
-          TgtStats: rdata_q <= stats_data;
-          default:  rdata_q <= '0;
-        endcase
-      end
-    end else if (core_q == CoreRam) begin
-      if (acc_write) begin
-        slverr_q <= pending_refused;
-      end else begin
-        rdata_q <= (target_q == TgtSaved) ? saved_word : pending_word;
-      end
-    end
-  end
-
-  assign acc_done   = core_q == CoreReply;
-  assign acc_rdata  = rdata_q;
-  assign acc_slverr = slverr_q;
-
-  // Register write pulses
-  logic core_write_now;
-  assign core_write_now = core_q == CoreExec && acc_write && !acc_bad;
-  assign ctrl_write = core_write_now && target == TgtCtrl && acc_wstrb[0];
-  assign err_write = core_write_now && target == TgtErr;
-  assign glb_err_write = core_write_now && target == TgtGlobal && acc_word == GlobalErr;
-  assign irq_en_write = core_write_now && target == TgtGlobal && acc_word == GlobalIrqEn;
-  assign refused_pulse = core_pending_write && pending_refused;
 
   // CTRL actions
   assign commit_set = ctrl_write && acc_wdata[CtrlCommit] && !frozen_q[acc_ctx]
@@ -696,53 +495,52 @@ module fm_regs
       .saved_wr_en     (saved_wr_en),
       .saved_wr_ctx    (saved_wr_ctx),
       .saved_wr_data   (saved_wr_data),
-      .core_saved_req  (core_ram_req && target == TgtSaved),
+      .core_saved_req  (core_saved_req),
       .core_ctx        (acc_ctx),
       .core_saved_grant(saved_grant),
       .saved_data      (saved_data)
   );
 
-  // Error bits, cleared by software first so that an event of the same cycle wins
-  logic [Contexts-1:0][ErrW-1:0] err_next;
+  // Error status and interrupt
   logic check_refused;
 
   assign check_refused = check_done && !check_pass && (check_commit || enable_want_q[check_ctx]);
 
-  always_comb begin
-    err_next = err_q;
-    if (err_write) begin
-      err_next[acc_ctx] = err_q[acc_ctx] & ~ErrW'(acc_wdata & byte_mask);
-    end
-    if (burst_ev_valid) begin
-      err_next[burst_ev_ctx][ErrShort] = err_next[burst_ev_ctx][ErrShort]
-          || burst_ev_status.short_burst;
-      err_next[burst_ev_ctx][ErrOdd] = err_next[burst_ev_ctx][ErrOdd] || burst_ev_status.odd;
-      err_next[burst_ev_ctx][ErrAborted] = err_next[burst_ev_ctx][ErrAborted]
-          || burst_ev_status.aborted;
-      err_next[burst_ev_ctx][ErrSaturation] = err_next[burst_ev_ctx][ErrSaturation]
-          || burst_ev_status.saturated;
-    end
-    if (sat_valid && sat_count != '0) begin
-      err_next[sat_ctx[CW-1:0]][ErrSaturation] = 1'b1;
-    end
-    if (rls_sat_valid && rls_sat_count != '0) begin
-      err_next[rls_sat_ctx[CW-1:0]][ErrSaturation] = 1'b1;
-    end
-    if (drop_ev_valid) begin
-      err_next[drop_ev_ctx][ErrDropped] = 1'b1;
-    end
-    if (check_refused) begin
-      err_next[check_ctx][ErrRefused] = 1'b1;
-    end
-    if (refused_pulse) begin
-      err_next[acc_ctx][ErrFrozenWrite] = 1'b1;
-    end
-  end
+  fm_regs_err #(
+      .CFG(CFG)
+  ) u_err (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .err_write       (err_write),
+      .glb_err_write   (glb_err_write),
+      .irq_en_write    (irq_en_write),
+      .acc_ctx         (acc_ctx),
+      .acc_wdata       (acc_wdata),
+      .byte_mask       (byte_mask),
+      .burst_ev_valid  (burst_ev_valid),
+      .burst_ev_ctx    (burst_ev_ctx),
+      .burst_ev_status (burst_ev_status),
+      .sat_valid       (sat_valid),
+      .sat_ctx         (sat_ctx[CW-1:0]),
+      .sat_count       (sat_count),
+      .rls_sat_valid   (rls_sat_valid),
+      .rls_sat_ctx     (rls_sat_ctx[CW-1:0]),
+      .rls_sat_count   (rls_sat_count),
+      .drop_ev_valid   (drop_ev_valid),
+      .drop_ev_ctx     (drop_ev_ctx),
+      .drop_ev_disabled(drop_ev_disabled),
+      .check_refused   (check_refused),
+      .check_ctx       (check_ctx),
+      .refused_pulse   (refused_pulse),
+      .err             (err),
+      .glb_err         (glb_err),
+      .irq_en          (irq_en),
+      .irq             (irq)
+  );
 
   // Per-context state, one indexed update per source and cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_q <= '0;
       reasons_q <= '{default: '0};
       enable_q <= '0;
       enable_want_q <= '0;
@@ -766,7 +564,6 @@ module fm_regs
         active_cfg_q[c] <= '0;
       end
     end else begin
-      err_q   <= err_next;
       reset_q <= '0;
       if (ctrl_write && acc_wdata[CtrlReset]) begin
         reset_q[acc_ctx] <= 1'b1;
@@ -823,37 +620,6 @@ module fm_regs
     assign use_saved[c] = active_cfg_q[c].from_saved && saved_exists_q[c];
   end
 
-  // Global error and interrupt
-  logic [GlbW-1:0] glb_set;
-  logic [GlbW-1:0] glb_clear;
-
-  always_comb begin
-    glb_set = '0;
-    glb_set[GlbRefused] = check_refused;
-    glb_set[GlbDropped] = drop_ev_valid && drop_ev_disabled;
-    glb_set[GlbBurst] = burst_ev_valid && (burst_ev_status.short_burst || burst_ev_status.odd);
-    glb_set[GlbAborted] = burst_ev_valid && burst_ev_status.aborted;
-    glb_set[GlbSaturation] = (burst_ev_valid && burst_ev_status.saturated)
-        || (sat_valid && sat_count != '0) || (rls_sat_valid && rls_sat_count != '0);
-    glb_set[GlbFrozenWrite] = refused_pulse;
-    glb_clear = glb_err_write ? GlbW'(acc_wdata & byte_mask) : '0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      glb_err_q <= '0;
-      irq_en_q <= '0;
-      irq_q <= 1'b0;
-    end else begin
-      glb_err_q <= (glb_err_q & ~glb_clear) | glb_set;
-      if (irq_en_write) begin
-        irq_en_q <= (irq_en_q & ~GlbW'(byte_mask)) | GlbW'(acc_wdata & byte_mask);
-      end
-      irq_q <= |(glb_err_q & irq_en_q);
-    end
-  end
-
-  assign irq = irq_q;
   assign ctx_enable = enable_q;
   assign ctx_reset = reset_q;
   assign active_valid = active_valid_q;
@@ -886,9 +652,6 @@ module fm_regs
   a_frozen_not_taken_twice :
   assert property (@(posedge clk) disable iff (!checks_on) take_copy_q |-> frozen_q[take_ctx_q]);
 
-  a_core_reply_once :
-  assert property (@(posedge clk) disable iff (!checks_on) acc_done |=> !acc_done);
-
   for (genvar c = 0; c < Contexts; c++) begin : g_ctx_assert
     a_enable_needs_check :
     assert property (@(posedge clk) disable iff (!checks_on) $rose(
@@ -911,9 +674,6 @@ module fm_regs
   a_rls_sat_ctx_range :
   assert property (@(posedge clk) disable iff (!checks_on)
       rls_sat_valid |-> 32'(rls_sat_ctx) < Contexts);
-
-  a_irq_low_in_reset :
-  assert property (@(posedge clk) !checks_on |-> !irq);
 `endif
 
 endmodule

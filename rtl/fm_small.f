@@ -35,6 +35,8 @@ rtl/fm_regs_pending.sv
 rtl/fm_regs_active.sv
 rtl/fm_regs_check.sv
 rtl/fm_regs_stats.sv
+rtl/fm_regs_core.sv
+rtl/fm_regs_err.sv
 rtl/fm_regs.sv
 rtl/fm_egress.sv
 rtl/fm_mlse.sv
