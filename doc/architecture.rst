@@ -995,6 +995,11 @@ initial taps, known symbols and SUBSET words (``fm_regs_pending``), and the acti
 symbols, code table, initial values and saved state (``fm_regs_active``). A take reads the
 four pending rows of its context in one cycle and writes the active rows in the next.
 
+Register accesses are decoded and sequenced in ``fm_regs_core``, which also holds the read
+multiplexer and raises the one-cycle write pulses for CTRL, ERR, GLB_ERR and IRQ_EN.
+``fm_regs_err`` holds the per-context ERR bits, GLB_ERR, IRQ_EN and the registered
+interrupt. A software clear is applied before the events of the same cycle, so an event wins.
+
 What stays in flops is either read for every context at once or small enough that the
 wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays above
 4,096 bits onto macros. The table lists the per-context state by width.

@@ -1709,7 +1709,7 @@ and pdr then closes the proof. The small partitions that are left go to eqy's ``
 strategy at depth 2, and scorr takes any that sat leaves undecided.
 
 Submodules and RAMs are black boxes, and eqy compares every input pin of a black box. The
-``fm_regs`` script keeps its five submodules as black boxes. The ``fm_smu_ring`` script
+``fm_regs`` script keeps its seven submodules as black boxes. The ``fm_smu_ring`` script
 reads the RAM wrapper with ``FM_SYNTH_MACROS`` and keeps ``fm_ram_1r1w_macro`` as a black
 box. Because slang cannot set a type parameter from the command line,
 ``dv/mutants/fm_smu_ring_small.sv`` instantiates the ring with the small build's
