@@ -84,11 +84,15 @@ module fm_ingress
   logic       [CtxIdW-1:0] skid_ctx_q;
   logic                    skid_last_q;
   logic                    skid_blocked;
+  logic                    skid_full;
   logic                    skid_done;
   logic                    beat_dropped;
   logic                    beat_disabled;
 
-  assign s_axis_tready = alive_q && !(skid_valid_q && skid_blocked);
+  // Ready looks only at the skid beat's queue, not at the drop rules behind it, because those
+  // reach back into burst control and the scheduler. A beat that is dropped from a full queue
+  // therefore holds ready low for its one cycle.
+  assign s_axis_tready = alive_q && !skid_full;
   assign skid_done = skid_valid_q && !skid_blocked;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -168,6 +172,9 @@ module fm_ingress
 
   // Beat in the skid register
   logic beat_write;
+
+  assign skid_full = skid_valid_q && (half_valid_q[skid_ctx_q] || skid_last_q) &&
+      count_q[skid_ctx_q] == FullCount;
 
   always_comb begin
     skid_blocked = 1'b0;
@@ -523,6 +530,9 @@ module fm_ingress
     assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
         !(flush_open[c] && pop_valid && pop_ctx == CtxIdW'(c) && tlasts_q[c] == '0));
   end
+
+  a_blocked_beat_holds_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_blocked |-> skid_full);
 
   a_ready_only_when_full :
   assert property (@(posedge clk) disable iff (!rst_n)
