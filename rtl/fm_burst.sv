@@ -102,7 +102,6 @@ module fm_burst
   localparam int unsigned PendW = 3;
   localparam int unsigned CountFieldW = 6;
   localparam int unsigned SkipW = 7;
-  localparam int unsigned ThrW = BmW + 5;
   localparam logic [RowCountW-1:0] RingRows = RowCountW'(CFG.ring_rows);
   localparam logic [RowCountW-1:0] BlockRows = RowCountW'(BlockLen);
   localparam logic [6:0] TailKnownBase = 7'd64;
@@ -179,14 +178,11 @@ module fm_burst
 
   // Job output
   logic job_load;
-  logic job_found;
   logic [CtxIdW-1:0] job_pick;
-  logic [CtxIdW-1:0] job_rr_q;
   logic job_accept;
 
   // Status output
   logic status_out;
-  logic status_final;
   logic [CtxIdW-1:0] status_ctx;
 
   // Candidate steps per context
@@ -634,188 +630,55 @@ module fm_burst
 
   // Traceback job output register
   assign job_accept = tb_valid && tb_ready;
-  assign job_load   = job_found && (!tb_valid || tb_ready);
 
-  always_comb begin
-    logic found_high;
-    logic [CtxIdW-1:0] high_pick;
-    logic [CtxIdW-1:0] low_pick;
-    found_high = 1'b0;
-    high_pick  = '0;
-    low_pick   = '0;
-    job_found  = |due_q;
-    for (int c = Contexts - 1; c >= 0; c--) begin
-      if (due_q[c]) begin
-        low_pick = CtxIdW'(c);
-        if (CtxIdW'(c) > job_rr_q) begin
-          found_high = 1'b1;
-          high_pick  = CtxIdW'(c);
-        end
-      end
-    end
-    job_pick = found_high ? high_pick : low_pick;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_valid <= 1'b0;
-      job_rr_q <= '0;
-    end else if (job_load) begin
-      tb_valid <= 1'b1;
-      job_rr_q <= job_pick;
-    end else if (tb_ready) begin
-      tb_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (job_load) begin
-      tb_req.ctx <= CtxW'(job_pick);
-      tb_req.n <= active_cfg[job_pick].n;
-      tb_req.k <= active_cfg[job_pick].k;
-      tb_req.g_log <= ctx_g_log[job_pick];
-      tb_req.m_log <= active_cfg[job_pick].m_log;
-      tb_req.slot_base <= active_cfg[job_pick].slot_base;
-      tb_req.start_row <= due_row_q[job_pick];
-      tb_req.start_state <= due_state_q[job_pick];
-      tb_req.skip <= due_skip_q[job_pick];
-      tb_req.count <= due_count_q[job_pick];
-      tb_req.last <= due_last_q[job_pick];
-      tb_req.sova_win <= active_cfg[job_pick].sova_win;
-    end
-  end
-
-  // Status records: FINAL read-out, then lock and outputs
-  logic                    fs1_valid_q;
-  logic       [CtxIdW-1:0] fs1_ctx_q;
-  fm_init_t                fs1_values_q;
-  logic       [  MetW-1:0] fs1_metric_q;
-  logic       [  MetW-1:0] fs1_snap_q;
-  logic       [       4:0] fs1_tail_len_q;
-  logic       [   BmW-1:0] fs1_lock_thr_q;
-  logic                    fs1_odd_q;
-  logic                    fs1_abort_q;
-  logic                    fs2_valid_q;
-  logic       [CtxIdW-1:0] fs2_ctx_q;
-  fm_init_t                fs2_values_q;
-  logic       [  MetW-1:0] fs2_metric_q;
-  logic       [  MetW-1:0] fs2_diff_q;
-  logic       [  ThrW-1:0] fs2_thr_q;
-  logic                    fs2_has_tail_q;
-  logic                    fs2_odd_q;
-  logic                    fs2_abort_q;
-  logic                    hold_valid_q;
-  logic       [CtxIdW-1:0] hold_ctx_q;
-  fm_init_t                hold_init_q;
-  fm_status_t              status_d;
-  logic                    fs2_lock;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fs1_valid_q  <= 1'b0;
-      fs2_valid_q  <= 1'b0;
-      hold_valid_q <= 1'b0;
-    end else begin
-      fs1_valid_q <= final_bus.valid;
-      fs2_valid_q <= fs1_valid_q;
-      if (short_init_valid) begin
-        hold_valid_q <= 1'b1;
-      end else if (!fs2_valid_q) begin
-        hold_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    fs1_ctx_q <= final_bus.ctx[CtxIdW-1:0];
-    fs1_values_q.taps <= final_bus.taps;
-    fs1_values_q.phase <= final_bus.phase;
-    fs1_values_q.freq <= final_bus.freq;
-    fs1_values_q.ff_taps <= final_bus.ff_taps;
-    fs1_values_q.ff_saved <= active_cfg[final_bus.ctx[CtxIdW-1:0]].ff_mode != FfBypass;
-    fs1_metric_q <= final_bus.metric;
-    fs1_snap_q <= snap_q[final_bus.ctx[CtxIdW-1:0]];
-    fs1_tail_len_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].tail_len;
-    fs1_lock_thr_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].lock_thr;
-    fs1_odd_q <= odd_q[final_bus.ctx[CtxIdW-1:0]];
-    fs1_abort_q <= abort_q[final_bus.ctx[CtxIdW-1:0]];
-    fs2_ctx_q <= fs1_ctx_q;
-    fs2_values_q <= fs1_values_q;
-    fs2_metric_q <= fs1_metric_q;
-    fs2_diff_q <= fs1_metric_q - fs1_snap_q;
-    fs2_thr_q <= ThrW'(fs1_lock_thr_q * fs1_tail_len_q);
-    fs2_has_tail_q <= fs1_tail_len_q != '0;
-    fs2_odd_q <= fs1_odd_q;
-    fs2_abort_q <= fs1_abort_q;
-    if (short_init_valid) begin
-      hold_ctx_q  <= short_init_ctx;
-      hold_init_q <= short_init_data;
-    end
-  end
-
-  // The saved-filter flag plays no part in a short burst's record
-  logic unused_hold;
-  assign unused_hold = hold_init_q.ff_saved;
-
-  assign fs2_lock = fs2_has_tail_q && !fs2_abort_q && $signed(
-      fs2_diff_q
-  ) <= $signed(
-      {1'b0, fs2_thr_q}
+  fm_burst_job #(
+      .CFG(CFG)
+  ) u_job (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .active_cfg(active_cfg),
+      .ctx_g_log (ctx_g_log),
+      .due       (due_q),
+      .due_state (due_state_q),
+      .due_row   (due_row_q),
+      .due_skip  (due_skip_q),
+      .due_count (due_count_q),
+      .due_last  (due_last_q),
+      .job_load  (job_load),
+      .job_pick  (job_pick),
+      .tb_valid  (tb_valid),
+      .tb_ready  (tb_ready),
+      .tb_req    (tb_req)
   );
-  assign status_final = fs2_valid_q;
-  assign status_out = fs2_valid_q || hold_valid_q;
-  assign status_ctx = fs2_valid_q ? fs2_ctx_q : hold_ctx_q;
-  assign short_slot_free = !hold_valid_q;
 
-  always_comb begin
-    status_d = '0;
-    if (status_final) begin
-      status_d.metric = fs2_metric_q;
-      status_d.lock = fs2_lock;
-      status_d.odd = fs2_odd_q;
-      status_d.aborted = fs2_abort_q;
-      status_d.saturated = sat_q[fs2_ctx_q];
-      status_d.phase = fs2_values_q.phase;
-      status_d.freq = fs2_values_q.freq;
-      status_d.taps = fs2_values_q.taps;
-      status_d.ff_on = fs2_values_q.ff_saved;
-      status_d.ff_taps = fs2_values_q.ff_taps;
-    end else begin
-      status_d.short_burst = 1'b1;
-      status_d.odd = odd_q[hold_ctx_q];
-      status_d.saturated = sat_q[hold_ctx_q];
-      status_d.phase = hold_init_q.phase;
-      status_d.freq = hold_init_q.freq;
-      status_d.taps = hold_init_q.taps;
-      status_d.ff_on = active_cfg[hold_ctx_q].ff_mode != FfBypass;
-      for (int i = 0; i < FfTapsAll; i++) begin
-        if (status_d.ff_on && 5'(i) < active_cfg[hold_ctx_q].ff_len) begin
-          status_d.ff_taps[i] = hold_init_q.ff_taps[i];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_wr_en <= 1'b0;
-      saved_wr_en <= 1'b0;
-      burst_ev_valid <= 1'b0;
-    end else begin
-      status_wr_en <= status_out;
-      saved_wr_en <= status_final && !fs2_abort_q;
-      burst_ev_valid <= status_out;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    status_wr_ctx <= status_ctx;
-    status_wr_data <= status_d;
-    burst_ev_ctx <= status_ctx;
-    burst_ev_status <= status_d;
-    saved_wr_ctx <= fs2_ctx_q;
-    saved_wr_data <= fs2_values_q;
-  end
+  // Status records
+  fm_burst_status #(
+      .CFG(CFG)
+  ) u_status (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .active_cfg      (active_cfg),
+      .final_bus       (final_bus),
+      .snap            (snap_q),
+      .odd             (odd_q),
+      .aborted         (abort_q),
+      .saturated       (sat_q),
+      .short_init_valid(short_init_valid),
+      .short_init_ctx  (short_init_ctx),
+      .short_init_data (short_init_data),
+      .short_slot_free (short_slot_free),
+      .status_out      (status_out),
+      .status_ctx      (status_ctx),
+      .status_wr_en    (status_wr_en),
+      .status_wr_ctx   (status_wr_ctx),
+      .status_wr_data  (status_wr_data),
+      .saved_wr_en     (saved_wr_en),
+      .saved_wr_ctx    (saved_wr_ctx),
+      .saved_wr_data   (saved_wr_data),
+      .burst_ev_valid  (burst_ev_valid),
+      .burst_ev_ctx    (burst_ev_ctx),
+      .burst_ev_status (burst_ev_status)
+  );
 
   // Assertions
 `ifndef SYNTHESIS
@@ -834,12 +697,6 @@ module fm_burst
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       done.valid && done.step != StepInit && done.step != StepFinal |-> done.best_valid);
 
-  a_tb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      tb_valid && !tb_ready |=> tb_valid && $stable(
-      tb_req
-  ));
-
   a_take_single :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_valid |-> take_busy_q);
 
@@ -850,10 +707,6 @@ module fm_burst
   a_final_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       final_bus.valid |-> state_q[final_bus.ctx[CtxIdW-1:0]] == BFinal);
-
-  a_short_hold_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      short_init_valid |-> !hold_valid_q);
 
   a_pick_action :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(act_issue && act_short));

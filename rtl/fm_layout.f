@@ -28,6 +28,8 @@ rtl/fm_sova_buf.sv
 rtl/fm_sova.sv
 rtl/fm_ingress.sv
 rtl/fm_sched.sv
+rtl/fm_burst_job.sv
+rtl/fm_burst_status.sv
 rtl/fm_burst.sv
 rtl/fm_control.sv
 rtl/fm_regs_axil.sv

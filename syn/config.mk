@@ -14,9 +14,10 @@ export SDC_FILE = $(FM_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 # FSM extraction is off because it does not finish on the large build. It takes the traceback
-# round-robin pointer of fm_burst (job_rr_q) for a state machine with 66 control inputs, one per
-# context and two more, and enumerates their combinations. The pointer of fm_sched (rr_last_q) has
-# the same form. Our state machines are hand-encoded, so re-encoding them gains nothing.
+# round-robin pointer of fm_burst_job (job_rr_q) for a state machine with 66 control inputs, one
+# per context and two more, and enumerates their combinations. The pointer of fm_sched
+# (rr_last_q) has the same form. Our state machines are hand-encoded, so re-encoding them gains
+# nothing.
 export SYNTH_ARGS = -noabc -nofsm
 # Hierarchical synthesis maps each large module on its own, because technology mapping of the
 # flattened large build ran past 14.8 GB. Its first synth pass does not take SYNTH_ARGS, so the
