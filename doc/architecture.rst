@@ -25,6 +25,12 @@ Units
        addresses
    * - ``fm_burst``
      - per-context burst state, step types, traceback jobs, status records, saved state
+   * - ``fm_burst_job``, ``fm_burst_status``
+     - traceback job register, and status records with the FINAL read-out, inside
+       ``fm_burst``
+   * - ``fm_regs_core``, ``fm_regs_err``
+     - register access sequencer and read multiplexer, and ERR, GLB_ERR and interrupt,
+       inside ``fm_regs``
    * - ``fm_ffe``
      - T/2 front filter, per survivor (mode 1) or shared per context (mode 2)
    * - ``fm_phase``
@@ -406,6 +412,13 @@ them oldest first, with an end-of-burst marker after the last block, as ``fm_sym
 block (see Soft output). Egress adds the status beats from the record that ``fm_burst`` wrote at
 FINAL. Output backpressure stalls only the traceback. The ring then fills and the
 scheduler stops issuing for the contexts whose rows run out.
+
+Burst control keeps its traceback job register in ``fm_burst_job``. When the register is
+empty or being taken, it loads one due job, picked round robin from above the context it
+loaded last, and holds the request to ``fm_smu`` until it is accepted. The status records
+are built in ``fm_burst_status``. A FINAL read-out passes two register stages to the lock
+decision and is then written as the status record and saved state, and a short burst's
+record waits in a one-entry hold for a cycle that carries no FINAL record.
 
 Decision ring
 ~~~~~~~~~~~~~
