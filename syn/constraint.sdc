@@ -11,6 +11,40 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -clock clk -max $input_max $inputs
 set_input_delay -clock clk -min $input_min $inputs
+
+# A unit synthesized alone keeps 1,000 ps before each input for the logic of the unit that
+# drives it. The inputs below come straight from a flop of that unit, or one gate after it, so
+# they get the delay of a flop and a gate instead: fm_regs registers the active configuration,
+# fm_egress derives status_room from its status counters, and fm_phase registers sel_eps.
+set registered_inputs {
+  fm_control {active_cfg* status_room*}
+  fm_ffe {sel_eps*}
+}
+set registered_max 150
+set unit_name ""
+foreach variable {DESIGN_NAME FM_TOP} {
+  if {$unit_name eq "" && [info exists ::env($variable)]} {
+    set unit_name $::env($variable)
+  }
+}
+if {[dict exists $registered_inputs $unit_name]} {
+  foreach pattern [dict get $registered_inputs $unit_name] {
+    set_input_delay -clock clk -max $registered_max [get_ports $pattern]
+  }
+}
+
+# A unit laid out alone (make pnr FM_UNIT=...) takes its inputs from flops of the neighbouring
+# units, which hang on the same clock tree. We therefore time their earliest change from the
+# clock's arrival at one of the unit's own flops. Otherwise, once the clock is propagated, the
+# hold check charges the whole insertion delay to every input that reaches a RAM macro directly.
+if {$unit_name ne "" && ![string match fm_mlse_* $unit_name]} {
+  set unit_flops [get_cells -hierarchical -filter "ref_name =~ *DFF*"]
+  if {[llength $unit_flops] > 0} {
+    set reference [get_pins [get_full_name [lindex $unit_flops 0]]/CLK]
+    set_input_delay -clock clk -min $input_min -reference_pin $reference $inputs
+  }
+}
+
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
