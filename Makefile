@@ -115,7 +115,7 @@ gatesim:
 	@syn/gate_sim.sh netlist $(FM_BUILD) $(GATE_NETLIST)
 
 pnr-check:
-	@python3 syn/pnr_check.py --build $(FM_BUILD) --work $(ORFS_WORK) \
+	@python3 syn/pnr_check.py --build $(FM_BUILD) --work $(ORFS_WORK) --design $(FM_DESIGN) \
 	  --corners $(shell sed -n "s/^export CORNERS *= *//p" syn/config.mk)
 
 # Line, branch and cover point coverage of every Verilator test

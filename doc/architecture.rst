@@ -650,7 +650,7 @@ With one entry per 64-bit word the ring took 4,096 tiles (33,554,432 macro bits,
 filled) in the large build and 128 tiles (1,048,576 bits, 33%) in the small build. The tile
 counts follow from the shape rule of the RAM wrapper. The large build's count is in the unit
 run of ``fm_smu`` (``make synth FM_BUILD=large FM_UNIT=fm_smu``, 2,132 macros in all), and the
-small build's has not been synthesized. Three 21-bit entries would fit a word of the small
+small build's netlist has 285 macros in all (``make synth FM_BUILD=small``). Three 21-bit entries would fit a word of the small
 build, but the 64 indices of a bank do not split into threes, and every row would need two
 hold entries.
 
@@ -870,9 +870,9 @@ Cost
 ~~~~
 
 The figures below are counted from the register and memory widths in the RTL. They are
-not synthesis results. Only the large build's unit run of ``fm_sova`` (``make synth
-FM_BUILD=large FM_UNIT=fm_sova``) contains SOVA. The small build with SOVA has not been
-synthesized. In ``make synth`` the
+not synthesis results. The large build's unit run of ``fm_sova`` (``make synth
+FM_BUILD=large FM_UNIT=fm_sova``) and the whole small build (``make synth FM_BUILD=small``)
+contain SOVA. In ``make synth`` the
 RAM wrapper keeps an array of up to 4,096 bits in flops and tiles a larger one onto
 register-file macros, so each column's label line (8 × 256 bits large, 8 × 192 small) is
 flops and its reliability line (8 × 1,260 bits large, 8 × 945 small) is macros, like the

@@ -43,5 +43,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The stock adder map slows synthesis and gains nothing at this clock.
 export ADDER_MAP_FILE :=
 
+# Hold is repaired with a 20-ps margin, because routing still moves the clock arrival at the
+# macro pins after the repair: fm_egress laid out alone ended at -0.74 ps at BC without it.
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
