@@ -68,22 +68,26 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | above the one-step traceback limit of 107 Msym/s | 132.85 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
-at a 320 MHz clock in simulation. The clock is shown before placement only. The whole large
-build was killed for lack of memory in synthesis (10.8 GB while other jobs shared the 24 GB),
-so `make synth FM_BUILD=large FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the large build's configuration
-with the same flow settings and constraints. Nine of the ten units have finished (`fm_est`
-has not). After the buffering that OpenROAD adds ahead of placement (`make
-timing-buffered`), every register-to-register path of them meets 3,125 ps at the WC corner
-with at least +319 ps. `fm_control` and `fm_ffe` still miss on paths from an input that the
-constraints give a 1,000-ps budget although a register of another unit drives it
-(`active_cfg` and `sel_eps`). Timed by hand with `buffered_timing.tcl` after the input delay
-of `active_cfg` was set to 100 ps (not a make target), -401 ps remain on `status_room` to
-`s_axis_tready`. The small build last finished `make synth` before the soft output was
-connected (worst setup slack +585 ps). Placement and routing have not been run. `make
-storage` counts the flop and RAM bits of every unit without technology mapping, and `make
-xstart` starts the RTL from X in Icarus and replays a case of the small build. *Synthesis and
-layout* gives the details, and its section Layout configuration describes the reduced layout
-configuration `fm_mlse_layout`.
+at a 320 MHz clock in simulation.
+
+320 MHz is shown before placement, and after placement for one unit only. The whole small
+build with SOVA finished `make synth FM_BUILD=small` (1,073,442 cells, 132,076 flops, 285
+macros) and, after the buffering that OpenROAD adds ahead of placement (`make
+timing-buffered`, run by `make synth`), meets 3,125 ps at the WC corner with +342.6 ps
+(+721.7 ps register to register). The whole large build does not fit through synthesis on
+this machine, so `make synth FM_BUILD=large FM_UNIT=<unit>` synthesizes each unit of
+`fm_mlse` alone at the large build's configuration with the same flow settings and
+constraints. Nine of the ten units have finished (`fm_est` with the RLS lanes has not), and
+after buffering every register-to-register path of them meets 3,125 ps with at least
++319 ps. A register path from the scheduler to `s_axis_tready` missed by 226 ps in
+`fm_control`, and the ready now comes from the skid register's queue alone; that unit has not
+been synthesized again since. `make pnr FM_BUILD=large FM_UNIT=fm_egress` placed and routed
+`fm_egress` alone: every net routed, no router DRC violation, setup +1,177.75 ps at WC, but
+hold -0.74 ps at BC on one input to a status RAM tile, so the flow now repairs hold with a
+20-ps margin. No whole build has been placed, and the layout configuration `fm_mlse_layout`
+is far too large to route here. `make storage` counts the flop and RAM bits of every unit
+without technology mapping, and `make xstart` starts the RTL from X in Icarus and replays a
+case of the small build. Synthesis and layout (the document in `syn/`) has the details.
 
 ## Running the checks
 
