@@ -78,10 +78,10 @@ timing-buffered`, run by `make synth`), meets 3,125 ps at the WC corner with +34
 this machine, so `make synth FM_BUILD=large FM_UNIT=<unit>` synthesizes each unit of
 `fm_mlse` alone at the large build's configuration with the same flow settings and
 constraints. Nine of the ten units have finished (`fm_est` with the RLS lanes has not), and
-after buffering every register-to-register path of them meets 3,125 ps with at least
-+319 ps. A register path from the scheduler to `s_axis_tready` missed by 226 ps in
-`fm_control`, and the ready now comes from the skid register's queue alone; that unit has not
-been synthesized again since. `make pnr FM_BUILD=large FM_UNIT=fm_egress` placed and routed
+after buffering every path of them meets 3,125 ps, the tightest with +198 ps (`fm_branch`). A
+register path from the scheduler to `s_axis_tready` missed by 226 ps in `fm_control` until
+the ready was taken from the skid register's queue alone. The assembled large build has not
+been timed. `make pnr FM_BUILD=large FM_UNIT=fm_egress` placed and routed
 `fm_egress` alone: every net routed, no router DRC violation, setup +1,177.75 ps at WC, but
 hold -0.74 ps at BC on one input to a status RAM tile, so the flow now repairs hold with a
 20-ps margin. No whole build has been placed, and the layout configuration `fm_mlse_layout`
