@@ -82,9 +82,9 @@ after buffering every path of them meets 3,125 ps, the tightest with +198 ps (`f
 register path from the scheduler to `s_axis_tready` missed by 226 ps in `fm_control` until
 the ready was taken from the skid register's queue alone. The assembled large build has not
 been timed. `make pnr FM_BUILD=large FM_UNIT=fm_egress` placed and routed
-`fm_egress` alone: every net routed, no router DRC violation, setup +1,177.75 ps at WC, but
-hold -0.74 ps at BC on one input to a status RAM tile, so the flow now repairs hold with a
-20-ps margin. No whole build has been placed, and the layout configuration `fm_mlse_layout`
+`fm_egress` alone and `make pnr-check` passes it: every net routed, no router DRC violation,
+setup +1,177.46 ps at WC and hold +11.02 ps at BC, after a first run missed hold by 0.74 ps and
+the flow's hold repair got a 20-ps margin. No other unit and no whole build has been placed, and the layout configuration `fm_mlse_layout`
 is far too large to route here. `make storage` counts the flop and RAM bits of every unit
 without technology mapping, and `make xstart` starts the RTL from X in Icarus and replays a
 case of the small build. Synthesis and layout (the document in `syn/`) has the details.
