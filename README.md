@@ -123,7 +123,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run` in a fresh clone on 8 cores, with an empty HOME and `CI=true`, passed in 28 minutes (lint 19 s, elab 3 min, test 9 min, coverage 7 s, formal 4 min, mutants 12 min) while layout and synthesis runs shared the machine, and printed 7,795 CPU seconds in all. Pinned to 2 cores with `taskset -c 0,1`, an earlier commit (before the split of `fm_acs`, `fm_regs` and `fm_burst` and the change of `s_axis_tready`) passed in 51 minutes (test 23 min, formal 10 min, mutants 16 min, 6,010 CPU seconds). CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run` in a fresh clone on 8 cores, with an empty HOME and `CI=true`, passed in 28 minutes (lint 19 s, elab 3 min, test 9 min, coverage 7 s, formal 4 min, mutants 12 min) while layout and synthesis runs shared the machine, and printed 7,795 CPU seconds in all. Pinned to 2 cores with `taskset`, the same code passed in 63 minutes (test 24 min, formal 12 min, mutants 24 min, 7,353 CPU seconds) while a layout and two syntheses ran on the other cores. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
