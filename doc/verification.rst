@@ -1081,8 +1081,8 @@ its 8 cores), so the wall-clock figures are above what an idle machine gives. Th
 took 7 min 22 s of wall time, and its tasks took 1,318 s in all, which ``make formal``
 prints as its last line. Their process times add up to 1,315 s, and the longest task
 (``acs_owner``, 188 s of process time) sets the end. In the last ``.ci/run`` in a fresh
-clone, ``make formal`` took 3 minutes on 8 cores shared with other runs, and 10 minutes
-with the run pinned to 2 cores (``taskset -c 0,1``).
+clone, ``make formal`` took 4 minutes on 8 cores shared with other runs, and 12 minutes
+with the run pinned to 2 cores (``taskset``).
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
