@@ -35,6 +35,9 @@ Units
      - T/2 front filter, per survivor (mode 1) or shared per context (mode 2)
    * - ``fm_phase``
      - per-survivor rotation and second-order phase loop, ε for the front filter
+   * - ``fm_timing``
+     - per-survivor timing epoch and drift, interpolated sample and derivative for the
+       rotator, timing loop
    * - ``fm_est``
      - per-survivor channel taps, residual ISI, LMS update
    * - ``fm_est_rls``
@@ -935,6 +938,89 @@ builds kept 64 ages and 16 positions in them, 53,248 buffer flops in the large b
 ``make storage FM_BUILD=large`` counts 138,095 flop bits in ``u_sova`` and
 ``make storage FM_BUILD=small`` 12,474, against 142,063 and 48,861 before.
 
+Timing epoch
+------------
+
+``fm_timing`` gives every survivor its own sampling instant, the first item of the
+requirements' later work. It is built like ``fm_phase``: a ping-pong slot memory of its own
+with the slot pool's rows and columns, a source delay line in ``fm_survivor_buf``, and
+copy-on-select from the select bus. A slot holds τ, δ, the detector value φ of the
+survivor's last step, and the sample r and derivative r' that the survivor's next step
+rotates, 24 + 24 + 16 + 24 + 32 = 120 bits. The large build has 8 columns × 2 banks × 512
+rows of it and the small build 1 × 2 × 128. In timing mode the rotator of ``fm_phase``
+takes r from ``fm_timing`` at stage 3 instead of the bypass sample, so the branch lanes,
+the ACS and every other unit see an ordinary sample.
+
+Everything that depends on the new epoch is formed on the forward side of the next step,
+so nothing but the detector follows selection:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - what ``fm_timing`` does
+   * - 0 .. 1
+     - reads the source's slot, and r goes to ``fm_phase`` at stage 3
+   * - 2 .. 4
+     - γ1·φ and γ2·φ of the source, then δ', and the predicted epoch τ' with its clamp and
+       saturation event
+   * - 2 .. 4
+     - the four coefficient sets of the step, from the seven samples s(2j - 1) .. s(2j + 5),
+       with additions only
+   * - 4 .. 10
+     - Horner's rule in μ: three multiply and add steps for the sample and two for the
+       derivative, then r_next and r'_next enter the survivor buffer with τ', δ' and the
+       source's own r'
+   * - StSel + 1
+     - the winner's values leave the buffer
+   * - StSel + 3
+     - ε of the select lane arrives from ``fm_phase``, and the two products of
+       Re{conj(ε)·r'} are formed
+   * - StSel + 5 (StWrite)
+     - φ, rounded and saturated, is written with the winner's τ', δ', r_next and r'_next
+
+The specification's loop is τ ← τ + δ + c, δ ← δ - γ2·φ and c = -γ1·φ, applied after
+selection. ε reaches the select side only two stages before StWrite, and the two gain
+products after φ would move the write to StWrite + 2, so a timing context would wait two
+more cycles between steps. We store φ instead and apply both gains when the slot is read
+by the next step, which gives the same epochs and drifts. The stored drift is therefore
+one step behind, and a FINAL step applies the last update when it reads the terminal
+survivor (δ' of the specification). The write lands at StWrite as in every other
+per-survivor unit, so the recursion loop and the scheduler's spacing do not change.
+
+The coefficient sets need the seven samples around the symbol's next pair. Timing and the
+front filter are never on together (build check reason 16), so ``fm_ffe`` keeps its sample
+history per context in timing mode as it does in filter modes, and sends s(2j + 1), s(2j)
+and s(2j - 1) to ``fm_timing`` at stage 2 (``StBehind``). The four samples ahead,
+s(2j + 2) .. s(2j + 5), are the pairs of symbols j + 1 and j + 2, which the issue bus
+carries as ``ahead`` and ``ahead2``. INIT is step -1 of this rule. It reads the pairs of
+symbols 0 and 1 from the queue, the history is empty, and every slot gets τ_0, δ_0, φ = 0
+and the sample and derivative at τ_0.
+
+The queue of ``fm_ingress`` must therefore give two consecutive pairs in one read, for an
+INIT and for every symbol step in timing mode. It is split into two banks by the parity of
+the pair index, each a ``fm_ram_1r1w`` of half the depth, so pairs p and p + 1 always sit
+in different banks. Writes go to one bank per pair as before. The banks hold the same bits
+as the single queue did. In filter modes only the first of the two reads is used, and in
+bypass only the popped pair's sample.
+
+With timing, a symbol step issues when the queue holds max(2, tail_len) pairs after its
+own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. The largest
+look-ahead is still the tail's, so the queue limits of the build check do not change: a
+small-build context at tail length 15 needs exactly the 16 pairs of its queue. Pairs at or
+beyond the burst's symbol count are zeroed by the scheduler, as the filter's look-ahead pair
+is for the last symbol.
+
+Saturation events of ``fm_timing`` come from the forward side, one per source and step,
+and not from the select side where ``fm_ffe`` merges the other events. They go to the
+registers and burst control on a port of their own, like the RLS events.
+
+A FINAL step reads the terminal survivor's slot, and ``fm_timing`` drives its τ and δ' on
+the final bus at StFinal. The status record, the saved state (with its timing-valid flag)
+and the two extra status beats take them from there, and the output grant before FINAL
+counts the two beats. ``fm_regs`` chooses τ_0 and δ_0 for the INIT values, from the saved
+state only when its timing-valid flag is set.
+
 Memories
 --------
 
@@ -965,6 +1051,9 @@ Memories hold data only. Every per-context control field sits in flops reset by
    * - phase and frequency
      - ``fm_phase``
      - 8 columns × 2 banks × 512 rows × 48 bits
+   * - timing epoch, drift, detector, next sample and derivative
+     - ``fm_timing``
+     - 8 columns × 2 banks × 512 rows × 120 bits
    * - decision ring
      - ``fm_smu_ring``
      - 4 column pairs × 2 step-parity banks × 16 groups × 2,048 words × 2 entries of 28 bits
@@ -979,7 +1068,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 4 walkers × 2 blocks × 32 symbols × (4 + 20) bits
    * - sample-pair queues
      - ``fm_ingress``
-     - 64 contexts × 32 pairs
+     - 2 banks by pair parity × 64 contexts × 16 pairs
    * - front-filter slots
      - ``fm_ffe``
      - 2 banks × 256 slots × (16 complex taps + z)

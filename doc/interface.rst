@@ -264,6 +264,12 @@ w-bit range. Complex products are formed exactly before any rounding.
      - 6-bit signed, -31 .. 31
    * - bit reliability R and scaled difference D
      - 5-bit unsigned, 0 .. 31
+   * - timing epoch τ and drift δ
+     - 24-bit signed, 22 fraction bits, in T/2 samples (τ from -2 up to but not including 2)
+   * - timing detector φ
+     - 16-bit signed
+   * - interpolated derivative r'
+     - 16-bit signed per component, 1 fraction bit
 
 Symbol-spaced input
 ~~~~~~~~~~~~~~~~~~~
@@ -271,7 +277,8 @@ Symbol-spaced input
 The samples of a burst are numbered s(0), s(1), ... in arrival order, and symbol j owns
 the pair s(2j), s(2j + 1). With the front filter bypassed (mode 0), r_j = s(2j) and
 s(2j + 1) is not used. In filter modes 1 and 2, r_j is the filter output z_j of the next
-section, and the rotator treats it exactly like a sample.
+section, and with the timing epoch enabled r_j is the interpolated sample of Timing epoch
+below. The rotator treats either exactly like a sample.
 
 Front filter
 ~~~~~~~~~~~~
@@ -374,6 +381,79 @@ Every source survivor s rotates r_j by its own phase θ(s). With the table index
 - y'.re = rnd(r.re·C + r.im·S, 12)
 - y'.im = rnd(r.im·C - r.re·S, 12)
 
+Timing epoch
+~~~~~~~~~~~~
+
+With ``TIMING.enable`` set, every survivor s keeps its own sampling instant. It holds the
+epoch τ(s), the drift δ(s) (the change of τ per symbol) and the detector value φ(s) of its
+last step, and the sample r(s) and derivative r'(s) that its next step will use. Step j
+rotates r(s) as its r_j, and the interpolated sample stands for s(2j + τ(s)). The timing
+epoch works with the front filter bypassed only (see the build check reasons).
+
+**Samples.** Samples are taken as s(m) = 0 for m < 0 and for m ≥ 2N, where N is the burst's
+symbol count (see Bursts), so the dropped last sample of an odd count and every sample of
+a later burst read as 0.
+
+**Predicted epoch.** In every TRAIN, DATA and TAIL step j, each source s first applies the
+loop update of its last step and then predicts its next epoch:
+
+- δ' = sat_24(δ(s) - rnd(γ2·φ(s), 8))
+- t = τ(s) + δ' - γ1·φ(s), formed exactly
+- τ' = t clamped to -2^23 .. 2^23 - 1
+
+Here γ1 and γ2 are the fields of ``TIMING_GAIN``. A source whose δ' saturates or whose t is
+clamped counts one saturation event for the context (at most one per source and step). Every
+source of the step counts, valid or not.
+
+**Interpolator.** The sample of step j + 1 is interpolated at the point 2(j + 1) + τ'. Its
+integer part is i = 2j + 2 + (τ' >> 22), an arithmetic shift, so i runs from 2j to 2j + 3,
+and its fraction is μ = (τ' >> 10) mod 4096, a 12-bit unsigned value (μ/4096 of a sample).
+With x_m = s(i + m) for m = -1 .. 2, per component, the cubic is the four-point
+Catmull-Rom interpolator, whose coefficients are twice the usual ones:
+
+- a_3 = -x_(-1) + 3·x_0 - 3·x_1 + x_2
+- a_2 = 2·x_(-1) - 5·x_0 + 4·x_1 - x_2
+- a_1 = x_1 - x_(-1)
+- a_0 = 2·x_0
+
+The sample and its derivative in τ are evaluated by Horner's rule in μ, per component:
+
+- h_2 = a_2 + rnd(a_3·μ, 12), h_1 = a_1 + rnd(h_2·μ, 12), h_0 = a_0 + rnd(h_1·μ, 12)
+- r_next = sat_12(rnd(h_0, 1))
+- g_1 = 2·a_2 + rnd(3·a_3·μ, 12), g_0 = a_1 + rnd(g_1·μ, 12)
+- r'_next = sat_16(g_0)
+
+r'_next is twice the derivative of the interpolated sample in sample units per T/2 sample,
+so it has one fraction bit. Neither saturation is counted. At μ = 0 the sample is exactly
+s(i). Because the coefficients depend only on the integer part, the block forms four sets
+per step (for τ' >> 22 = -2, -1, 0 and 1) from the seven samples s(2j - 1) .. s(2j + 5),
+and every source evaluates the set of its own integer part.
+
+**Loop update.** Destination d of step j, with winner w and the winner's error ε in the
+frame ahead of the rotator (exactly as ε of Front filter, from w's θ), stores:
+
+- φ(d) = sat_16(rnd(ε.re·r'(w).re + ε.im·r'(w).im, 2)), with the derivative r'(w) that
+  came with the sample that w rotated in this step
+- τ(d) = τ'(w), δ(d) = δ'(w), and r(d), r'(d) from r_next and r'_next of w
+
+So the destination's next step uses the winner's predicted sample, and the correction of
+this step's error acts one symbol later through φ(d). φ is the gradient of |ε|²/2 in τ,
+and the loop descends it: over two steps the epoch moves by δ - γ1·φ and the drift by
+-γ2·φ, a second-order loop like the phase loop. For a timing error Δτ in T/2 samples the
+detector gives about φ ≈ 2·|r'|²·Δτ, where |r'| is the magnitude of the signal's derivative
+in sample units per T/2 sample. For example, |r'|² = 290 makes ``γ1 = 362`` a proportional
+step of 0.05 of the error (362·580/2^22) and ``γ2 = 1851`` an integral step of 0.001
+(1851·580/2^30).
+
+**INIT.** INIT writes τ = τ_0 and δ = δ_0 (see INIT values) and φ = 0 in every slot, and
+the first sample and derivative r_0 and r'_0 by the interpolator above at the point τ_0,
+that is with j = -1 and τ' = τ_0 (no prediction and no count). These use s(-3) .. s(3),
+which are 0 and the samples of symbols 0 and 1. Every survivor of a burst therefore starts
+with the same values.
+
+**FINAL.** The terminal survivor reports its τ and its δ' = sat_24(δ - rnd(γ2·φ, 8)). This
+saturation is not counted.
+
 Branch error and metric
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -440,6 +520,7 @@ the winning symbol a (label l) and error e:
 - ŝ = y'(s) - e, formed exactly in 17 bits, and φ = sat_16(rnd(y'.im·ŝ.re - y'.re·ŝ.im, 6))
 - θ(d) = (θ(s) + ω(s) + rnd(γ1·φ, 2)) mod 2^24
 - ω(d) = sat_24(ω(s) + rnd(γ2·φ, 10))
+- timing epoch, when enabled: φ(d), τ(d), δ(d), r(d) and r'(d) as in Timing epoch
 
 A tap update that saturates any component counts one saturation event for the context.
 Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``, so 0.01 is
@@ -534,6 +615,10 @@ Taps, θ and ω come from the saved state when ``from_saved`` is set and a saved
 exists for the context, and otherwise from ``INIT_TAPS``, ``INIT_PHASE`` and
 ``INIT_FREQ``. An RLS context also writes P as described under RLS estimator.
 
+With the timing epoch enabled, τ_0 and δ_0 come from the saved state when ``from_saved``
+is set, a saved state exists and it holds an epoch (``SAVED_TIMING`` bit 0), and otherwise
+from ``INIT_EPOCH`` and ``INIT_DRIFT``.
+
 In filter modes 1 and 2 the INIT step also writes the filter. The start taps are the saved
 filter taps when ``from_saved`` is set and the saved state holds filter taps, otherwise
 ``FF_INIT_TAPS`` when ``FF.init`` is set, and otherwise a unit tap: b_1 = 1.0 (16384, 0)
@@ -546,7 +631,9 @@ The FINAL step of a burst that is neither short nor aborted writes the saved sta
 the terminal survivor: its channel taps, θ and ω, and in filter modes its filter taps (in
 mode 2 the context's filter b^(N)) with ``SAVED_FF`` set. A burst in bypass saves zero
 filter taps with ``SAVED_FF`` clear, so a later burst that starts from it takes its
-filter from ``FF_INIT_TAPS`` or the unit tap.
+filter from ``FF_INIT_TAPS`` or the unit tap. In the same way a burst with the timing epoch
+saves the terminal survivor's τ and δ' with ``SAVED_TIMING`` set, and a burst without it
+saves τ = δ = 0 with ``SAVED_TIMING`` clear.
 
 Bursts
 ------
@@ -578,13 +665,15 @@ INIT step and ends with a FINAL step.
      - reads the best survivor for the status beats and the saved state
 
 A step is issued only when the queue holds the samples of the symbol and of the next
-tail_len symbols (the next max(tail_len, 1) symbols in filter modes 1 and 2), or the
-burst's last sample has arrived. The type of every step is
+tail_len symbols (the next max(tail_len, 1) symbols in filter modes 1 and 2, and the next
+max(tail_len, 2) symbols with the timing epoch), or the burst's last sample has arrived.
+The INIT step of a burst with the timing epoch waits in the same way for the samples of
+symbols 0 and 1 or the burst's last sample. The type of every step is
 therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
 its TLAST is queued no further step issues, its remaining samples are dropped, and it
 sends no data beats. Because a short burst may have run some TRAIN steps before
 its end was known, its status beats carry metric 0, the phase, frequency and taps that
-its INIT step wrote (filter taps included), lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
+its INIT step wrote (filter taps, τ_0 and δ_0 included), lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
 flag. Neither case hangs the context.
 
 INIT of a burst waits until every traceback block of the previous burst of the same
@@ -730,8 +819,8 @@ Status beats
 
 After the last data beat of a burst the block sends 3 + T status beats, where T is the
 build's tap count (8 large, 4 small). A context in filter mode 1 or 2 sends F more, where
-F is the build's filter length (16 large, 8 small). They carry ``tuser = 1``, and the last
-has ``tlast = 1``.
+F is the build's filter length (16 large, 8 small), and a context with the timing epoch
+sends 2 more. They carry ``tuser = 1``, and the last has ``tlast = 1``.
 
 .. list-table::
    :header-rows: 1
@@ -751,6 +840,8 @@ has ``tlast = 1``.
      - filter modes only: filter tap b_i, re in bits 15:0, im in bits 31:16. In mode 1
        it is the best survivor's own filter, and in mode 2 the context's filter b^(N)
        after the last step
+   * - 3 + T, 4 + T
+     - timing epoch only: τ and then δ' of the best survivor, sign-extended to 32 bits
 
 Lock is asserted when tail_len > 0, every TAIL step ran, and the signed 18-bit difference
 between the final best metric and the best metric after the last non-TAIL step is at most
@@ -824,7 +915,7 @@ effect.
    * - 0x008
      - BUILD1
      - RO
-     - 3:0 taps, 8:4 filter taps, 20:16 M_max, 24 RLS
+     - 3:0 taps, 8:4 filter taps, 20:16 M_max, 24 RLS, 25 timing epoch
    * - 0x00C
      - GLB_ERR
      - W1C
@@ -853,7 +944,7 @@ effect.
    * - 0x004
      - STATUS
      - RO
-     - 0 frozen, 1 active configuration present, 2 in burst, 3 check busy, 15:8 reasons
+     - 0 frozen, 1 active configuration present, 2 in burst, 3 check busy, 16:8 reasons
        of the last refused commit or enable
    * - 0x008
      - ERR
@@ -902,10 +993,26 @@ effect.
      - INIT_FREQ
      - pending
      - 23:0 ω
+   * - 0x038
+     - TIMING
+     - pending
+     - 0 enable (per-survivor timing epoch)
+   * - 0x03C
+     - TIMING_GAIN
+     - pending
+     - 15:0 γ1, 31:16 γ2 of the timing loop
    * - 0x040 .. 0x05C
      - INIT_TAPS
      - pending
      - tap i at 0x040 + 4i, re 15:0, im 31:16
+   * - 0x060
+     - INIT_EPOCH
+     - pending
+     - 23:0 τ_0
+   * - 0x064
+     - INIT_DRIFT
+     - pending
+     - 23:0 δ_0
    * - 0x080 .. 0x0A4
      - KNOWN
      - pending
@@ -961,6 +1068,18 @@ effect.
      - SAVED_FF
      - RO
      - 0 the saved state holds filter taps
+   * - 0x2AC
+     - SAVED_EPOCH
+     - RO
+     - τ of the saved state in bits 23:0, bits 31:24 read 0
+   * - 0x2B0
+     - SAVED_DRIFT
+     - RO
+     - δ of the saved state in bits 23:0, bits 31:24 read 0
+   * - 0x2B4
+     - SAVED_TIMING
+     - RO
+     - 0 the saved state holds an epoch and a drift
    * - 0x2C0 .. 0x2FC
      - SAVED_FF_TAPS
      - RO
@@ -975,7 +1094,7 @@ Registers marked pending form the pending copy. Writing CTRL.commit runs the bui
 on the pending copy. When it passes, the copy is frozen (STATUS.frozen) and every write
 to a pending register of that context is refused with SLVERR and sets ERR bit 1, until
 the frozen copy is taken. It is taken at the context's next INIT and becomes the active
-configuration. When the check fails, ERR bit 0 and GLB_ERR bit 0 are set, STATUS 15:8
+configuration. When the check fails, ERR bit 0 and GLB_ERR bit 0 are set, STATUS 16:8
 gives the reasons and nothing else changes. A write whose response is formed in the same
 cycle as the take is refused. The check takes at most 80 cycles, during which STATUS bit 3
 is set and a second commit is ignored.
@@ -990,10 +1109,10 @@ with every range of each other context that is frozen, enabled or still has work
 flight. CTRL.reset aborts the
 burst in progress and drops its input up to TLAST like a disable, and keeps the enable
 bit, every configuration copy and the saved state. Every reason that applies is set in
-STATUS 15:8. A context enabled with no frozen or active
+STATUS 16:8. A context enabled with no frozen or active
 configuration drops its samples as a disabled context does.
 
-.. list-table:: Build check reasons (STATUS 15:8)
+.. list-table:: Build check reasons (STATUS 16:8)
    :header-rows: 1
 
    * - bit
@@ -1019,6 +1138,8 @@ configuration drops its samples as a disabled context does.
        context that is enabled, frozen or still has work in flight
    * - 15
      - a feature that this release does not contain is selected (see Features)
+   * - 16
+     - the timing epoch together with front-filter mode 1 or 2
 
 A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
@@ -1100,4 +1221,6 @@ Features
    * - front filter modes 1 and 2
      - contained
    * - SOVA (sova_win > 0)
+     - contained
+   * - per-survivor timing epoch (``TIMING.enable``)
      - contained

@@ -115,6 +115,17 @@ package fm_pkg;
   localparam int unsigned FfBlock = 16;  // filter slots per pool block
   localparam int unsigned FfBlockW = 4;
 
+  // Timing epoch
+  localparam int unsigned EpochW = 24;  // epoch and drift, T/2 samples
+  localparam int unsigned EpochFrac = 22;
+  localparam int unsigned EpochMuW = 12;  // epoch fraction bits used by the interpolator
+  localparam int unsigned DerivW = 16;  // interpolated derivative, one fraction bit
+  localparam int unsigned TimPhiW = 16;  // timing detector output
+  localparam int unsigned TimPhiShift = 2;
+  localparam int unsigned TimDriftShift = 8;
+  localparam int unsigned TimingBeats = 2;  // status beats of a timing context
+  localparam int unsigned BehindW = 3;  // samples s(2j + 1), s(2j), s(2j - 1) from the history
+
   // RLS estimator
   localparam int unsigned RlsGLog = 2;  // survivors per issue cycle of an RLS context
   localparam int unsigned RlsLanes = 1 << RlsGLog;
@@ -237,6 +248,9 @@ package fm_pkg;
     logic [5:0]        ff_base;
     logic [BmW-1:0]    lock_thr;
     logic [2:0]        llr_shift;   // SOVA difference scale
+    logic              tim_on;      // per-survivor timing epoch
+    logic [GainW-1:0]  tim_g1;
+    logic [GainW-1:0]  tim_g2;
   } fm_ctx_cfg_t;
 
   // Filter pool block of a context, for the build check
@@ -259,11 +273,14 @@ package fm_pkg;
 
   // Initial values carried by INIT steps
   typedef struct packed {
-    fm_taps_t                taps;
-    logic [PhaseW-1:0]       phase;
-    logic signed [FreqW-1:0] freq;
-    fm_ff_taps_t             ff_taps;   // filter start taps, already chosen
-    logic                    ff_saved;  // saved state holds filter taps
+    fm_taps_t                 taps;
+    logic [PhaseW-1:0]        phase;
+    logic signed [FreqW-1:0]  freq;
+    fm_ff_taps_t              ff_taps;    // filter start taps, already chosen
+    logic                     ff_saved;   // saved state holds filter taps
+    logic signed [EpochW-1:0] epoch;      // start epoch and drift, already chosen
+    logic signed [EpochW-1:0] drift;
+    logic                     tim_saved;  // saved state holds an epoch and a drift
   } fm_init_t;
 
   // One source survivor of an issue cycle, placed in its column
@@ -288,7 +305,8 @@ package fm_pkg;
     fm_ctx_cfg_t                cfg;
     fm_geom_t                   geom;
     fm_sample_t sample;
-    fm_pair_t                   ahead;       // filter modes: pair of the next symbol
+    fm_pair_t                   ahead;       // filter and timing modes: pair of the next symbol
+    fm_pair_t                   ahead2;      // timing mode: the pair after that
     logic [LabelW-1:0]          known;       // TRAIN symbol or TAIL label
     logic [LabelW-1:0]          x_base;      // first branch label of the cycle
     fm_code_row_t [GMaxAll-1:0] code_row;    // code row of each column's source
@@ -384,13 +402,15 @@ package fm_pkg;
 
   // Terminal survivor read by a FINAL step
   typedef struct packed {
-    logic                    valid;
-    logic [CtxW-1:0]         ctx;
-    fm_taps_t                taps;
-    logic [PhaseW-1:0]       phase;
-    logic signed [FreqW-1:0] freq;
-    logic [MetW-1:0]         metric;
-    fm_ff_taps_t             ff_taps;
+    logic                     valid;
+    logic [CtxW-1:0]          ctx;
+    fm_taps_t                 taps;
+    logic [PhaseW-1:0]        phase;
+    logic signed [FreqW-1:0]  freq;
+    logic [MetW-1:0]          metric;
+    fm_ff_taps_t              ff_taps;
+    logic signed [EpochW-1:0] epoch;
+    logic signed [EpochW-1:0] drift;
   } fm_final_t;
 
   // Traceback job from burst control
@@ -419,17 +439,20 @@ package fm_pkg;
 
   // Burst status record, one per context
   typedef struct packed {
-    logic [MetW-1:0]         metric;
-    logic                    lock;
-    logic                    short_burst;
-    logic                    odd;
-    logic                    aborted;
-    logic                    saturated;
-    logic [PhaseW-1:0]       phase;
-    logic signed [FreqW-1:0] freq;
-    fm_taps_t                taps;
-    logic                    ff_on;        // filter taps follow the channel taps
-    fm_ff_taps_t             ff_taps;
+    logic [MetW-1:0]          metric;
+    logic                     lock;
+    logic                     short_burst;
+    logic                     odd;
+    logic                     aborted;
+    logic                     saturated;
+    logic [PhaseW-1:0]        phase;
+    logic signed [FreqW-1:0]  freq;
+    fm_taps_t                 taps;
+    logic                     ff_on;        // filter taps follow the channel taps
+    fm_ff_taps_t              ff_taps;
+    logic                     tim_on;       // epoch and drift follow the channel taps
+    logic signed [EpochW-1:0] epoch;
+    logic signed [EpochW-1:0] drift;
   } fm_status_t;
 
   // Pipeline stages, counted from the issue cycle
@@ -446,6 +469,7 @@ package fm_pkg;
   localparam int unsigned StWriteFf = StWrite + 1;
   localparam int unsigned StSova = StSel + 2;  // SOVA competitors from fm_acs
   localparam int unsigned StRel = StSel + 4;  // leaving reliabilities from fm_sova
+  localparam int unsigned StBehind = StRead + 1;  // history samples from fm_ffe to fm_timing
 
   // Register map, byte addresses
   localparam logic [19:0] RegId = 20'h0_0000;
@@ -470,6 +494,10 @@ package fm_pkg;
   localparam logic [9:0] CtxPool = 10'h02C;
   localparam logic [9:0] CtxInitPhase = 10'h030;
   localparam logic [9:0] CtxInitFreq = 10'h034;
+  localparam logic [9:0] CtxTiming = 10'h038;
+  localparam logic [9:0] CtxTimingGain = 10'h03C;
+  localparam logic [9:0] CtxInitEpoch = 10'h060;
+  localparam logic [9:0] CtxInitDrift = 10'h064;
   localparam logic [9:0] CtxInitTaps = 10'h040;  // 8 words
   localparam logic [9:0] CtxKnown = 10'h080;  // 64 preamble then 16 tail, 8 per word
   localparam logic [9:0] CtxFfInitTaps = 10'h0C0;  // 16 words
@@ -477,6 +505,9 @@ package fm_pkg;
   localparam logic [9:0] CtxStats = 10'h200;
   localparam logic [9:0] CtxSaved = 10'h280;
   localparam logic [9:0] CtxSavedFf = 10'h2A8;
+  localparam logic [9:0] CtxSavedEpoch = 10'h2AC;
+  localparam logic [9:0] CtxSavedDrift = 10'h2B0;
+  localparam logic [9:0] CtxSavedTiming = 10'h2B4;
   localparam logic [9:0] CtxSavedFfTaps = 10'h2C0;  // 16 words
 
   // Code table entries of a build
