@@ -194,3 +194,37 @@ def half_spaced_samples(m_log: int, labels, paths, timing: float, es_n0_db: floa
         clean = clean * np.exp(1j * np.repeat(np.asarray(phase), 2))
     std = 0.0 if es_n0_db is None else noise_std(m_log, es_n0_db, channel_energy)
     return quantize(add_noise(clean, std, rng))
+
+
+def drifting_multipath(m_log: int, labels, paths, epoch: float, drift: float,
+                       prefix_labels=None, span: int = 8) -> np.ndarray:
+    """Noiseless T/2 samples of a multipath channel with raised-cosine pulses, taken by a
+    receiver clock that is off by epoch T/2 samples at symbol 0 and drifts by drift T/2
+    samples per symbol.
+
+    The first path's pulse of symbol j peaks at sample 2j + epoch + drift·j, so sample m is
+    taken at (m - epoch) / (2 + drift) symbol periods. paths holds (delay in symbol periods,
+    complex gain). Symbols before the burst are prefix_labels, label 0 by default."""
+    if prefix_labels is None:
+        prefix_labels = [0] * span
+    pts = symbols(m_log, list(prefix_labels) + list(labels))
+    offset = len(prefix_labels)
+    times = (np.arange(2 * len(labels)) - epoch) / (2 + drift)
+    nearest = np.floor(times).astype(np.int64)[:, None] + np.arange(-span, span + 1)[None, :]
+    inside = (nearest >= -offset) & (nearest < len(labels))
+    sent = np.where(inside, pts[np.clip(nearest + offset, 0, len(pts) - 1)], 0)
+    out = np.zeros(len(times), dtype=complex)
+    for delay, gain in paths:
+        pulse = raised_cosine(times[:, None] - nearest - delay)
+        out += gain * np.sum(sent * pulse, axis=1)
+    return out
+
+
+def drifting_samples(m_log: int, labels, paths, epoch: float, drift: float,
+                     es_n0_db: float | None, rng: np.random.Generator,
+                     channel_energy: float = 1.0, prefix_labels=None) -> np.ndarray:
+    """Quantized T/2 samples of one burst on a drifting multipath channel, with noise of
+    its own on every sample"""
+    clean = drifting_multipath(m_log, labels, paths, epoch, drift, prefix_labels)
+    std = 0.0 if es_n0_db is None else noise_std(m_log, es_n0_db, channel_energy)
+    return quantize(add_noise(clean, std, rng))

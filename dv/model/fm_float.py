@@ -1,9 +1,10 @@
 """Floating-point variant of the Fennimore-MLSE recursion.
 
 Every quantity keeps the scale of its fixed-point counterpart (y' and e in quarter units,
-taps with 1.0 at 8192, phase in 2^24 per turn), but nothing is rounded, saturated or
-wrapped, and the rotation uses exact trigonometry. Decisions and the traceback are those
-of fm_model.Engine, so the two models differ only in arithmetic.
+taps with 1.0 at 8192, phase in 2^24 per turn, epochs in 2^22 per T/2 sample), but
+nothing is rounded, saturated or wrapped, and the rotation uses exact trigonometry.
+Decisions and the traceback are those of fm_model.Engine, so the two models differ only
+in arithmetic.
 """
 
 from __future__ import annotations
@@ -87,6 +88,31 @@ class FloatArith:
         z_im = (p_im * 256 - alpha * (eps_re * c_im + eps_im * c_re)) / (1 << 22)
         return z_re, z_im, np.zeros(np.shape(z_re), dtype=bool)
 
+    # Timing epoch, with τ and δ in units of 2^-22 T/2 samples
+    def timing_predict(self, tau, delta, phi, g1, g2):
+        drift = delta - g2 * phi / 256
+        raw = tau + drift - g1 * phi
+        tau_new = np.clip(raw, -EPOCH_LIMIT, EPOCH_LIMIT - 1)
+        return tau_new, drift, tau_new != raw
+
+    def timing_sample(self, window_re, window_im, tau):
+        """Sample and derivative at epoch tau from the seven samples s(2j - 1) .. s(2j + 5)
+        of each burst (batch, 7), for every source of the batch (batch, S)"""
+        whole = np.floor(tau / EPOCH_ONE)
+        mu = tau / EPOCH_ONE - whole
+        first = (whole + 2).astype(np.int64)
+        out = []
+        for window in (window_re, window_im):
+            window = np.asarray(window, dtype=np.float64)
+            x = [np.take_along_axis(window, first + m, axis=1) for m in range(4)]
+            a3, a2, a1, a0 = catmull_rom(*x)
+            out.append((a0 + mu * (a1 + mu * (a2 + mu * a3))) / 2)
+            out.append(a1 + mu * (2 * a2 + 3 * a3 * mu))
+        return out[0], out[2], out[1], out[3]
+
+    def timing_detector(self, eps_re, eps_im, slope_re, slope_im):
+        return (eps_re * slope_re + eps_im * slope_im) / 4
+
     def relative(self, value, ref):
         return value - ref
 
@@ -95,6 +121,19 @@ class FloatArith:
 
 
 FLOAT_ARITH = FloatArith()
+
+# Epoch unit and range, 22 fraction bits of a T/2 sample and τ from -2 up to 2
+EPOCH_ONE = 1 << 22
+EPOCH_LIMIT = 1 << 23
+
+
+def catmull_rom(before, here, after, later):
+    """Coefficients a_3 .. a_0 of the four-point cubic, twice the usual ones, from the
+    samples at -1, 0, 1 and 2"""
+    return (-before + 3 * here - 3 * after + later,
+            2 * before - 5 * here + 4 * after - later,
+            after - before,
+            2 * here)
 
 
 def float_engine(build: str | Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
