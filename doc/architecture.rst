@@ -979,33 +979,46 @@ so nothing but the detector follows selection:
    * - StSel + 5 (StWrite)
      - φ, rounded and saturated, is written with the winner's τ', δ', r_next and r'_next
 
-The specification's loop is τ ← τ + δ + c, δ ← δ - γ2·φ and c = -γ1·φ, applied after
+The plan had the destination store the updated drift and a correction c = -γ_t1·φ_t after
 selection. ε reaches the select side only two stages before StWrite, and the two gain
-products after φ would move the write to StWrite + 2, so a timing context would wait two
-more cycles between steps. We store φ instead and apply both gains when the slot is read
-by the next step, which gives the same epochs and drifts. The stored drift is therefore
-one step behind, and a FINAL step applies the last update when it reads the terminal
-survivor (δ' of the specification). The write lands at StWrite as in every other
-per-survivor unit, so the recursion loop and the scheduler's spacing do not change.
+products after φ_t would move the write to StWrite + 2, so a timing context would wait
+two more cycles between steps. We store φ_t instead and apply both gains when the slot is
+read by the next step (δ' and t of the specification), which gives the same epochs and
+drifts one stage group later. The stored drift is therefore one step behind, and a FINAL
+step applies the last drift update when it reads the terminal survivor. The write lands
+at StWrite as in every other per-survivor unit, so the recursion loop and the scheduler's
+spacing do not change. INIT and FINAL cycles read a slot whose φ_t is stale, so both take
+φ_t as 0 and count no event, and INIT carries τ_0 and δ_0 from the issue bus through the
+survivor buffer, because the select bus does not carry them. A source whose candidates
+span several issue cycles is predicted in each of them, and only its first cycle counts
+an event.
 
 The coefficient sets need the seven samples around the symbol's next pair. Timing and the
 front filter are never on together (build check reason 16), so ``fm_ffe`` keeps its sample
 history per context in timing mode as it does in filter modes, and sends s(2j + 1), s(2j)
-and s(2j - 1) to ``fm_timing`` at stage 2 (``StBehind``). The four samples ahead,
+and s(2j - 1) to ``fm_timing`` at stage 2 (``StBehind``). ``FF.taps`` is not checked in
+bypass and may be 0, so in timing mode the history keeps at least its three newest
+samples whatever ``FF.taps`` says. The four samples ahead,
 s(2j + 2) .. s(2j + 5), are the pairs of symbols j + 1 and j + 2, which the issue bus
 carries as ``ahead`` and ``ahead2``. INIT is step -1 of this rule. It reads the pairs of
 symbols 0 and 1 from the queue, the history is empty, and every slot gets τ_0, δ_0, φ = 0
 and the sample and derivative at τ_0.
 
 The queue of ``fm_ingress`` must therefore give two consecutive pairs in one read, for an
-INIT and for every symbol step in timing mode. It is split into two banks by the parity of
-the pair index, each a ``fm_ram_1r1w`` of half the depth, so pairs p and p + 1 always sit
-in different banks. Writes go to one bank per pair as before. The banks hold the same bits
-as the single queue did. In filter modes only the first of the two reads is used, and in
-bypass only the popped pair's sample.
+INIT and for every symbol step in timing mode. It is split into two banks by bit 0 of the
+queue slot pointer, each a ``fm_ram_1r1w`` of half the depth, so the slots p and p + 1
+always sit in different banks whatever burst they belong to. Writes go to one bank per
+pair as before. A bank is read only for a pair that the mode uses and, once the burst's
+TLAST is queued, only for a pair below its symbol count. A pair beyond that can belong to
+the next burst and be written in the same cycle, which the RAM wrapper flags as a
+collision. The banks hold the same bits as the single queue did, but in the small build
+each bank is 3,072 bits, under the 4,096 bits at which the wrapper maps onto a macro, so
+its queue moves from register-file macros into about 6,400 flops.
 
 With timing, a symbol step issues when the queue holds max(2, tail_len) pairs after its
-own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. The largest
+own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. INIT's wait and
+reads follow the record that INIT takes, the frozen one when a commit is waiting, because a
+context can switch from bypass to timing between bursts. The largest
 look-ahead is still the tail's, so the queue limits of the build check do not change: a
 small-build context at tail length 15 needs exactly the 16 pairs of its queue. Pairs at or
 beyond the burst's symbol count are zeroed by the scheduler, as the filter's look-ahead pair
@@ -1013,7 +1026,10 @@ is for the last symbol.
 
 Saturation events of ``fm_timing`` come from the forward side, one per source and step,
 and not from the select side where ``fm_ffe`` merges the other events. They go to the
-registers and burst control on a port of their own, like the RLS events.
+registers and burst control on a port of their own, like the RLS events. Events of several
+ports can name one context in the same cycle (a 256-state step lasts 128 issue cycles, so
+its forward events meet the select events of its own earlier cycles), and the registers add
+them all.
 
 A FINAL step reads the terminal survivor's slot, and ``fm_timing`` drives its τ and δ' on
 the final bus at StFinal. The status record, the saved state (with its timing-valid flag)

@@ -266,7 +266,7 @@ w-bit range. Complex products are formed exactly before any rounding.
      - 5-bit unsigned, 0 .. 31
    * - timing epoch τ and drift δ
      - 24-bit signed, 22 fraction bits, in T/2 samples (τ from -2 up to but not including 2)
-   * - timing detector φ
+   * - timing detector φ_t
      - 16-bit signed
    * - interpolated derivative r'
      - 16-bit signed per component, 1 fraction bit
@@ -275,8 +275,8 @@ Symbol-spaced input
 ~~~~~~~~~~~~~~~~~~~
 
 The samples of a burst are numbered s(0), s(1), ... in arrival order, and symbol j owns
-the pair s(2j), s(2j + 1). With the front filter bypassed (mode 0), r_j = s(2j) and
-s(2j + 1) is not used. In filter modes 1 and 2, r_j is the filter output z_j of the next
+the pair s(2j), s(2j + 1). With the front filter bypassed (mode 0) and the timing epoch
+off, r_j = s(2j) and s(2j + 1) is not used. In filter modes 1 and 2, r_j is the filter output z_j of the next
 section, and with the timing epoch enabled r_j is the interpolated sample of Timing epoch
 below. The rotator treats either exactly like a sample.
 
@@ -385,8 +385,8 @@ Timing epoch
 ~~~~~~~~~~~~
 
 With ``TIMING.enable`` set, every survivor s keeps its own sampling instant. It holds the
-epoch τ(s), the drift δ(s) (the change of τ per symbol) and the detector value φ(s) of its
-last step, and the sample r(s) and derivative r'(s) that its next step will use. Step j
+epoch τ(s), the drift δ(s) (the change of τ per symbol) and the timing detector value
+φ_t(s) of its last step, and the sample r(s) and derivative r'(s) that its next step will use. Step j
 rotates r(s) as its r_j, and the interpolated sample stands for s(2j + τ(s)). The timing
 epoch works with the front filter bypassed only (see the build check reasons).
 
@@ -397,13 +397,14 @@ a later burst read as 0.
 **Predicted epoch.** In every TRAIN, DATA and TAIL step j, each source s first applies the
 loop update of its last step and then predicts its next epoch:
 
-- δ' = sat_24(δ(s) - rnd(γ2·φ(s), 8))
-- t = τ(s) + δ' - γ1·φ(s), formed exactly
+- δ' = sat_24(δ(s) - rnd(γ_t2·φ_t(s), 8))
+- t = τ(s) + δ' - γ_t1·φ_t(s), formed exactly
 - τ' = t clamped to -2^23 .. 2^23 - 1
 
-Here γ1 and γ2 are the fields of ``TIMING_GAIN``. A source whose δ' saturates or whose t is
-clamped counts one saturation event for the context (at most one per source and step). Every
-source of the step counts, valid or not.
+Here γ_t1 and γ_t2 are the two fields of ``TIMING_GAIN``. A source whose δ' saturates or
+whose t is clamped counts one saturation event for the context. Every source of the step
+counts, valid or not, and exactly once per step, also when its candidates span several
+issue cycles.
 
 **Interpolator.** The sample of step j + 1 is interpolated at the point 2(j + 1) + τ'. Its
 integer part is i = 2j + 2 + (τ' >> 22), an arithmetic shift, so i runs from 2j to 2j + 3,
@@ -432,27 +433,31 @@ and every source evaluates the set of its own integer part.
 **Loop update.** Destination d of step j, with winner w and the winner's error ε in the
 frame ahead of the rotator (exactly as ε of Front filter, from w's θ), stores:
 
-- φ(d) = sat_16(rnd(ε.re·r'(w).re + ε.im·r'(w).im, 2)), with the derivative r'(w) that
-  came with the sample that w rotated in this step
+- φ_t(d) = sat_16(rnd(ε.re·r'(w).re + ε.im·r'(w).im, 2)), with the derivative r'(w)
+  that came with the sample that w rotated in this step
 - τ(d) = τ'(w), δ(d) = δ'(w), and r(d), r'(d) from r_next and r'_next of w
 
 So the destination's next step uses the winner's predicted sample, and the correction of
-this step's error acts one symbol later through φ(d). φ is the gradient of |ε|²/2 in τ,
-and the loop descends it: over two steps the epoch moves by δ - γ1·φ and the drift by
--γ2·φ, a second-order loop like the phase loop. For a timing error Δτ in T/2 samples the
-detector gives about φ ≈ 2·|r'|²·Δτ, where |r'| is the magnitude of the signal's derivative
-in sample units per T/2 sample. For example, |r'|² = 290 makes ``γ1 = 362`` a proportional
-step of 0.05 of the error (362·580/2^22) and ``γ2 = 1851`` an integral step of 0.001
-(1851·580/2^30).
+this step's error acts one symbol later through φ_t(d). φ_t is the gradient of |ε|²/2 in
+τ, scaled, and the loop descends it. Written per step, the drift takes
+δ ← δ - rnd(γ_t2·φ_t, 8) and the epoch τ ← τ + δ - γ_t1·φ_t with the new δ, a
+second-order loop like the phase loop, and each update reaches the sample one symbol
+after the error it comes from. For a timing error Δτ in T/2 samples the detector gives
+about φ_t ≈ 2·|r'|²·Δτ, where |r'| is the magnitude of the signal's derivative in sample
+units per T/2 sample. For example, |r'|² = 290 makes γ_t1 = 362 a proportional step of
+0.05 of the error (362·580/2^22 of a T/2 sample per unit of Δτ) and γ_t2 = 1851 an
+integral step of 0.001 (1851·580/2^30).
 
-**INIT.** INIT writes τ = τ_0 and δ = δ_0 (see INIT values) and φ = 0 in every slot, and
+**INIT.** INIT writes τ = τ_0 and δ = δ_0 (see INIT values) and φ_t = 0 in every slot, and
 the first sample and derivative r_0 and r'_0 by the interpolator above at the point τ_0,
 that is with j = -1 and τ' = τ_0 (no prediction and no count). These use s(-3) .. s(3),
 which are 0 and the samples of symbols 0 and 1. Every survivor of a burst therefore starts
 with the same values.
 
-**FINAL.** The terminal survivor reports its τ and its δ' = sat_24(δ - rnd(γ2·φ, 8)). This
-saturation is not counted.
+**FINAL.** The terminal survivor reports its stored τ, which is the epoch of the sample its
+next step would have used, and δ' = sat_24(δ - rnd(γ_t2·φ_t, 8)), the drift after the last
+update. This saturation is not counted. A burst whose INIT wrote the slots but whose first
+step has not run (short, or aborted early) reports τ_0 and δ_0.
 
 Branch error and metric
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -520,7 +525,7 @@ the winning symbol a (label l) and error e:
 - ŝ = y'(s) - e, formed exactly in 17 bits, and φ = sat_16(rnd(y'.im·ŝ.re - y'.re·ŝ.im, 6))
 - θ(d) = (θ(s) + ω(s) + rnd(γ1·φ, 2)) mod 2^24
 - ω(d) = sat_24(ω(s) + rnd(γ2·φ, 10))
-- timing epoch, when enabled: φ(d), τ(d), δ(d), r(d) and r'(d) as in Timing epoch
+- timing epoch, when enabled: φ_t(d), τ(d), δ(d), r(d) and r'(d) as in Timing epoch
 
 A tap update that saturates any component counts one saturation event for the context.
 Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``, so 0.01 is
@@ -668,7 +673,8 @@ A step is issued only when the queue holds the samples of the symbol and of the 
 tail_len symbols (the next max(tail_len, 1) symbols in filter modes 1 and 2, and the next
 max(tail_len, 2) symbols with the timing epoch), or the burst's last sample has arrived.
 The INIT step of a burst with the timing epoch waits in the same way for the samples of
-symbols 0 and 1 or the burst's last sample. The type of every step is
+symbols 0 and 1 or the burst's last sample. Whether a burst has the timing epoch is decided
+by the configuration that its INIT takes, the frozen one when a commit is waiting. The type of every step is
 therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
 its TLAST is queued no further step issues, its remaining samples are dropped, and it
 sends no data beats. Because a short burst may have run some TRAIN steps before
@@ -1000,7 +1006,7 @@ effect.
    * - 0x03C
      - TIMING_GAIN
      - pending
-     - 15:0 γ1, 31:16 γ2 of the timing loop
+     - 15:0 γ_t1, 31:16 γ_t2 of the timing loop
    * - 0x040 .. 0x05C
      - INIT_TAPS
      - pending
@@ -1201,6 +1207,9 @@ Requests that meet
      - the step completes, the burst aborts at the next step boundary
    * - samples of two contexts
      - served in stream order, each context's queue in its own order
+   * - saturation events of several units for one context in one cycle (for example the
+       channel taps and the timing epoch)
+     - every event counts
    * - read of a counter while it changes
      - either value
 
