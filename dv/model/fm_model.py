@@ -21,6 +21,15 @@ LLR_MAX = 31
 BLOCK_LEN = 32
 KNOWN_TAIL_BASE = 64
 STATUS_BEATS = 3
+TIMING_BEATS = 2
+
+# Timing epoch: τ and δ in T/2 samples with 22 fraction bits, μ of 12 bits
+EPOCH_BITS = 24
+EPOCH_FRAC = 22
+EPOCH_MU_BITS = 12
+TIM_PHI_SHIFT = 2
+TIM_DRIFT_SHIFT = 8
+TIM_WINDOW = 7
 
 # Register map
 REG_ID = 0x000
@@ -46,7 +55,11 @@ OUTPUT = 0x028
 POOL = 0x02C
 INIT_PHASE = 0x030
 INIT_FREQ = 0x034
+TIMING = 0x038
+TIMING_GAIN = 0x03C
 INIT_TAPS = 0x040
+INIT_EPOCH = 0x060
+INIT_DRIFT = 0x064
 KNOWN = 0x080
 FF_INIT_TAPS = 0x0C0
 SUBSET = 0x100
@@ -60,6 +73,9 @@ SAVED_PHASE = 0x280
 SAVED_FREQ = 0x284
 SAVED_TAPS = 0x288
 SAVED_FF = 0x2A8
+SAVED_EPOCH = 0x2AC
+SAVED_DRIFT = 0x2B0
+SAVED_TIMING = 0x2B4
 SAVED_FF_TAPS = 0x2C0
 
 CTRL_ENABLE = 1 << 0
@@ -83,7 +99,7 @@ GLB_ABORT = 1 << 3
 GLB_SATURATION = 1 << 4
 GLB_FROZEN_WRITE = 1 << 5
 
-# Build check reasons, STATUS bits 15:8
+# Build check reasons, STATUS bits 16:8
 REASON_TRELLIS = 1 << 8
 REASON_TAPS = 1 << 9
 REASON_ESTIMATOR = 1 << 10
@@ -92,6 +108,8 @@ REASON_BURST = 1 << 12
 REASON_TABLE = 1 << 13
 REASON_POOL = 1 << 14
 REASON_RELEASE = 1 << 15
+REASON_TIMING = 1 << 16
+REASON_MASK = 0x1FF00
 
 EST_FIXED, EST_LMS, EST_RLS = 0, 1, 2
 RLS_TAPS = 4
@@ -121,6 +139,7 @@ class Build:
     tail_max: int
     rls_rows: int
     ff_blocks: int
+    timing: bool = True
 
     @property
     def lanes_log(self) -> int:
@@ -141,7 +160,7 @@ class Build:
     @property
     def build1(self) -> int:
         return (self.taps & 0xF) | (self.ff_taps << 4) | ((1 << self.m_log_max) << 16) \
-            | (int(self.rls) << 24)
+            | (int(self.rls) << 24) | (int(self.timing) << 25)
 
 
 LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256, 16)
@@ -152,8 +171,9 @@ BUILDS = {"large": LARGE, "small": SMALL}
 FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
 FEATURE_SOVA = "sova"
-RELEASE_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA})
-ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA})
+FEATURE_TIMING = "timing"
+RELEASE_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA, FEATURE_TIMING})
+ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA, FEATURE_TIMING})
 
 
 # Integer helpers
@@ -247,6 +267,11 @@ class ContextConfig:
     rls_base: int = 0
     init_phase: int = 0
     init_freq: int = 0
+    tim_on: bool = False
+    tim_g1: int = 0
+    tim_g2: int = 0
+    init_epoch: int = 0
+    init_drift: int = 0
     init_taps: list = field(default_factory=lambda: [(8192, 0)] + [(0, 0)] * 7)
     known: list = field(default_factory=lambda: [0] * 80)
     subset: list = field(default_factory=lambda: [0] * 256)
@@ -260,8 +285,16 @@ class ContextConfig:
                        known=list(self.known),
                        subset=list(self.subset))
 
-    def words(self) -> list[tuple[int, int]]:
-        """Register writes (offset, value) that load this configuration"""
+    @property
+    def timing_set(self) -> bool:
+        return bool(self.tim_on or self.tim_g1 or self.tim_g2 or self.init_epoch or self.init_drift)
+
+    def words(self, timing: bool | None = None) -> list[tuple[int, int]]:
+        """Register writes (offset, value) that load this configuration. The timing words
+        go out when timing is True, or by default when any of them is non-zero, so that a
+        configuration without the timing epoch writes what it always did."""
+        if timing is None:
+            timing = self.timing_set
         out = [
             (TRELLIS, (self.m_log & 7) | (self.n & 0xF) << 4 | (self.k & 7) << 8
              | (self.z & 7) << 12 | (self.nu & 0xF) << 16 | (self.l & 7) << 20
@@ -279,8 +312,13 @@ class ContextConfig:
             (INIT_PHASE, self.init_phase & 0xFFFFFF),
             (INIT_FREQ, self.init_freq & 0xFFFFFF),
         ]
+        if timing:
+            out += [(TIMING, int(self.tim_on)),
+                    (TIMING_GAIN, (self.tim_g1 & 0xFFFF) | (self.tim_g2 & 0xFFFF) << 16)]
         for i, (re, im) in enumerate(self.init_taps):
             out.append((INIT_TAPS + 4 * i, (re & 0xFFFF) | (im & 0xFFFF) << 16))
+        if timing:
+            out += [(INIT_EPOCH, self.init_epoch & 0xFFFFFF), (INIT_DRIFT, self.init_drift & 0xFFFFFF)]
         out += pack_labels(KNOWN, self.known)
         if self.ff_init:
             for i, (re, im) in enumerate(self.ff_init_taps):
@@ -313,6 +351,9 @@ class ContextConfig:
             slot_base=get(POOL) & 0x1FF, rls_base=(get(POOL) >> 16) & 0xFF,
             init_phase=get(INIT_PHASE) & 0xFFFFFF,
             init_freq=signed(get(INIT_FREQ), 24),
+            tim_on=bool(get(TIMING) & 1), tim_g1=get(TIMING_GAIN) & 0xFFFF,
+            tim_g2=(get(TIMING_GAIN) >> 16) & 0xFFFF,
+            init_epoch=signed(get(INIT_EPOCH), 24), init_drift=signed(get(INIT_DRIFT), 24),
             init_taps=[(signed(get(INIT_TAPS + 4 * i), 16), signed(get(INIT_TAPS + 4 * i) >> 16, 16))
                        for i in range(8)],
             known=unpack_labels(words, KNOWN, 80),
@@ -339,6 +380,7 @@ PENDING_MASKS = {
     TRELLIS: 0xFF7F77F7, EST: 0xFFFF03F3, MU: 0xFFFFFFFF, PHASE: 0xFFFFFFFF,
     FF: 0x013F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00070FFF, POOL: 0x00FF01FF,
     INIT_PHASE: 0x00FFFFFF, INIT_FREQ: 0x00FFFFFF,
+    TIMING: 0x00000001, TIMING_GAIN: 0xFFFFFFFF, INIT_EPOCH: 0x00FFFFFF, INIT_DRIFT: 0x00FFFFFF,
 }
 for _i in range(8):
     PENDING_MASKS[INIT_TAPS + 4 * _i] = 0xFFFFFFFF
@@ -386,7 +428,7 @@ POOL_SIZES = {"slot": lambda build: build.pool_rows, "rls": lambda build: build.
 
 
 def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> int:
-    """Reasons of the build check without the pool overlap, as STATUS bits 15:8"""
+    """Reasons of the build check without the pool overlap, as STATUS bits 16:8"""
     reasons = 0
     trellis_ok = not (
         cfg.m_log == 0 or cfg.m_log > build.m_log_max or cfg.n > build.n_max
@@ -414,8 +456,11 @@ def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> 
         reasons |= REASON_POOL
     if (cfg.est == EST_RLS and FEATURE_RLS not in features) \
             or (cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and FEATURE_FRONT_FILTER not in features) \
-            or (cfg.sova_win > 0 and FEATURE_SOVA not in features):
+            or (cfg.sova_win > 0 and FEATURE_SOVA not in features) \
+            or (cfg.tim_on and FEATURE_TIMING not in features):
         reasons |= REASON_RELEASE
+    if cfg.tim_on and cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
+        reasons |= REASON_TIMING
     return reasons
 
 
@@ -579,6 +624,46 @@ class IntArith:
         z_re, z_im = sat(raw_re, 12), sat(raw_im, 12)
         return z_re, z_im, (z_re != raw_re) | (z_im != raw_im)
 
+    # Timing epoch
+    def tim_drift(self, drift, phi, g2):
+        raw = drift - rnd(g2 * phi, TIM_DRIFT_SHIFT)
+        out = sat(raw, EPOCH_BITS)
+        return out, out != raw
+
+    def tim_predict(self, tau, drift, phi, g1, g2):
+        """δ' and the clamped τ' of every source, and its saturation event"""
+        drift_new, drift_hit = self.tim_drift(drift, phi, g2)
+        t = tau + drift_new - g1 * phi
+        tau_new = sat(t, EPOCH_BITS)
+        return tau_new, drift_new, drift_hit | (tau_new != t)
+
+    def tim_interp(self, w_re, w_im, tau):
+        """Catmull-Rom sample and derivative at epoch τ. w (B, 7) holds s(2j - 1) .. s(2j + 5)
+        of a step j (s(-3) .. s(3) for INIT), tau (B, S) the epoch of step j + 1."""
+        part = tau >> EPOCH_FRAC
+        mu = (tau >> (EPOCH_FRAC - EPOCH_MU_BITS)) & ((1 << EPOCH_MU_BITS) - 1)
+        index = (part + 2)[..., None] + np.arange(4)
+        rows = np.arange(tau.shape[0]).reshape((-1,) + (1,) * (tau.ndim))
+        out = []
+        for w in (w_re, w_im):
+            x = np.asarray(w, dtype=np.int64)[rows, index]
+            xm, x0, x1, x2 = x[..., 0], x[..., 1], x[..., 2], x[..., 3]
+            a3 = -xm + 3 * x0 - 3 * x1 + x2
+            a2 = 2 * xm - 5 * x0 + 4 * x1 - x2
+            a1 = x1 - xm
+            a0 = 2 * x0
+            h2 = a2 + rnd(a3 * mu, 12)
+            h1 = a1 + rnd(h2 * mu, 12)
+            h0 = a0 + rnd(h1 * mu, 12)
+            g1 = 2 * a2 + rnd(3 * a3 * mu, 12)
+            g0 = a1 + rnd(g1 * mu, 12)
+            out.append((sat(rnd(h0, 1), 12), sat(g0, 16)))
+        (r_re, d_re), (r_im, d_im) = out
+        return r_re, r_im, d_re, d_im
+
+    def tim_detector(self, eps_re, eps_im, d_re, d_im):
+        return sat(rnd(eps_re * d_re + eps_im * d_im, TIM_PHI_SHIFT), 16)
+
     def relative(self, value, ref):
         return ((value - ref + MET_HALF) % MET_MOD) - MET_HALF
 
@@ -594,7 +679,7 @@ class Engine:
 
     def __init__(self, build: Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
                  init_omega, arith=INT_ARITH, check_modulo=False, history=True, init_p=None,
-                 ff_start=None, x0=None):
+                 ff_start=None, x0=None, timing=None):
         self.build, self.cfg, self.batch, self.arith = build, cfg, batch, arith
         self.history = history
         self.check_modulo = check_modulo and arith.exact
@@ -663,6 +748,10 @@ class Engine:
         self.saturation = np.zeros(B, dtype=np.int64)
         if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
             self._init_filter(ff_start, x0)
+        if cfg.tim_on:
+            if cfg.ff_mode != FF_BYPASS:
+                raise ValueError("the timing epoch works with the front filter bypassed only")
+            self._init_timing(*timing)
 
         # History per step
         self.hist_win = []
@@ -704,6 +793,43 @@ class Engine:
             self.last_eps = None
             self.last_x = None
             self.saturation += hit
+
+    def _init_timing(self, epoch, drift, w_re, w_im):
+        """τ_0, δ_0, φ = 0 and the sample at τ_0 in every slot. w holds s(-3) .. s(3)."""
+        A, B, S = self.arith, self.batch, self.S
+
+        def spread(value):
+            value = np.broadcast_to(np.asarray(value, dtype=np.int64), (B,))
+            return np.repeat(value[:, None], S, axis=1).copy()
+
+        self.tau, self.drift = spread(epoch), spread(drift)
+        self.tim_phi = np.zeros((B, S), dtype=np.int64)
+        w_re = np.broadcast_to(np.asarray(w_re, dtype=np.int64), (B, TIM_WINDOW))
+        w_im = np.broadcast_to(np.asarray(w_im, dtype=np.int64), (B, TIM_WINDOW))
+        self.tr_re, self.tr_im, self.td_re, self.td_im = A.tim_interp(w_re, w_im, self.tau)
+
+    def _timing_step(self, src, w_e_re, w_e_im, window):
+        """Prediction of every source, then copy-on-select with the winner's detector"""
+        A, cfg = self.arith, self.cfg
+        bidx = np.arange(self.batch)[:, None]
+        tau, drift, hit = A.tim_predict(self.tau, self.drift, self.tim_phi, cfg.tim_g1, cfg.tim_g2)
+        self.saturation += hit.sum(axis=1)
+
+        tau, drift = tau[bidx, src], drift[bidx, src]
+        w_re, w_im = (np.asarray(v, dtype=np.int64) for v in window)
+        r_re, r_im, d_re, d_im = A.tim_interp(w_re, w_im, tau)
+        eps_re, eps_im = A.ff_error(w_e_re, w_e_im, self.theta[bidx, src])
+        self.tim_phi = A.tim_detector(eps_re, eps_im, self.td_re[bidx, src], self.td_im[bidx, src])
+        self.tau, self.drift = tau, drift
+        self.tr_re, self.tr_im, self.td_re, self.td_im = r_re, r_im, d_re, d_im
+
+    def survivor_timing(self, b: int, state: int):
+        """τ and δ' of one survivor, as FINAL reports them, or None without timing"""
+        if not self.cfg.tim_on:
+            return None
+        drift, _ = self.arith.tim_drift(self.drift[b, state], self.tim_phi[b, state],
+                                        self.cfg.tim_g2)
+        return int(self.tau[b, state]), int(drift)
 
     def _filter_step(self, src, w_e_re, w_e_im, best_state, x_now, x_next):
         """Copy-on-select of the per-survivor filter, or the shared filter's update"""
@@ -747,13 +873,16 @@ class Engine:
             return None
         return [(int(re), int(im)) for re, im in zip(b_re, b_im)]
 
-    def step(self, r_re, r_im, kind: int, known: int, x_now=None, x_next=None):
+    def step(self, r_re, r_im, kind: int, known: int, x_now=None, x_next=None, window=None):
         """One symbol step. In filter modes r is ignored and x_now, x_next are the (re, im)
-        regressors x_j and x_(j+1), each (batch, N_f)."""
+        regressors x_j and x_(j+1), each (batch, N_f). With the timing epoch r is ignored and
+        window is the (re, im) pair of samples s(2j - 1) .. s(2j + 5), each (batch, 7)."""
         A, cfg = self.arith, self.cfg
         S, U, P, L = self.S, self.U, self.P, cfg.l
         B = self.batch
-        if cfg.ff_mode == FF_SURVIVOR:
+        if cfg.tim_on:
+            r_re, r_im = self.tr_re, self.tr_im
+        elif cfg.ff_mode == FF_SURVIVOR:
             r_re, r_im = self.z_re, self.z_im
         elif cfg.ff_mode == FF_SHARED:
             r_re, r_im = self.z_re[:, None], self.z_im[:, None]
@@ -896,6 +1025,8 @@ class Engine:
             self.saturation += hit.sum(axis=1)
         if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
             self._filter_step(src, w_e_re, w_e_im, best_state, x_now, x_next)
+        if cfg.tim_on:
+            self._timing_step(src, w_e_re, w_e_im, window)
         yw_re, yw_im = y_re[bidx, src], y_im[bidx, src]
         phi = A.detector(yw_re, yw_im, yw_re - w_e_re, yw_im - w_e_im)
         theta, omega = A.phase_step(self.theta[bidx, src], self.omega[bidx, src], phi, cfg.g1, cfg.g2)
@@ -1004,7 +1135,8 @@ class Engine:
 
     BATCH_FIELDS = ("metric", "metric_abs", "valid", "tail", "f_re", "f_im", "theta", "omega",
                     "saturation", "p_re", "p_im", "b_re", "b_im", "z_re", "z_im", "last_eps",
-                    "last_x", "hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
+                    "last_x", "tau", "drift", "tim_phi", "tr_re", "tr_im", "td_re", "td_im",
+                    "hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
                     "best_state", "best_metric", "hist_comp_d", "hist_comp_label", "hist_comp_pred")
 
     def keep(self, rows):
@@ -1107,6 +1239,20 @@ def filter_start(build: Build, cfg: ContextConfig, taps=None) -> list[tuple[int,
     return [tap if i < cfg.ff_taps else (0, 0) for i, tap in enumerate(out)]
 
 
+def timing_window(half_re, half_im, j: int):
+    """s(2j - 1) .. s(2j + 5) of a batch of T/2 bursts (batch, 2N) as (re, im), with s(m) = 0
+    outside 0 .. 2N - 1. INIT takes j = -1."""
+    half_re, half_im = np.atleast_2d(half_re), np.atleast_2d(half_im)
+    index = 2 * j - 1 + np.arange(TIM_WINDOW)
+    inside = (index >= 0) & (index < half_re.shape[1])
+    index = np.clip(index, 0, max(half_re.shape[1] - 1, 0))
+    if half_re.shape[1] == 0:
+        zero = np.zeros((half_re.shape[0], TIM_WINDOW), dtype=np.int64)
+        return zero, zero.copy()
+    return (np.where(inside, half_re[:, index], 0).astype(np.int64),
+            np.where(inside, half_im[:, index], 0).astype(np.int64))
+
+
 def data_beat(label: int, m_log: int, reliability=None) -> int:
     value = label & 0xF
     for bit in range(m_log):
@@ -1120,15 +1266,19 @@ class BurstRunner:
     """One burst of one context from INIT to FINAL"""
 
     def __init__(self, build: Build, cfg: ContextConfig, init_taps, init_theta, init_omega,
-                 init_p=None, ff_start=None):
+                 init_p=None, ff_start=None, tim_start=None):
         self.build, self.cfg = build, cfg
         self.init_taps = [tuple(t) for t in init_taps]
         self.init_theta, self.init_omega = init_theta, init_omega
         self.init_p = init_p
         self.filtered = cfg.ff_mode in (FF_SURVIVOR, FF_SHARED)
         self.ff_start = filter_start(build, cfg, ff_start) if self.filtered else None
+        self.timed = bool(cfg.tim_on)
+        if tim_start is None:
+            tim_start = (cfg.init_epoch, cfg.init_drift)
+        self.tim_start = (int(tim_start[0]), int(tim_start[1])) if self.timed else None
         self.engine = None
-        if not self.filtered:
+        if not (self.filtered or self.timed):
             self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega,
                                  init_p=init_p)
         self.samples: list[tuple[int, int]] = []
@@ -1161,6 +1311,23 @@ class BurstRunner:
                              self.init_omega, init_p=self.init_p, ff_start=self.ff_start,
                              x0=self.regressor(0))
 
+    def start_timing(self):
+        """INIT of a timing context, which reads the pairs of symbols 0 and 1"""
+        w_re, w_im = self.window(-1)
+        self.engine = Engine(self.build, self.cfg, 1, np.array(self.init_taps), self.init_theta,
+                             self.init_omega, init_p=self.init_p,
+                             timing=(self.tim_start[0], self.tim_start[1], w_re, w_im))
+
+    def window(self, j: int):
+        """s(2j - 1) .. s(2j + 5) of this burst as (re, im) rows; samples from 2N up read 0"""
+        bound = 2 * self.n_symbols if self.tlast else len(self.samples)
+        w = np.zeros((2, 1, TIM_WINDOW), dtype=np.int64)
+        for i in range(TIM_WINDOW):
+            m = 2 * j - 1 + i
+            if 0 <= m < bound:
+                w[:, 0, i] = self.samples[m]
+        return w[0], w[1]
+
     def regressor(self, j: int):
         """x_j as (re, im) rows of one burst; samples past the last symbol read 0"""
         bound = 2 * self.n_symbols if self.tlast else len(self.samples)
@@ -1183,6 +1350,8 @@ class BurstRunner:
         cfg = self.cfg
         if self.filtered and self.engine is None and len(self.samples) >= 2:
             self.start_filter()
+        if self.timed and self.engine is None and (len(self.samples) >= 4 or self.tlast):
+            self.start_timing()
         if self.tlast:
             if self.n_symbols < cfg.pre_len + cfg.tail_len + 1:
                 self.finish(short=True)
@@ -1190,6 +1359,8 @@ class BurstRunner:
             limit = self.n_symbols
         elif self.filtered:
             limit = len(self.samples) // 2 - max(cfg.tail_len, 1)
+        elif self.timed:
+            limit = len(self.samples) // 2 - max(cfg.tail_len, 2)
         else:
             limit = len(self.samples) // 2 - cfg.tail_len
         while self.steps < limit:
@@ -1198,6 +1369,8 @@ class BurstRunner:
             re, im = self.samples[2 * j]
             if self.filtered:
                 self.engine.step(re, im, kind, known, self.regressor(j), self.regressor(j + 1))
+            elif self.timed:
+                self.engine.step(re, im, kind, known, window=self.window(j))
             else:
                 self.engine.step(re, im, kind, known)
             if kind != STEP_TAIL:
@@ -1237,10 +1410,13 @@ class BurstRunner:
     def finish(self, short=False, aborted=False):
         cfg, build = self.cfg, self.build
         odd = self.tlast and len(self.samples) % 2 == 1
-        if self.engine is None:
+        if self.engine is None and self.timed:
+            self.start_timing()
+        elif self.engine is None:
             self.start_filter()
         p_matrix = None
         ff_taps = self.ff_start
+        timing = self.tim_start
         if short or self.engine.steps == 0:
             taps, theta, omega, metric = self.init_taps, self.init_theta, self.init_omega, 0
             lock = False
@@ -1250,6 +1426,8 @@ class BurstRunner:
             p_matrix = self.engine.survivor_p(0, best)
             if self.filtered:
                 ff_taps = self.engine.survivor_filter(0, best)
+            if self.timed:
+                timing = self.engine.survivor_timing(0, best)
             diff = signed(metric - self.pre_tail_metric, MET_BITS)
             lock = not aborted and cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
         saturated = int(self.engine.saturation[0]) > 0
@@ -1259,12 +1437,14 @@ class BurstRunner:
         status += [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in taps[: build.taps]]
         if self.filtered:
             status += [(re & 0xFFFF) | (im & 0xFFFF) << 16 for re, im in ff_taps]
+        if self.timed:
+            status += [value & 0xFFFFFFFF for value in timing]
         for i, word in enumerate(status):
             self.beats.append((word, 1, int(i == len(status) - 1)))
         self.status = dict(metric=metric, lock=lock, short=short, odd=odd, aborted=aborted,
                            saturated=saturated, saturation_events=int(self.engine.saturation[0]),
                            taps=list(taps), theta=theta, omega=omega, word0=word0, p=p_matrix,
-                           ff=list(ff_taps) if self.filtered else None)
+                           ff=list(ff_taps) if self.filtered else None, timing=timing)
         self.done = True
 
 
@@ -1378,7 +1558,7 @@ class FmModel:
             value = int(context.enabled)
         elif offset == STATUS:
             value = int(context.frozen is not None) | int(context.active is not None) << 1 \
-                | int(context.runner is not None) << 2 | (context.reasons & 0xFF00)
+                | int(context.runner is not None) << 2 | (context.reasons & REASON_MASK)
         elif offset == ERR:
             value = context.err
         elif offset == BURSTS:
@@ -1399,6 +1579,12 @@ class FmModel:
             value = saved[2] & 0xFFFFFF if saved else 0
         elif offset == SAVED_FF:
             value = int(bool(saved) and saved[4] is not None)
+        elif offset in (SAVED_EPOCH, SAVED_DRIFT):
+            value = 0
+            if saved and saved[5] is not None:
+                value = saved[5][offset == SAVED_DRIFT] & 0xFFFFFF
+        elif offset == SAVED_TIMING:
+            value = int(bool(saved) and saved[5] is not None)
         elif SAVED_FF_TAPS <= offset < SAVED_FF_TAPS + 4 * self.build.ff_taps:
             i = (offset - SAVED_FF_TAPS) // 4
             value = 0
@@ -1515,16 +1701,17 @@ class FmModel:
         if context.frozen is not None:
             context.active, context.frozen = context.frozen, None
         cfg = context.active
-        p_matrix = ff_start = None
+        p_matrix = ff_start = tim_start = None
         if cfg.from_saved and context.saved is not None:
-            taps, theta, omega, p_matrix, ff_start = context.saved
+            taps, theta, omega, p_matrix, ff_start, tim_start = context.saved
         else:
             taps, theta, omega = cfg.init_taps[: self.build.taps], cfg.init_phase, cfg.init_freq
         if cfg.est != EST_RLS:
             p_matrix = None
         if ff_start is None and cfg.ff_init:
             ff_start = cfg.ff_init_taps[: self.build.ff_taps]
-        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix, ff_start)
+        context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix, ff_start,
+                                     tim_start)
 
     def _collect(self, ctx: int):
         context = self.contexts[ctx]
@@ -1552,7 +1739,7 @@ class FmModel:
         context.saturation = sat32(context.saturation + status["saturation_events"])
         if not (status["short"] or status["aborted"]):
             context.saved = (list(status["taps"]), status["theta"], status["omega"], status["p"],
-                             status["ff"])
+                             status["ff"], status["timing"])
         if status["short"] or status["odd"]:
             context.err |= ERR_SHORT if status["short"] else 0
             context.err |= ERR_ODD if status["odd"] else 0
@@ -1587,7 +1774,7 @@ def run_burst(build: str | Build, cfg: ContextConfig, samples, init=None):
     if init is None:
         init = (cfg.init_taps[: build.taps], cfg.init_phase, cfg.init_freq)
     runner = BurstRunner(build, cfg, list(init[0]), init[1], init[2],
-                         init[3] if len(init) > 3 else None, init[4] if len(init) > 4 else None)
+                         *(init[i] if len(init) > i else None for i in (3, 4, 5)))
     samples = list(samples)
     for i, (re, im) in enumerate(samples):
         runner.add((int(re), int(im)), i == len(samples) - 1)
