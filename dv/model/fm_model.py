@@ -21,7 +21,6 @@ LLR_MAX = 31
 BLOCK_LEN = 32
 KNOWN_TAIL_BASE = 64
 STATUS_BEATS = 3
-TIMING_BEATS = 2
 
 # Timing epoch: τ and δ in T/2 samples with 22 fraction bits, μ of 12 bits
 EPOCH_BITS = 24
@@ -1242,15 +1241,14 @@ def filter_start(build: Build, cfg: ContextConfig, taps=None) -> list[tuple[int,
 def timing_window(half_re, half_im, j: int):
     """s(2j - 1) .. s(2j + 5) of a batch of T/2 bursts (batch, 2N) as (re, im), with s(m) = 0
     outside 0 .. 2N - 1. INIT takes j = -1."""
-    half_re, half_im = np.atleast_2d(half_re), np.atleast_2d(half_im)
-    index = 2 * j - 1 + np.arange(TIM_WINDOW)
-    inside = (index >= 0) & (index < half_re.shape[1])
-    index = np.clip(index, 0, max(half_re.shape[1] - 1, 0))
-    if half_re.shape[1] == 0:
-        zero = np.zeros((half_re.shape[0], TIM_WINDOW), dtype=np.int64)
-        return zero, zero.copy()
-    return (np.where(inside, half_re[:, index], 0).astype(np.int64),
-            np.where(inside, half_im[:, index], 0).astype(np.int64))
+    out = []
+    for half in (half_re, half_im):
+        half = np.atleast_2d(np.asarray(half, dtype=np.int64))
+        length = half.shape[1]
+        padded = np.concatenate([half, np.zeros((half.shape[0], 1), dtype=np.int64)], axis=1)
+        index = 2 * j - 1 + np.arange(TIM_WINDOW)
+        out.append(padded[:, np.where((index >= 0) & (index < length), index, length)])
+    return out[0], out[1]
 
 
 def data_beat(label: int, m_log: int, reliability=None) -> int:
@@ -1756,7 +1754,10 @@ class FmModel:
     def configure(self, ctx: int, cfg: ContextConfig, enable=True) -> list[tuple[int, int, int]]:
         """Load, commit and enable; returns the (address, data, bresp) writes it made"""
         base = CTX_BASE + ctx * CTX_SPAN
-        writes = [(base + offset, value) for offset, value in cfg.words()]
+        # A configuration without timing leaves the timing words alone, so clear any left over
+        pending = self.contexts[ctx].pending
+        stale = any(pending.get(offset, 0) for offset in (TIMING, TIMING_GAIN, INIT_EPOCH, INIT_DRIFT))
+        writes = [(base + offset, value) for offset, value in cfg.words(True if stale else None)]
         keep = CTRL_ENABLE if self.contexts[ctx].enabled else 0
         writes.append((base + CTRL, CTRL_COMMIT | keep))
         if enable:

@@ -1538,3 +1538,548 @@ def test_bit_exact_filter_tracks_float():
         decoded = decoded[:, : n_symbols - cfg.pre_len - cfg.tail_len]
         assert np.mean(decoded == np.array(sent)) > 0.99, name
     assert np.max(np.abs(results["exact"] - results["float"])) < 0.02
+
+
+# Timing epoch, written from the interface specification with Python integers
+def t_rnd(x, s):
+    return (x + (1 << (s - 1))) >> s
+
+
+def t_sat(x, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, x))
+
+
+def t_sample(half, m):
+    """s(m) of a burst of 2N samples, 0 outside it"""
+    return half[m] if 0 <= m < len(half) else (0, 0)
+
+
+def t_interp(half, j, tau, raw=False):
+    """Sample and derivative for step j + 1 at epoch tau, and with raw the values before
+    their saturation"""
+    i = 2 * j + 2 + (tau >> 22)
+    mu = (tau >> 10) % 4096
+    sample, deriv, unclamped = [], [], []
+    for c in range(2):
+        xm, x0, x1, x2 = (t_sample(half, i + m)[c] for m in (-1, 0, 1, 2))
+        a3 = -xm + 3 * x0 - 3 * x1 + x2
+        a2 = 2 * xm - 5 * x0 + 4 * x1 - x2
+        a1 = x1 - xm
+        a0 = 2 * x0
+        h2 = a2 + t_rnd(a3 * mu, 12)
+        h1 = a1 + t_rnd(h2 * mu, 12)
+        h0 = a0 + t_rnd(h1 * mu, 12)
+        g1 = 2 * a2 + t_rnd(3 * a3 * mu, 12)
+        g0 = a1 + t_rnd(g1 * mu, 12)
+        sample.append(t_sat(t_rnd(h0, 1), 12))
+        deriv.append(t_sat(g0, 16))
+        unclamped.append((t_rnd(h0, 1), g0))
+    if raw:
+        return tuple(sample), tuple(deriv), unclamped
+    return tuple(sample), tuple(deriv)
+
+
+def t_predict(tau, drift, phi, g1, g2):
+    raw = drift - t_rnd(g2 * phi, 8)
+    drift_new = t_sat(raw, 24)
+    t = tau + drift_new - g1 * phi
+    tau_new = max(-(1 << 23), min((1 << 23) - 1, t))
+    return tau_new, drift_new, drift_new != raw or tau_new != t
+
+
+def t_detector(eps, deriv):
+    return t_sat(t_rnd(eps[0] * deriv[0] + eps[1] * deriv[1], 2), 16)
+
+
+def t_window(half, j):
+    """The seven samples s(2j - 1) .. s(2j + 5) of step j as engine rows"""
+    w = [t_sample(half, 2 * j - 1 + i) for i in range(7)]
+    return np.array([[v[0] for v in w]]), np.array([[v[1] for v in w]])
+
+
+def random_half(rng, n_symbols, scale=2048):
+    return [(int(a), int(b)) for a, b in rng.integers(-scale, scale, (2 * n_symbols, 2))]
+
+
+def timing_state(engine):
+    state = engine_state(engine)
+    S = engine.S
+    state.update(
+        tau=[int(v) for v in engine.tau[0]], drift=[int(v) for v in engine.drift[0]],
+        tphi=[int(v) for v in engine.tim_phi[0]],
+        r=[(int(engine.tr_re[0, s]), int(engine.tr_im[0, s])) for s in range(S)],
+        d=[(int(engine.td_re[0, s]), int(engine.td_im[0, s])) for s in range(S)])
+    return state
+
+
+@pytest.mark.parametrize("part", [-2, -1, 0, 1])
+def test_timing_interpolator_is_exact_at_mu_zero(part):
+    """μ = 0 gives s(i) and twice the central difference, for every integer part, at INIT
+    (step -1) and at later steps"""
+    from fm_model import INT_ARITH
+    rng = np.random.default_rng(40 + part)
+    half = random_half(rng, 6)
+    for j in range(-1, 6):
+        for low in (0, 1, 1023):
+            tau = (part << 22) + low
+            i = 2 * j + 2 + part
+            want_r = t_sample(half, i)
+            want_d = tuple(t_sample(half, i + 1)[c] - t_sample(half, i - 1)[c] for c in range(2))
+            assert t_interp(half, j, tau) == (want_r, want_d)
+            w_re, w_im = t_window(half, j)
+            got = INT_ARITH.tim_interp(w_re, w_im, np.array([[tau]]))
+            assert tuple(int(v[0, 0]) for v in got) == want_r + want_d
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, tim_on=True)
+    tau0 = (part << 22) + 5
+    engine = Engine(LARGE, cfg, 1, cfg.init_taps, 0, 0, timing=(tau0, -9, *t_window(half, -1)))
+    state = timing_state(engine)
+    assert state["r"] == [t_sample(half, part)] * 4 and state["tau"] == [tau0] * 4
+    assert state["drift"] == [-9] * 4 and state["tphi"] == [0] * 4
+
+
+def test_timing_interpolator_matches_the_reference_and_saturates():
+    """Random epochs over the whole range on random and full-scale windows. The sample
+    reaches its clamp. The derivative of 12-bit samples stays within 12285, so its 16-bit
+    clamp never acts."""
+    from fm_model import INT_ARITH
+    rng = np.random.default_rng(41)
+    clamps = [0, 0]
+    for trial in range(60):
+        if trial % 2:
+            half = [(int(a), int(b)) for a, b in rng.choice([-2048, 2047, 0], (18, 2))]
+        else:
+            half = random_half(rng, 9)
+        j = int(rng.integers(-1, 9))
+        taus = rng.integers(-(1 << 23), 1 << 23, (1, 40))
+        taus[0, :4] = [-(1 << 23), (1 << 23) - 1, -1, 0]
+        w_re, w_im = t_window(half, j)
+        r_re, r_im, d_re, d_im = INT_ARITH.tim_interp(w_re, w_im, taus)
+        for n, tau in enumerate(taus[0]):
+            r, d, raw = t_interp(half, j, int(tau), raw=True)
+            assert (int(r_re[0, n]), int(r_im[0, n]), int(d_re[0, n]), int(d_im[0, n])) == r + d
+            clamps[0] += any(raw[c][0] != r[c] for c in range(2))
+            clamps[1] += any(raw[c][1] != d[c] for c in range(2))
+    assert clamps[0] > 0 and clamps[1] == 0
+
+
+def test_timing_prediction_clamps_and_drift_saturation():
+    from fm_model import INT_ARITH
+    top, bottom = (1 << 23) - 1, -(1 << 23)
+    cases = [
+        (0, 5, 3, 7, 9, False),
+        (top - 10, 100, 0, 0, 0, True),
+        (bottom + 10, -100, 0, 0, 0, True),
+        (0, 0, -30000, 65535, 0, True),
+        (0, 0, 30000, 65535, 0, True),
+        (0, top, -1000, 0, 65535, True),
+        (0, bottom, 1000, 0, 65535, True),
+        (top, top, -1000, 1, 65535, True),
+        (top - 100, 100, 0, 0, 0, False),
+        (12345, -1, 1, 65535, 65535, False),
+    ]
+    rng = np.random.default_rng(42)
+    for _ in range(300):
+        cases.append((int(rng.integers(bottom, top + 1)), int(rng.integers(bottom, top + 1)),
+                      int(rng.integers(-32768, 32768)), int(rng.integers(0, 65536)),
+                      int(rng.integers(0, 65536)), None))
+    tau, drift, phi, g1, g2, hit = (np.array(v) for v in zip(*cases))
+    tau_new, drift_new, events = INT_ARITH.tim_predict(tau, drift, phi, g1, g2)
+    for n, case in enumerate(cases):
+        want = t_predict(*case[:5])
+        assert (int(tau_new[n]), int(drift_new[n]), bool(events[n])) == want
+        if case[5] is not None:
+            assert want[2] == case[5], case
+    assert tau_new[1] == top and tau_new[2] == bottom and drift_new[5] == top and drift_new[6] == bottom
+
+
+TIMING_ENGINE_CONFIGS = [
+    ("large", dict(m_log=2, n=4, k=2, z=2, l=2), 362, 1851, 5000),
+    ("large", dict(m_log=3, n=2, k=1, z=2, nu=2, l=0), 65535, 65535, 1 << 23),
+    ("small", dict(m_log=1, n=3, k=1, z=1, l=2), 3000, 40000, 1 << 23),
+    ("large", dict(m_log=4, n=4, k=4, z=4, l=1), 20000, 500, 1 << 20),
+]
+
+
+@pytest.mark.parametrize("build_name,fields,tim_g1,tim_g2,drift_span", TIMING_ENGINE_CONFIGS)
+def test_timing_engine_matches_scalar_reference(build_name, fields, tim_g1, tim_g2, drift_span):
+    """INIT, then random survivor states over TRAIN, DATA and TAIL steps with random winners:
+    prediction and its events for every source, the winner's values at every destination
+    and the detector from the winner's ε and derivative, then FINAL's δ' of every survivor"""
+    build = {"large": LARGE, "small": SMALL}[build_name]
+    rng = np.random.default_rng(43)
+    cfg = ContextConfig(est=EST_FIXED, g1=9000, g2=3000, bm_shift=3, tim_on=True, tim_g1=tim_g1,
+                        tim_g2=tim_g2, **fields)
+    cfg.subset[:8] = gen_cases.TCM4_SUBSET
+    steps = [(STEP_TRAIN, 3), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_DATA, 0), (STEP_TAIL, 1),
+             (STEP_TAIL, 0)]
+    half = random_half(rng, len(steps), 700)
+    tau0, drift0 = int(rng.integers(-(1 << 23), 1 << 23)), int(rng.integers(-5000, 5000))
+    engine = Engine(build, cfg, 1, np.zeros((build.taps, 2), dtype=np.int64), 0, 0,
+                    timing=(tau0, drift0, *t_window(half, -1)))
+    S = engine.S
+    r0, d0 = t_interp(half, -1, tau0)
+    state = timing_state(engine)
+    assert (state["tau"], state["drift"], state["tphi"]) == ([tau0] * S, [drift0] * S, [0] * S)
+    assert state["r"] == [r0] * S and state["d"] == [d0] * S
+    assert int(engine.saturation[0]) == 0
+
+    engine.theta[0] = rng.integers(0, 1 << 24, S)
+    engine.omega[0] = rng.integers(-20000, 20000, S)
+    engine.f_re[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.f_im[0] = rng.integers(-12000, 12000, (S, build.taps))
+    engine.metric[0] = rng.integers(0, 3000, S)
+    engine.valid[0] = rng.random(S) < 0.7
+    engine.tau[0] = rng.integers(-(1 << 23), 1 << 23, S)
+    engine.drift[0] = rng.integers(-drift_span, drift_span, S)
+    engine.tim_phi[0] = rng.integers(-32768, 32768, S)
+    engine.tr_re[0], engine.tr_im[0] = rng.integers(-2048, 2048, (2, S))
+    engine.td_re[0], engine.td_im[0] = rng.integers(-32768, 32768, (2, S))
+    total = moved = 0
+    for j, (kind, known) in enumerate(steps):
+        st = timing_state(engine)
+        expected, hist = scalar_step(st, cfg, build, st["r"], kind, known)
+        predicted = [t_predict(st["tau"][s], st["drift"][s], st["tphi"][s], tim_g1, tim_g2)
+                     for s in range(S)]
+        events = sum(p[2] for p in predicted)
+        for d in range(S):
+            w = (d >> cfg.k) | (hist[d]["y"] << (cfg.n - cfg.k))
+            moved += w != d
+            tau, drift, _ = predicted[w]
+            r, deriv = t_interp(half, j, tau)
+            expected["tau"][d], expected["drift"][d] = tau, drift
+            expected["r"][d], expected["d"][d] = r, deriv
+            expected["tphi"][d] = t_detector(hist[d]["eps"], st["d"][w])
+        before = int(engine.saturation[0])
+        engine.step(0, 0, kind, known, window=t_window(half, j))
+        assert timing_state(engine) == expected, f"step {j}"
+        assert int(engine.saturation[0]) - before == events, f"step {j}"
+        total += events
+    assert moved > 0 and total > 0
+    for s in range(S):
+        drift = t_sat(int(engine.drift[0, s]) - t_rnd(tim_g2 * int(engine.tim_phi[0, s]), 8), 24)
+        assert engine.survivor_timing(0, s) == (int(engine.tau[0, s]), drift)
+
+
+def test_timing_batch_matches_single_bursts():
+    """Bursts of a batch run exactly as they do alone, and timing_window gives the
+    samples of the specification, 0 outside the burst"""
+    from fm_model import timing_window
+    rng = np.random.default_rng(44)
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, mu=800, g1=3000, g2=300, tim_on=True,
+                        tim_g1=2000, tim_g2=3000, blind=True)
+    n_symbols, batch = 30, 3
+    halves = [random_half(rng, n_symbols, 300) for _ in range(batch)]
+    half_re = np.array([[v[0] for v in h] for h in halves])
+    half_im = np.array([[v[1] for v in h] for h in halves])
+    for j in (-1, 0, 5, n_symbols - 3, n_symbols - 1):
+        w_re, w_im = timing_window(half_re, half_im, j)
+        for b in range(batch):
+            ref = t_window(halves[b], j)
+            assert (w_re[b] == ref[0][0]).all() and (w_im[b] == ref[1][0]).all()
+    taus = rng.integers(-(1 << 23), 1 << 23, batch)
+    taps = np.array(cfg.init_taps)
+    engines = [Engine(LARGE, cfg, batch, taps, 0, 0,
+                      timing=(taus, 7, *timing_window(half_re, half_im, -1)))]
+    engines += [Engine(LARGE, cfg, 1, taps, 0, 0, timing=(int(taus[b]), 7, *t_window(halves[b], -1)))
+                for b in range(batch)]
+    for j in range(n_symbols):
+        engines[0].step(0, 0, STEP_DATA, 0, window=timing_window(half_re, half_im, j))
+        for b in range(batch):
+            engines[b + 1].step(0, 0, STEP_DATA, 0, window=t_window(halves[b], j))
+    for b in range(batch):
+        for name in ("tau", "drift", "tim_phi", "tr_re", "tr_im", "td_re", "td_im", "theta", "metric"):
+            assert (getattr(engines[0], name)[b] == getattr(engines[b + 1], name)[0]).all(), name
+        assert engines[0].saturation[b] == engines[b + 1].saturation[0]
+
+
+def test_timing_interpolator_follows_a_slow_sinusoid():
+    """A sinusoid of 1/32 cycle per T/2 sample and amplitude 1500. The floating-point
+    Catmull-Rom cubic stays within 0.2 of it and its derivative within 0.007·Aω, so we
+    allow the integer sample 2 LSB and the derivative (r'/2) 2% of Aω plus 2 LSB."""
+    from fm_model import INT_ARITH
+    rng = np.random.default_rng(45)
+    amp, omega = 1500.0, 2 * np.pi / 32
+    worst = [0.0, 0.0]
+    for trial in range(20):
+        phase = rng.uniform(0, 2 * np.pi)
+        m = np.arange(16)
+        wave = amp * np.exp(1j * (omega * m + phase))
+        half = [(int(round(v.real)), int(round(v.imag))) for v in wave]
+        for j in range(1, 5):
+            taus = rng.integers(-(1 << 23), 1 << 23, (1, 50))
+            w_re, w_im = t_window(half, j)
+            r_re, r_im, d_re, d_im = INT_ARITH.tim_interp(w_re, w_im, taus)
+            point = 2 * (j + 1) + taus[0] / (1 << 22)
+            # The fraction holds 12 bits, so the point is taken where μ puts it
+            point = np.floor(point * 4096) / 4096
+            true = amp * np.exp(1j * (omega * point + phase))
+            slope = 1j * omega * true
+            worst[0] = max(worst[0], np.abs(r_re[0] - true.real).max(), np.abs(r_im[0] - true.imag).max())
+            worst[1] = max(worst[1], np.abs(d_re[0] / 2 - slope.real).max(),
+                           np.abs(d_im[0] / 2 - slope.imag).max())
+    assert worst[0] <= 2
+    assert worst[1] <= 0.02 * amp * omega + 2
+
+
+# Band-limited BPSK: raised-cosine pulses with roll-off 0.5 at two samples per symbol
+def rc_pulse(t, beta=0.5):
+    t = np.asarray(t, dtype=float) / 2
+    den = 1 - (2 * beta * t) ** 2
+    edge = np.abs(den) < 1e-9
+    value = np.sinc(t) * np.cos(np.pi * beta * t) / np.where(edge, 1, den)
+    return np.where(edge, np.pi / 4 * np.sinc(1 / (2 * beta)), value)
+
+
+def bpsk_wave(labels, delay, amp, rate=0.0):
+    """s(m) = x(m·(1 + rate) - delay), so a positive delay puts every symbol late"""
+    t = np.arange(2 * len(labels)) * (1 + rate) - delay
+    x = sum((1 - 2 * int(l)) * rc_pulse(t - 2 * j) for j, l in enumerate(labels))
+    return [(int(v), 0) for v in np.round(amp * x)]
+
+
+def timing_cfg(**fields):
+    base = dict(m_log=1, n=1, k=1, z=1, l=0, est=EST_FIXED, init_taps=[(16384, 0)] + [(0, 0)] * 7,
+                tim_on=True, tim_g1=362, tim_g2=1851, pre_len=64, tail_len=2, tb_depth=16)
+    base.update(fields)
+    return ContextConfig(**base)
+
+
+def timing_labels(cfg, n_symbols, seed):
+    rng = np.random.default_rng(seed)
+    labels = [int(v) for v in rng.integers(0, 2, n_symbols)]
+    labels[n_symbols - cfg.tail_len:] = [0] * cfg.tail_len
+    cfg.known[: cfg.pre_len] = labels[: cfg.pre_len]
+    return labels
+
+
+@pytest.mark.parametrize("delay", [0.4, -0.4, 0.1, -0.1])
+def test_timing_detector_sign(delay):
+    """With the loop open, a sampling instant after the symbol's (a signal early by |delay|)
+    gives φ > 0 and one before it (a delayed signal) gives φ < 0, as the gradient of |ε|²/2
+    in τ that the loop descends"""
+    cfg = timing_cfg(tim_g1=0, tim_g2=0, pre_len=64, tail_len=0)
+    labels = timing_labels(cfg, 64, 50)
+    half = bpsk_wave(labels, delay, 48)
+    engine = Engine(LARGE, cfg, 1, cfg.init_taps, 0, 0, timing=(0, 0, *t_window(half, -1)))
+    phis = []
+    for j in range(64):
+        engine.step(0, 0, STEP_TRAIN, labels[j], window=t_window(half, j))
+        phis.append(int(engine.tim_phi[0, int(engine.best_state[-1][0])]))
+    assert np.sign(np.median(phis)) == -np.sign(delay)
+    assert np.mean(np.sign(phis) == -np.sign(delay)) > 0.6
+    assert int(engine.tau[0].max()) == int(engine.tau[0].min()) == 0
+
+
+@pytest.mark.parametrize("delay", [0.4, -0.4, 0.9])
+def test_timing_loop_follows_a_fixed_delay(delay):
+    cfg = timing_cfg()
+    labels = timing_labels(cfg, 400, 51)
+    decided, status, _, _ = run_burst("large", cfg, bpsk_wave(labels, delay, 48))
+    assert decided == labels[cfg.pre_len: len(labels) - cfg.tail_len]
+    tau, drift = status["timing"]
+    assert abs(tau / (1 << 22) - delay) < 0.05 and abs(drift) < 0.002 * (1 << 22)
+
+
+@pytest.mark.parametrize("rate", [0.0005, -0.0005])
+def test_timing_loop_tracks_a_clock_offset(rate):
+    """The drift follows a sampling clock off by 500 ppm, and the epoch the symbols"""
+    cfg = timing_cfg()
+    n_symbols = 400
+    labels = timing_labels(cfg, n_symbols, 52)
+    decided, status, _, _ = run_burst("large", cfg, bpsk_wave(labels, 0.0, 48, rate))
+    assert decided == labels[cfg.pre_len: n_symbols - cfg.tail_len]
+    tau, drift = (v / (1 << 22) for v in status["timing"])
+    assert abs(tau + 2 * (n_symbols - 1) * rate) < 0.05
+    assert abs(drift + 2 * rate) < 0.5 * abs(2 * rate)
+
+
+def timing_words(half):
+    from fm_model import sample_word
+    return [sample_word(re, im) for re, im in half]
+
+
+def send(model, ctx, words, last=True):
+    for i, word in enumerate(words):
+        model.beat(ctx, word, int(last and i == len(words) - 1))
+
+
+def timing_status(model, beats, timed=True):
+    words = [b[0] for b in beats if b[1] == 1]
+    T = model.build.taps
+    assert len(words) == 3 + T + 2 * timed
+    assert [b[2] for b in beats if b[1] == 1] == [0] * (len(words) - 1) + [1]
+    return words
+
+
+def saved_timing(model, ctx):
+    from fm_model import SAVED_DRIFT, SAVED_EPOCH, SAVED_TIMING
+    return [model.read(ctx_addr(ctx, offset))[0] for offset in (SAVED_EPOCH, SAVED_DRIFT, SAVED_TIMING)]
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_timing_status_beats_saved_state_and_init_choice(build):
+    """FINAL reports τ and δ' of the best survivor sign-extended after the taps, and saves
+    them with SAVED_TIMING set. A later burst starts from the saved epoch only when it has
+    one: a bypass burst in between saves 0, 0 with the flag clear."""
+    model = FmModel(build)
+    T = model.build.taps
+    cfg = timing_cfg(init_epoch=-(3 << 19), init_drift=-77, pre_len=16, tail_len=2)
+    labels = timing_labels(cfg, 60, 53)
+    half = bpsk_wave(labels, -0.3, 48)
+    model.configure(1, cfg)
+    assert saved_timing(model, 1) == [0, 0, 0]
+    send(model, 1, timing_words(half))
+    status = timing_status(model, model.take_outputs(1))
+
+    # The same burst alone, with the terminal survivor's δ' formed here
+    runner = BurstRunner(model.build, cfg, cfg.init_taps[:T], 0, 0)
+    for i, sample in enumerate(half):
+        runner.add(sample, i == len(half) - 1)
+    engine = runner.engine
+    best = int(engine.best_state[-1][0])
+    tau = int(engine.tau[0, best])
+    drift = t_sat(int(engine.drift[0, best]) - t_rnd(cfg.tim_g2 * int(engine.tim_phi[0, best]), 8), 24)
+    assert tau < 0 and tau != cfg.init_epoch
+    assert status[3 + T:] == [tau & 0xFFFFFFFF, drift & 0xFFFFFFFF]
+    assert status[3 + T] >> 24 == 0xFF
+    assert saved_timing(model, 1) == [tau & 0xFFFFFF, drift & 0xFFFFFF, 1]
+    assert status[:3 + T] == [b[0] for b in runner.beats if b[1] == 1][:3 + T]
+
+    # From the saved epoch: a short burst reports the INIT values, and nothing is saved
+    follow = timing_cfg(init_epoch=1 << 20, init_drift=5, pre_len=16, tail_len=2, from_saved=True)
+    follow.known = list(cfg.known)
+    model.configure(1, follow)
+    send(model, 1, timing_words(half[:20]))
+    short = timing_status(model, model.take_outputs(1))
+    assert short[0] == 1 << 25 and short[3 + T:] == [tau & 0xFFFFFFFF, drift & 0xFFFFFFFF]
+    assert short[1:3 + T] == status[1:3 + T]
+    assert saved_timing(model, 1) == [tau & 0xFFFFFF, drift & 0xFFFFFF, 1]
+
+    # Without from_saved the INIT registers decide
+    fresh = timing_cfg(init_epoch=-(1 << 23), init_drift=(1 << 23) - 1, pre_len=16, tail_len=2)
+    model.configure(1, fresh)
+    send(model, 1, timing_words(half[:20]))
+    short = timing_status(model, model.take_outputs(1))
+    assert short[3 + T:] == [0xFF800000, 0x007FFFFF]
+
+    # A bypass burst saves no epoch, and the next timing burst takes INIT_EPOCH
+    bypass = timing_cfg(tim_on=False, tim_g1=0, tim_g2=0, pre_len=16, tail_len=2)
+    bypass.known = list(cfg.known)
+    model.configure(1, bypass)
+    assert ContextConfig.from_words(model.contexts[1].pending).tim_on is False
+    send(model, 1, timing_words(bpsk_wave(labels, 0.0, 48)))
+    plain = timing_status(model, model.take_outputs(1), timed=False)
+    assert saved_timing(model, 1) == [0, 0, 0]
+    model.configure(1, follow)
+    send(model, 1, timing_words(half[:20]))
+    short = timing_status(model, model.take_outputs(1))
+    assert short[3 + T:] == [1 << 20, 5]
+    assert short[1:3 + T] == plain[1:3 + T]
+
+
+def test_timing_init_waits_for_two_pairs_or_tlast():
+    """INIT reads s(0) .. s(3), so it waits for four samples, or takes zeros past the end of
+    a burst shorter than that (an odd last sample included)"""
+    cfg = timing_cfg(pre_len=0, tail_len=0, init_epoch=(1 << 22) + (1 << 21))
+    half = [(100, -50), (200, 30), (-300, 10), (400, 0), (7, 7)]
+    runner = BurstRunner(LARGE, cfg, cfg.init_taps, 0, 0)
+    for sample in half[:3]:
+        runner.add(sample, False)
+    assert runner.engine is None
+    runner.add(half[3], False)
+    assert runner.engine is not None and runner.steps == 0
+    state = timing_state(runner.engine)
+    assert state["r"] == [t_interp(half[:4], -1, cfg.init_epoch)[0]] * 2
+    for count in (1, 2, 3):
+        runner = BurstRunner(LARGE, cfg, cfg.init_taps, 0, 0)
+        for i, sample in enumerate(half[:count]):
+            runner.add(sample, i == count - 1)
+        kept = half[: 2 * (count // 2)]
+        assert [w.tolist() for w in runner.window(-1)] == [w.tolist() for w in t_window(kept, -1)]
+        assert runner.done and runner.steps == count // 2
+
+
+@pytest.mark.parametrize("tail_len,odd", [(0, False), (3, False), (1, True)])
+def test_timing_short_burst_counts_the_steps_that_ran(tail_len, odd):
+    """Every step predicts past the top of the range in every source, valid or not, so the
+    SATURATION counter gives S events per step. A short burst runs the TRAIN steps that its
+    queue allowed before TLAST, max(tail_len, 2) symbols behind the queue."""
+    model = FmModel("large")
+    top = (1 << 23) - 1
+    cfg = timing_cfg(m_log=2, n=4, k=2, z=2, l=1, tim_g1=0, tim_g2=0, init_epoch=top, init_drift=top,
+                     pre_len=12, tail_len=tail_len)
+    model.configure(0, cfg)
+    n_symbols = 10
+    half = random_half(np.random.default_rng(54), n_symbols, 100) + [(1, 1)] * odd
+    send(model, 0, timing_words(half[:-1]), last=False)
+    pairs = (len(half) - 1) // 2
+    ran = max(0, pairs - max(tail_len, 2))
+    assert model.contexts[0].runner.steps == ran
+    send(model, 0, timing_words(half[-1:]))
+    status = timing_status(model, model.take_outputs(0))
+    assert status[0] == 1 << 25 | int(odd) << 26 | 1 << 28
+    assert status[-2:] == [top, top]
+    assert model.read(ctx_addr(0, 0x20C))[0] == 16 * ran
+
+
+def test_timing_aborted_burst_reports_the_last_step():
+    """A disable in mid-burst: the status gives τ and δ' of the best survivor after the
+    last step that ran, and the saved state keeps the first burst's epoch"""
+    model = FmModel("large")
+    cfg = timing_cfg(pre_len=16, tail_len=3)
+    labels = timing_labels(cfg, 80, 55)
+    half = bpsk_wave(labels, 0.35, 48)
+    model.configure(4, cfg)
+    send(model, 4, timing_words(half))
+    model.take_outputs(4)
+    saved = saved_timing(model, 4)
+    assert saved[2] == 1
+    send(model, 4, timing_words(bpsk_wave(labels, -0.35, 48)[:61]), last=False)
+    engine = model.contexts[4].runner.engine
+    assert engine.steps == 30 - 3
+    best = int(engine.best_state[-1][0])
+    expected = engine.survivor_timing(0, best)
+    model.write(ctx_addr(4, CTRL), 0)
+    status = timing_status(model, [b for b in model.take_outputs(4) if b[1] == 1])
+    assert status[0] >> 27 & 1 and status[-2:] == [v & 0xFFFFFFFF for v in expected]
+    assert expected[0] < 0 and saved_timing(model, 4) == saved
+
+
+@pytest.mark.parametrize("mode,reasons", [(0, 0), (FF_SURVIVOR, 1 << 16), (FF_SHARED, 1 << 16)])
+def test_timing_build_check_reason_16(mode, reasons):
+    from fm_model import ALL_FEATURES, FEATURE_TIMING
+    fields = dict(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16, ff_mode=mode, ff_taps=8)
+    assert build_check(ContextConfig(**fields, tim_on=True), LARGE) == reasons
+    assert build_check(ContextConfig(**fields, tim_on=False, tim_g1=5, init_epoch=3), LARGE) == 0
+    assert build_check(ContextConfig(**fields, tim_on=True), SMALL) == reasons
+    without = ALL_FEATURES - {FEATURE_TIMING}
+    assert build_check(ContextConfig(**fields, tim_on=True), LARGE, without) == reasons | REASON_RELEASE
+    model = FmModel("small")
+    model.configure(6, ContextConfig(**fields, tim_on=True))
+    value = model.read(ctx_addr(6, STATUS))[0]
+    assert value & 0x1FF00 == reasons and bool(model.read(ctx_addr(6, ERR))[0] & 1) == bool(reasons)
+    assert (model.contexts[6].frozen is None) == bool(reasons)
+
+
+def test_timing_registers():
+    from fm_model import INIT_DRIFT, INIT_EPOCH, TIMING, TIMING_GAIN, REG_BUILD1
+    assert (TIMING, TIMING_GAIN, INIT_EPOCH, INIT_DRIFT) == (0x038, 0x03C, 0x060, 0x064)
+    for build in ("large", "small"):
+        assert FmModel(build).read(REG_BUILD1)[0] >> 25 & 1
+    plain = ContextConfig()
+    assert not {TIMING, TIMING_GAIN, INIT_EPOCH, INIT_DRIFT} & {o for o, _ in plain.words()}
+    cfg = ContextConfig(tim_on=True, tim_g1=0xFFFF, tim_g2=0x1234, init_epoch=-(1 << 23),
+                        init_drift=-1)
+    words = dict(cfg.words())
+    assert words[TIMING] == 1 and words[TIMING_GAIN] == 0x1234FFFF
+    assert words[INIT_EPOCH] == 0x800000 and words[INIT_DRIFT] == 0xFFFFFF
+    assert dict(ContextConfig(init_epoch=5).words())[TIMING] == 0
+    model = FmModel("large")
+    for offset, value in cfg.words():
+        model.write(ctx_addr(0, offset), value)
+    assert ContextConfig.from_words(model.contexts[0].pending) == cfg
+    model.write(ctx_addr(0, TIMING), 0xFFFFFFFF)
+    model.write(ctx_addr(0, INIT_EPOCH), 0xFFFFFFFF)
+    assert model.read(ctx_addr(0, TIMING))[0] == 1 and model.read(ctx_addr(0, INIT_EPOCH))[0] == 0xFFFFFF
+    model.write(ctx_addr(0, CTRL), 4)
+    assert model.write(ctx_addr(0, INIT_DRIFT), 0) == SLVERR
