@@ -1210,6 +1210,8 @@ Requests that meet
    * - saturation events of several units for one context in one cycle (for example the
        channel taps and the timing epoch)
      - every event counts
+   * - CTRL.commit while the first samples of a burst arrive, before its INIT has issued
+     - the burst may run with either configuration, so software commits between bursts
    * - read of a counter while it changes
      - either value
 
