@@ -20,6 +20,7 @@ SEED_ACQUISITION = 1003
 SEED_WIENER_PHASE = 1004
 SEED_NOISE = 1005
 SEED_DATA = 1006
+SEED_TIMING = 1007
 SEED_CASES = 2001
 
 # Section V-A, channel A (L = 2): standard deviations of the three taps

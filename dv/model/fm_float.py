@@ -12,7 +12,7 @@ from __future__ import annotations
 import numpy as np
 
 from fm_model import (BUILDS, Build, ContextConfig, Engine, STEP_DATA, STEP_TAIL, STEP_TRAIN,
-                      KNOWN_TAIL_BASE, BLOCK_LEN)
+                      KNOWN_TAIL_BASE, BLOCK_LEN, timing_window)
 
 
 class FloatArith:
@@ -89,20 +89,24 @@ class FloatArith:
         return z_re, z_im, np.zeros(np.shape(z_re), dtype=bool)
 
     # Timing epoch, with τ and δ in units of 2^-22 T/2 samples
-    def timing_predict(self, tau, delta, phi, g1, g2):
-        drift = delta - g2 * phi / 256
-        raw = tau + drift - g1 * phi
-        tau_new = np.clip(raw, -EPOCH_LIMIT, EPOCH_LIMIT - 1)
-        return tau_new, drift, tau_new != raw
+    def tim_drift(self, drift, phi, g2):
+        out = drift - g2 * phi / 256
+        return out, np.zeros(np.shape(out), dtype=bool)
 
-    def timing_sample(self, window_re, window_im, tau):
-        """Sample and derivative at epoch tau from the seven samples s(2j - 1) .. s(2j + 5)
-        of each burst (batch, 7), for every source of the batch (batch, S)"""
+    def tim_predict(self, tau, drift, phi, g1, g2):
+        drift_new, _ = self.tim_drift(drift, phi, g2)
+        raw = tau + drift_new - g1 * phi
+        tau_new = np.clip(raw, -EPOCH_LIMIT, EPOCH_LIMIT - 1)
+        return tau_new, drift_new, tau_new != raw
+
+    def tim_interp(self, w_re, w_im, tau):
+        """Sample and derivative at epoch tau (batch, S) from the seven samples
+        s(2j - 1) .. s(2j + 5) of each burst (batch, 7)"""
         whole = np.floor(tau / EPOCH_ONE)
         mu = tau / EPOCH_ONE - whole
         first = (whole + 2).astype(np.int64)
         out = []
-        for window in (window_re, window_im):
+        for window in (w_re, w_im):
             window = np.asarray(window, dtype=np.float64)
             x = [np.take_along_axis(window, first + m, axis=1) for m in range(4)]
             a3, a2, a1, a0 = catmull_rom(*x)
@@ -110,8 +114,8 @@ class FloatArith:
             out.append(a1 + mu * (2 * a2 + 3 * a3 * mu))
         return out[0], out[2], out[1], out[3]
 
-    def timing_detector(self, eps_re, eps_im, slope_re, slope_im):
-        return (eps_re * slope_re + eps_im * slope_im) / 4
+    def tim_detector(self, eps_re, eps_im, d_re, d_im):
+        return (eps_re * d_re + eps_im * d_im) / 4
 
     def relative(self, value, ref):
         return value - ref
@@ -155,13 +159,15 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
     """Run whole bursts through an engine of either kind.
 
     samples holds symbol-spaced samples (B, N), or T/2 samples (B, 2N) for a context in a
-    filter mode, whose engine must have been built with x0 from them. Returns the decided
-    labels of the DATA symbols (B, N - pre_len - tail_len), using the same block traceback
-    as the block. keep_trace(engine, j) is called after every step.
+    filter mode or with the timing epoch, whose engine must have been built with x0 or the
+    INIT window from them. Returns the decided labels of the DATA symbols
+    (B, N - pre_len - tail_len), using the same block traceback as the block.
+    keep_trace(engine, j) is called after every step.
     """
     cfg = engine.cfg
     filtered = cfg.ff_mode != 0
-    n_symbols = samples.shape[1] // 2 if filtered else samples.shape[1]
+    half = filtered or cfg.tim_on
+    n_symbols = samples.shape[1] // 2 if half else samples.shape[1]
     for j in range(n_symbols):
         if j >= n_symbols - cfg.tail_len:
             kind, known = STEP_TAIL, cfg.known[KNOWN_TAIL_BASE + j - (n_symbols - cfg.tail_len)]
@@ -172,6 +178,8 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
         if filtered:
             engine.step(0, 0, kind, known, half_regressor(samples, j, cfg.ff_taps),
                         half_regressor(samples, j + 1, cfg.ff_taps))
+        elif cfg.tim_on:
+            engine.step(0, 0, kind, known, window=timing_window(samples.real, samples.imag, j))
         elif engine.arith.exact:
             engine.step(samples[:, j].real.astype(np.int64), samples[:, j].imag.astype(np.int64),
                         kind, known)

@@ -17,9 +17,10 @@ from dataclasses import dataclass
 import numpy as np
 
 import channels as ch
-from fm_float import FLOAT_ARITH, decode_batch, float_engine, half_regressor
+from fm_float import EPOCH_ONE, FLOAT_ARITH, decode_batch, float_engine, half_regressor
 from fm_model import (BLOCK_LEN, EST_FIXED, EST_LMS, EST_RLS, INT_ARITH, LARGE, LLR_MAX,
-                      STEP_DATA, STEP_TRAIN, ContextConfig, Engine, sova_reliability)
+                      STEP_DATA, STEP_TRAIN, ContextConfig, Engine, sova_reliability,
+                      timing_window)
 from gen_cases import (FF_PATHS, FF_TIMING, MULTIPATH5, RLS_DELTA, TCM4_SUBSET, blind_tcm4_bursts,
                        encode, ff_qpsk16, g1_word, invariant_rotations, make_labels, mu_word,
                        phase_word, q13)
@@ -125,10 +126,10 @@ def crossing_fit(snrs, sers, target, span=20.0):
     return (np.log10(target) - offset) / slope, len(used)
 
 
-def ser_figure(name, setup, snrs, n_bursts, n_symbols, seed) -> Figure:
+def ser_figure(name, setup, snrs, n_bursts, n_symbols, seed, measure=ser_point) -> Figure:
     exact, floating = [], []
     for i, snr in enumerate(snrs):
-        point = ser_point(setup, snr, n_bursts, n_symbols, seed + i)
+        point = measure(setup, snr, n_bursts, n_symbols, seed + i)
         exact.append(point["exact"][0] / point["exact"][1])
         floating.append(point["float"][0] / point["float"][1])
         print(f"  {name} Es/N0 {snr:5.1f} dB: SER exact {exact[-1]:.2e}, float {floating[-1]:.2e}"
@@ -542,6 +543,117 @@ LLR_SETUPS = [
 ]
 
 
+# Timing epoch on a drifting channel
+# The example gains of the interface specification. This channel's mean |r'|^2 is about 260,
+# so they make a proportional step of about 0.045 and an integral step of about 0.0009.
+TIMING_G1 = 362
+TIMING_G2 = 1851
+TIMING_DRIFT = 0.002
+TIMING_SER_SPREAD = 0.5
+TIMING_ACQUISITION_SPREAD = 1.0
+TIMING_PREAMBLE = 32
+TIMING_THRESHOLD = 0.1
+TIMING_ACQUISITION_SYMBOLS = 600
+TIMING_SER_SEED = ch.SEED_TIMING * 100
+TIMING_SER_SNRS = [8.0, 9.0, 10.0, 11.0, 12.0]
+
+
+def epoch_word(samples) -> np.ndarray:
+    return np.round(np.asarray(samples) * EPOCH_ONE).astype(np.int64)
+
+
+def timing_cfg(pre_len: int = 0) -> ContextConfig:
+    return ContextConfig(m_log=2, n=2, k=2, z=2, l=2, est=EST_LMS, mu=mu_word(0.01),
+                         pre_len=pre_len, tail_len=2, tb_depth=32, bm_shift=3, tim_on=True,
+                         tim_g1=TIMING_G1, tim_g2=TIMING_G2)
+
+
+def timing_setup(n_bursts, n_symbols, es_n0_db, spread, seed, pre_len=0):
+    """QPSK bursts on three static paths one symbol apart, with the magnitudes of the DFSE
+    workload's profile and random phases, sampled by a clock whose epoch starts uniform
+    within ±spread and drifts by up to ±TIMING_DRIFT T/2 samples per symbol. Returns the
+    configuration with its preamble, the labels, the T/2 samples, the channel as taps and
+    the true epoch ε_j (bursts, symbols + 1). Each burst is drawn whole before the next, so
+    the first bursts of a seed do not depend on n_bursts."""
+    rng = np.random.default_rng(seed)
+    cfg = timing_cfg(pre_len)
+    start = np.zeros(n_bursts)
+    drift = np.zeros(n_bursts)
+    labels = np.zeros((n_bursts, n_symbols), dtype=np.int64)
+    half = np.zeros((n_bursts, 2 * n_symbols), dtype=complex)
+    taps = np.zeros((n_bursts, 8, 2), dtype=np.int64)
+    path = None
+    for b in range(n_bursts):
+        start[b] = rng.uniform(-spread, spread)
+        drift[b] = rng.uniform(-TIMING_DRIFT, TIMING_DRIFT)
+        path, labels[b] = make_labels(cfg, n_symbols, rng, preamble=path)
+        gains = np.array(ch.DECAYING_STDS) * np.exp(2j * np.pi * rng.random(3))
+        half[b] = ch.drifting_samples(2, labels[b], list(enumerate(gains)), start[b], drift[b],
+                                      es_n0_db, rng)
+        taps[b, :3] = [q13(gain) for gain in gains]
+    epoch = start[:, None] + drift[:, None] * np.arange(n_symbols + 1)
+    return cfg, labels, half, taps, epoch
+
+
+def timing_run(arith, cfg, half, taps, start_epoch, trace=None):
+    """Decisions and engine of a batch of T/2 bursts that start at their own epochs"""
+    start = (start_epoch, cfg.init_drift, *timing_window(half.real, half.imag, -1))
+    engine = Engine(LARGE, cfg, half.shape[0], taps, np.zeros(half.shape[0], dtype=np.int64), 0,
+                    arith=arith, timing=start)
+    return decode_batch(engine, half, trace), engine
+
+
+def timing_ser_run(name, setup, n_bursts, n_symbols, es_n0_db, seed):
+    """Symbol errors of bursts that start on the true epoch with zero drift"""
+    cfg, labels, half, taps, epoch = setup(n_bursts, n_symbols, es_n0_db, TIMING_SER_SPREAD, seed)
+    decided, _ = timing_run(ARITH[name], cfg, half, taps, epoch_word(epoch[:, 0]))
+    data = labels[:, cfg.pre_len: n_symbols - cfg.tail_len]
+    return int(np.sum(decided != data)), data.size
+
+
+def timing_ser_point(setup, es_n0_db, n_bursts, n_symbols, seed):
+    return both_models(timing_ser_run, setup, n_bursts, n_symbols, es_n0_db, seed)
+
+
+def timing_errors(name, n_bursts, n_symbols, es_n0_db, seed):
+    """Epoch of the best survivor minus the true epoch after every step, for bursts that start
+    at epoch 0 with a preamble"""
+    cfg, _, half, taps, epoch = timing_setup(n_bursts, n_symbols, es_n0_db,
+                                             TIMING_ACQUISITION_SPREAD, seed, TIMING_PREAMBLE)
+    error = np.zeros((n_bursts, n_symbols))
+    rows = np.arange(n_bursts)
+
+    # The epoch stored by step j is the one that step j + 1 samples at
+    def trace(engine, j):
+        best = engine.best_state[-1]
+        error[:, j] = engine.tau[rows, best] / EPOCH_ONE - epoch[:, j + 1]
+
+    timing_run(ARITH[name], cfg, half, taps, np.zeros(n_bursts, dtype=np.int64), trace)
+    return error
+
+
+def timing_acquisition(n_bursts, n_symbols, es_n0_db, seed) -> Figure:
+    errors = both_models(timing_errors, n_bursts, n_symbols, es_n0_db, seed)
+    first = {}
+    for name, error in errors.items():
+        inside = np.abs(error) < TIMING_THRESHOLD
+        first[name] = np.where(inside.any(axis=1), np.argmax(inside, axis=1) + 1, 0)
+    figure = acquisition_figure(
+        f"timing acquisition to |epoch error| < {TIMING_THRESHOLD:g} T/2 sample, 4-state DFSE "
+        f"QPSK on three drifting paths, {es_n0_db:g} dB, start within ±"
+        f"{TIMING_ACQUISITION_SPREAD:g} sample, drift within ±{TIMING_DRIFT:g}, "
+        f"{TIMING_PREAMBLE} training symbols", first, n_symbols)
+    settled = {name: np.sqrt(np.mean(error[:, n_symbols // 2:] ** 2))
+               for name, error in errors.items()}
+    figure.value += (f", rms epoch error over the second half of the bursts: float "
+                     f"{settled['float']:.3f}, bit-exact {settled['exact']:.3f} T/2 sample")
+    if figure.passed is not None and first["float"].max() > n_symbols // 2:
+        figure.value += ", slowest float burst past half the burst, bursts too short"
+        figure.passed = None
+    figure.target += ", as for phase and LMS acquisition"
+    return figure
+
+
 FIGURES = {
     "tcm_ser": lambda quick: ser_figure(
         "SER, 4-state TCM 8-PSK, Wiener phase 0.00125 rad^2, step 0.2", tcm_setup,
@@ -563,6 +675,12 @@ FIGURES = {
         [10.0, 13.0, 16.0], 12 if quick else 60, 300, ch.SEED_CHANNEL_A * 100),
     "llr_calibration": lambda quick: llr_calibration(
         LLR_SETUPS, 20 if quick else 100, 300, ch.SEED_NOISE * 100),
+    "timing_ser": lambda quick: ser_figure(
+        "SER, 4-state DFSE QPSK, LMS 0.01, timing epoch on three paths with a drifting clock",
+        timing_setup, TIMING_SER_SNRS, 300 if quick else 5000, 300, TIMING_SER_SEED,
+        timing_ser_point),
+    "timing_acquisition": lambda quick: timing_acquisition(
+        100, TIMING_ACQUISITION_SYMBOLS, 15, ch.SEED_TIMING * 100 + 10),
 }
 
 
