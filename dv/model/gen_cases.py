@@ -2911,6 +2911,35 @@ def case_stats_llr_calibration() -> Case:
     return case
 
 
+def case_stats_timing_ramp() -> Case:
+    import stats
+    case = Case("stats_timing_ramp", "large",
+                "the first bursts of the timing SER workload at 10 dB: 4-state DFSE QPSK with "
+                "LMS 0.01 and the timing epoch on three paths with a drifting clock, each burst "
+                "started from its true epoch and taps")
+    snr = 10.0
+    seed = stats.TIMING_SER_SEED + stats.TIMING_SER_SNRS.index(snr)
+    cfg, _, half, taps, epoch = stats.timing_setup(4, 300, snr, stats.TIMING_SER_SPREAD, seed)
+    start = stats.epoch_word(epoch[:, 0])
+    ctx = 12
+    for b in range(len(half)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        burst_cfg.init_epoch = int(start[b])
+        case.configure({ctx: burst_cfg})
+        words = [sample_word(int(v.real), int(v.imag)) for v in half[b]]
+        case.burst(ctx, words, data_labels=[])
+        case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+    from fm_model import SAVED_DRIFT, SAVED_EPOCH, SAVED_TIMING
+    for offset in (SAVED_EPOCH, SAVED_DRIFT, SAVED_TIMING):
+        case.read(case.ctx_addr(ctx, offset))
+    decided, _ = stats.timing_run(stats.INT_ARITH, cfg, half, taps, start)
+    check_replay(case, ctx, decided)
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -3000,6 +3029,7 @@ CASES.update({
     "stats_lms_acquisition": case_stats_lms_acquisition,
     "stats_rls_against_lms": case_stats_rls_against_lms,
     "stats_llr_calibration": case_stats_llr_calibration,
+    "stats_timing_ramp": case_stats_timing_ramp,
     "sova_reset_mid_burst_large": lambda: case_sova_reset_mid_burst("large"),
     "sova_reset_mid_burst_small": lambda: case_sova_reset_mid_burst("small"),
     "gate_small_qpsk": case_gate_small_qpsk,
