@@ -82,20 +82,23 @@ module fm_regs
     input logic                          rls_sat_valid,
     input logic       [        CtxW-1:0] rls_sat_ctx,
     input logic       [   SatCountW-1:0] rls_sat_count,
+    input logic                          tim_sat_valid,
+    input logic       [          CW-1:0] tim_sat_ctx,
+    input logic       [   SatCountW-1:0] tim_sat_count,
     input logic                          sym_ev_valid,
     input logic       [          CW-1:0] sym_ev_ctx
 );
 
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned HiW = RowW + 1;
-  localparam int unsigned ReasonW = 8;
+  localparam int unsigned ReasonW = 9;
   localparam int unsigned TableEntries = fm_table_entries(CFG);
   localparam int unsigned FfTaps = int'(CFG.ff_taps);
   localparam int unsigned ErrW = 7;
   localparam int unsigned GlbW = 6;
 
   // Pending rows
-  localparam int unsigned RecordWords = 10;
+  localparam int unsigned RecordWords = 14;
   localparam int unsigned KnownWords = 10;
   localparam int unsigned SubsetWords = TableEntries / 8;
 
@@ -111,7 +114,7 @@ module fm_regs
   localparam int unsigned CtrlReset = 1;
   localparam int unsigned CtrlCommit = 2;
 
-  function automatic fm_ctx_cfg_t decode_record(logic [7:0][31:0] row);
+  function automatic fm_ctx_cfg_t decode_record(logic [7:0][31:0] row, logic [1:0][31:0] timing);
     fm_ctx_cfg_t cfg;
     cfg.m_log = row[0][2:0];
     cfg.n = row[0][7:4];
@@ -141,6 +144,9 @@ module fm_regs
     cfg.llr_shift = row[6][18:16];
     cfg.slot_base = row[7][8:0];
     cfg.rls_base = row[7][23:16];
+    cfg.tim_on = timing[0][0];
+    cfg.tim_g1 = timing[1][15:0];
+    cfg.tim_g2 = timing[1][31:16];
     return cfg;
   endfunction
 
@@ -301,6 +307,9 @@ module fm_regs
       .rls_sat_valid(rls_sat_valid),
       .rls_sat_ctx(rls_sat_ctx[CW-1:0]),
       .rls_sat_count(rls_sat_count),
+      .tim_sat_valid(tim_sat_valid),
+      .tim_sat_ctx(tim_sat_ctx),
+      .tim_sat_count(tim_sat_count),
       .rd_ctx(acc_ctx),
       .rd_index(stats_index),
       .rd_data(stats_data),
@@ -430,7 +439,7 @@ module fm_regs
       .subset_row     (subset_row)
   );
 
-  assign record_cfg = decode_record(record_row[7:0]);
+  assign record_cfg = decode_record(record_row[7:0], record_row[11:10]);
 
   // CTRL actions
   assign commit_set = ctrl_write && acc_wdata[CtrlCommit] && !frozen_q[acc_ctx]
@@ -462,6 +471,9 @@ module fm_regs
     take_init.phase = record_row[8][PhaseW-1:0];
     take_init.freq = record_row[9][FreqW-1:0];
     take_init.ff_saved = 1'b0;
+    take_init.epoch = record_row[12][EpochW-1:0];
+    take_init.drift = record_row[13][EpochW-1:0];
+    take_init.tim_saved = 1'b0;
     for (int i = 0; i < FfTapsAll; i++) begin
       if (record_row[4][24]) begin
         take_init.ff_taps[i] = (i < FfTaps) ? fm_tap_t'(taps_row[TapsAll+i]) : '0;
@@ -526,6 +538,9 @@ module fm_regs
       .rls_sat_valid   (rls_sat_valid),
       .rls_sat_ctx     (rls_sat_ctx[CW-1:0]),
       .rls_sat_count   (rls_sat_count),
+      .tim_sat_valid   (tim_sat_valid),
+      .tim_sat_ctx     (tim_sat_ctx),
+      .tim_sat_count   (tim_sat_count),
       .drop_ev_valid   (drop_ev_valid),
       .drop_ev_ctx     (drop_ev_ctx),
       .drop_ev_disabled(drop_ev_disabled),

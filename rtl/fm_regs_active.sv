@@ -124,11 +124,16 @@ module fm_regs_active
 
   assign known_rd_label = (32'(known_index_q) < KnownEntries)
       ? known_row[known_index_q[6:3]][known_index_q[2:0]] : '0;
-  // A saved state from a burst in bypass holds no filter, so the filter starts as configured
+  // A saved state from a burst in bypass holds no filter, and one from a burst without the
+  // timing epoch holds no epoch, so those start as configured.
   always_comb begin
     init_rd_data = init_saved_q ? saved_data : active_init;
     if (init_saved_q && !saved_data.ff_saved) begin
       init_rd_data.ff_taps = active_init.ff_taps;
+    end
+    if (init_saved_q && !saved_data.tim_saved) begin
+      init_rd_data.epoch = active_init.epoch;
+      init_rd_data.drift = active_init.drift;
     end
   end
 

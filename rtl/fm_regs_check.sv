@@ -10,7 +10,7 @@ module fm_regs_check
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned CW = $clog2(CFG.contexts),
     localparam int unsigned HiW = RowW + 1,
-    localparam int unsigned ReasonW = 8
+    localparam int unsigned ReasonW = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -84,6 +84,7 @@ module fm_regs_check
   localparam int unsigned ReasonTable = 5;
   localparam int unsigned ReasonPool = 6;
   localparam int unsigned ReasonFeature = 7;
+  localparam int unsigned ReasonTiming = 8;
 
   typedef enum logic [2:0] {
     EngIdle,
@@ -179,6 +180,8 @@ module fm_regs_check
         || (cfg_q.est == EstRls && CFG.rls && rls_range_hi > SpanW'(RlsPoolRows));
     // Every feature of the specification is built, so reason 15 stays clear
     reasons[ReasonFeature] = 1'b0;
+    reasons[ReasonTiming] = cfg_q.tim_on
+        && (cfg_q.ff_mode == FfSurvivor || cfg_q.ff_mode == FfShared);
   end
 
   // Overlap of one owner with the candidates

@@ -9,7 +9,7 @@ module fm_regs_core
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned CW = $clog2(CFG.contexts),
-    localparam int unsigned ReasonW = 8,
+    localparam int unsigned ReasonW = 9,
     localparam int unsigned ErrW = 7,
     localparam int unsigned GlbW = 6
 ) (
@@ -65,7 +65,8 @@ module fm_regs_core
 );
 
   localparam int unsigned TableEntries = fm_table_entries(CFG);
-  localparam int unsigned RecordWords = 10;
+  // TRELLIS .. TIMING_GAIN, and INIT_EPOCH and INIT_DRIFT after them in the record row
+  localparam int unsigned RecordBlockWords = 12;
   localparam int unsigned KnownWords = 10;
   localparam int unsigned SubsetWords = TableEntries / 8;
 
@@ -75,6 +76,7 @@ module fm_regs_core
   localparam logic [7:0] WordErr = 8'(CtxErr >> 2);
   localparam logic [7:0] WordRecord = 8'(CtxTrellis >> 2);
   localparam logic [7:0] WordTaps = 8'(CtxInitTaps >> 2);
+  localparam logic [7:0] WordEpoch = 8'(CtxInitEpoch >> 2);
   localparam logic [7:0] WordKnown = 8'(CtxKnown >> 2);
   localparam logic [7:0] WordSubset = 8'(CtxSubset >> 2);
   localparam logic [7:0] WordStats = 8'(CtxStats >> 2);
@@ -85,6 +87,9 @@ module fm_regs_core
   localparam int unsigned SavedWords = 32;  // through SAVED_FF_TAPS
   localparam logic [7:0] SavedFfIndex = 8'((CtxSavedFf - CtxSaved) >> 2);
   localparam logic [7:0] SavedFfTapsIndex = 8'((CtxSavedFfTaps - CtxSaved) >> 2);
+  localparam logic [7:0] SavedEpochIndex = 8'((CtxSavedEpoch - CtxSaved) >> 2);
+  localparam logic [7:0] SavedDriftIndex = 8'((CtxSavedDrift - CtxSaved) >> 2);
+  localparam logic [7:0] SavedTimingIndex = 8'((CtxSavedTiming - CtxSaved) >> 2);
 
   // Global registers, as in the interface specification
   localparam logic [9:0] GlobalId = 10'd0;
@@ -96,7 +101,7 @@ module fm_regs_core
   localparam logic [31:0] IdValue = 32'h464D_4C01;
   localparam logic [31:0] Build0Value = {8'(CFG.lanes), 8'(CFG.contexts), 16'(CFG.states)};
   localparam logic [31:0] Build1Value = {
-    7'd0, CFG.rls, 3'd0, CFG.m_max, 7'd0, CFG.ff_taps, CFG.taps
+    6'd0, 1'b1, CFG.rls, 3'd0, CFG.m_max, 7'd0, CFG.ff_taps, CFG.taps
   };
 
   typedef enum logic [2:0] {
@@ -114,6 +119,7 @@ module fm_regs_core
     TgtStatus,
     TgtErr,
     TgtRecord,
+    TgtEpoch,
     TgtTaps,
     TgtFfTaps,
     TgtKnown,
@@ -146,8 +152,10 @@ module fm_regs_core
       target = TgtStatus;
     end else if (ctx_word == WordErr) begin
       target = TgtErr;
-    end else if (ctx_word >= WordRecord && ctx_word < WordRecord + 8'(RecordWords)) begin
+    end else if (ctx_word >= WordRecord && ctx_word < WordRecord + 8'(RecordBlockWords)) begin
       target = TgtRecord;
+    end else if (ctx_word == WordEpoch || ctx_word == WordEpoch + 8'd1) begin
+      target = TgtEpoch;
     end else if (ctx_word >= WordTaps && ctx_word < WordTaps + 8'(TapsAll)) begin
       target = TgtTaps;
     end else if (ctx_word >= WordFfTaps && ctx_word < WordFfTaps + 8'(FfTaps)) begin
@@ -170,12 +178,16 @@ module fm_regs_core
     core_ram_req = 1'b0;
     if (core_q == CoreExec && !acc_bad) begin
       unique case (target)
-        TgtRecord, TgtTaps, TgtFfTaps, TgtKnown, TgtSubset: core_ram_req = 1'b1;
+        TgtRecord, TgtEpoch, TgtTaps, TgtFfTaps, TgtKnown, TgtSubset: core_ram_req = 1'b1;
         TgtSaved: core_ram_req = !acc_write && saved_exists[acc_ctx];
         default: core_ram_req = 1'b0;
       endcase
     end
     unique case (target)
+      TgtEpoch: begin
+        core_group = 2'd0;
+        core_word  = ctx_word - WordEpoch + 8'(RecordBlockWords);
+      end
       TgtTaps: begin
         core_group = 2'd1;
         core_word  = ctx_word - WordTaps;
@@ -214,6 +226,12 @@ module fm_regs_core
       saved_word = saved_data.taps[3'(word_index_q-8'd2)];
     end else if (word_index_q == SavedFfIndex) begin
       saved_word = 32'(saved_data.ff_saved);
+    end else if (word_index_q == SavedEpochIndex) begin
+      saved_word = 32'(unsigned'(saved_data.epoch));
+    end else if (word_index_q == SavedDriftIndex) begin
+      saved_word = 32'(unsigned'(saved_data.drift));
+    end else if (word_index_q == SavedTimingIndex) begin
+      saved_word = 32'(saved_data.tim_saved);
     end else if (word_index_q >= SavedFfTapsIndex && word_index_q < SavedFfTapsIndex + 8'(FfTaps)) begin
       saved_word = saved_data.ff_taps[4'(word_index_q-SavedFfTapsIndex)];
     end
@@ -273,7 +291,7 @@ module fm_regs_core
           TgtCtrl:  rdata_q <= 32'(ctx_enable[acc_ctx]);
           TgtStatus: begin
             rdata_q <= {
-              16'd0,
+              15'd0,
               reasons[acc_ctx],
               4'd0,
               check_busy[acc_ctx],

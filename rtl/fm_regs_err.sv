@@ -37,6 +37,9 @@ module fm_regs_err
     input logic                       rls_sat_valid,
     input logic       [       CW-1:0] rls_sat_ctx,
     input logic       [SatCountW-1:0] rls_sat_count,
+    input logic                       tim_sat_valid,
+    input logic       [       CW-1:0] tim_sat_ctx,
+    input logic       [SatCountW-1:0] tim_sat_count,
     input logic                       drop_ev_valid,
     input logic       [       CW-1:0] drop_ev_ctx,
     input logic                       drop_ev_disabled,
@@ -96,6 +99,9 @@ module fm_regs_err
     if (rls_sat_valid && rls_sat_count != '0) begin
       err_next[rls_sat_ctx][ErrSaturation] = 1'b1;
     end
+    if (tim_sat_valid && tim_sat_count != '0) begin
+      err_next[tim_sat_ctx][ErrSaturation] = 1'b1;
+    end
     if (drop_ev_valid) begin
       err_next[drop_ev_ctx][ErrDropped] = 1'b1;
     end
@@ -126,7 +132,8 @@ module fm_regs_err
     glb_set[GlbBurst] = burst_ev_valid && (burst_ev_status.short_burst || burst_ev_status.odd);
     glb_set[GlbAborted] = burst_ev_valid && burst_ev_status.aborted;
     glb_set[GlbSaturation] = (burst_ev_valid && burst_ev_status.saturated)
-        || (sat_valid && sat_count != '0) || (rls_sat_valid && rls_sat_count != '0);
+        || (sat_valid && sat_count != '0) || (rls_sat_valid && rls_sat_count != '0)
+        || (tim_sat_valid && tim_sat_count != '0);
     glb_set[GlbFrozenWrite] = refused_pulse;
     glb_clear = glb_err_write ? GlbW'(acc_wdata & byte_mask) : '0;
   end

@@ -1,16 +1,17 @@
 // Pending configuration store of the register block
 //
-// Each context has one row in each of four RAMs: the record registers, the initial taps, the
-// known symbols and the whole code table. A take reads all four rows of a context in one cycle,
-// the check engine reads the record row, and software accesses read a row and write it back
-// with one word merged. Words never written since reset read as zero through valid flags per
-// row (per group of four words for the code table), because reset does not clear the RAMs.
+// Each context has one row in each of four RAMs: the record registers with the initial phase,
+// frequency, epoch and drift, the initial taps, the known symbols and the whole code table. A
+// take reads all four rows of a context in one cycle, the check engine reads the record row,
+// and software accesses read a row and write it back with one word merged. Words never written
+// since reset read as zero through valid flags per row (per group of four words for the code
+// table), because reset does not clear the RAMs.
 module fm_regs_pending
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned CW = $clog2(CFG.contexts),
-    localparam int unsigned RecordWords = 10,
+    localparam int unsigned RecordWords = 14,
     localparam int unsigned KnownWords = 10,
     localparam int unsigned SubsetWords = fm_table_entries(CFG) / 8,
     localparam int unsigned TapRowWords = TapsAll + FfTapsAll
@@ -76,6 +77,10 @@ module fm_regs_pending
       4'd7: return 32'h00FF_01FF;  // POOL
       4'd8: return 32'h00FF_FFFF;  // INIT_PHASE
       4'd9: return 32'h00FF_FFFF;  // INIT_FREQ
+      4'd10: return 32'h0000_0001;  // TIMING
+      4'd11: return 32'hFFFF_FFFF;  // TIMING_GAIN
+      4'd12: return 32'h00FF_FFFF;  // INIT_EPOCH
+      4'd13: return 32'h00FF_FFFF;  // INIT_DRIFT
       default: return 32'h0;
     endcase
   endfunction

@@ -28,6 +28,9 @@ module fm_regs_stats
     input logic                 rls_sat_valid,
     input logic [       CW-1:0] rls_sat_ctx,
     input logic [SatCountW-1:0] rls_sat_count,
+    input logic                 tim_sat_valid,
+    input logic [       CW-1:0] tim_sat_ctx,
+    input logic [SatCountW-1:0] tim_sat_count,
 
     input  logic [CW-1:0] rd_ctx,
     input  logic [   2:0] rd_index,
@@ -79,13 +82,16 @@ module fm_regs_stats
   logic rls_sat_q;
   logic [CW-1:0] rls_sat_ctx_q;
   logic [SatCountW-1:0] rls_sat_count_q;
+  logic tim_sat_q;
+  logic [CW-1:0] tim_sat_ctx_q;
+  logic [SatCountW-1:0] tim_sat_count_q;
 
   count_t bursts_next;
   count_t symbols_next;
   count_t dropped_next;
   count_t saturation_next;
   count_t rls_saturation_next;
-  count_t both_saturation_next;
+  count_t tim_saturation_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -94,12 +100,14 @@ module fm_regs_stats
       drop_q <= 1'b0;
       sat_q <= 1'b0;
       rls_sat_q <= 1'b0;
+      tim_sat_q <= 1'b0;
     end else begin
       rls_sat_q <= rls_sat_valid && rls_sat_count != '0;
       burst_q <= burst_ev_valid;
       sym_q <= sym_ev_valid;
       drop_q <= drop_ev_valid;
       sat_q <= sat_valid && sat_count != '0;
+      tim_sat_q <= tim_sat_valid && tim_sat_count != '0;
     end
   end
 
@@ -114,17 +122,49 @@ module fm_regs_stats
     sat_count_q <= sat_count;
     rls_sat_ctx_q <= rls_sat_ctx;
     rls_sat_count_q <= rls_sat_count;
+    tim_sat_ctx_q <= tim_sat_ctx;
+    tim_sat_count_q <= tim_sat_count;
   end
 
   // Shared adders
-  assign bursts_next = add_saturating(bursts_q[burst_ctx_q], count_t'(1));
+  assign bursts_next  = add_saturating(bursts_q[burst_ctx_q], count_t'(1));
   assign symbols_next = add_saturating(symbols_q[sym_ctx_q], count_t'(1));
   assign dropped_next = add_saturating(dropped_q[drop_ctx_q], count_t'(1));
-  assign saturation_next = add_saturating(saturation_q[sat_ctx_q], count_t'(sat_count_q));
-  assign rls_saturation_next = add_saturating(
-      saturation_q[rls_sat_ctx_q], count_t'(rls_sat_count_q)
-  );
-  assign both_saturation_next = add_saturating(saturation_next, count_t'(rls_sat_count_q));
+
+  // The saturation ports usually name different contexts in one cycle. Each port adds the
+  // counts of every port that names its context, so ports that meet write the same value.
+  logic [SatCountW+1:0] sat_sum;
+  logic [SatCountW+1:0] rls_sat_sum;
+  logic [SatCountW+1:0] tim_sat_sum;
+  logic rls_with_sat;
+  logic tim_with_sat;
+  logic tim_with_rls;
+
+  assign rls_with_sat = sat_q && rls_sat_q && sat_ctx_q == rls_sat_ctx_q;
+  assign tim_with_sat = sat_q && tim_sat_q && sat_ctx_q == tim_sat_ctx_q;
+  assign tim_with_rls = rls_sat_q && tim_sat_q && rls_sat_ctx_q == tim_sat_ctx_q;
+
+  always_comb begin
+    sat_sum = (SatCountW + 2)'(sat_count_q);
+    rls_sat_sum = (SatCountW + 2)'(rls_sat_count_q);
+    tim_sat_sum = (SatCountW + 2)'(tim_sat_count_q);
+    if (rls_with_sat) begin
+      sat_sum = sat_sum + (SatCountW + 2)'(rls_sat_count_q);
+      rls_sat_sum = rls_sat_sum + (SatCountW + 2)'(sat_count_q);
+    end
+    if (tim_with_sat) begin
+      sat_sum = sat_sum + (SatCountW + 2)'(tim_sat_count_q);
+      tim_sat_sum = tim_sat_sum + (SatCountW + 2)'(sat_count_q);
+    end
+    if (tim_with_rls) begin
+      rls_sat_sum = rls_sat_sum + (SatCountW + 2)'(tim_sat_count_q);
+      tim_sat_sum = tim_sat_sum + (SatCountW + 2)'(rls_sat_count_q);
+    end
+  end
+
+  assign saturation_next = add_saturating(saturation_q[sat_ctx_q], count_t'(sat_sum));
+  assign rls_saturation_next = add_saturating(saturation_q[rls_sat_ctx_q], count_t'(rls_sat_sum));
+  assign tim_saturation_next = add_saturating(saturation_q[tim_sat_ctx_q], count_t'(tim_sat_sum));
 
   // Counter updates, one context per event port and cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -147,17 +187,14 @@ module fm_regs_stats
       if (drop_q) begin
         dropped_q[drop_ctx_q] <= dropped_next;
       end
-      // The LMS and RLS events of one cycle name different contexts in practice, but a
-      // shared context takes both counts.
-      if (sat_q && rls_sat_q && sat_ctx_q == rls_sat_ctx_q) begin
-        saturation_q[sat_ctx_q] <= both_saturation_next;
-      end else begin
-        if (sat_q) begin
-          saturation_q[sat_ctx_q] <= saturation_next;
-        end
-        if (rls_sat_q) begin
-          saturation_q[rls_sat_ctx_q] <= rls_saturation_next;
-        end
+      if (sat_q) begin
+        saturation_q[sat_ctx_q] <= saturation_next;
+      end
+      if (rls_sat_q) begin
+        saturation_q[rls_sat_ctx_q] <= rls_saturation_next;
+      end
+      if (tim_sat_q) begin
+        saturation_q[tim_sat_ctx_q] <= tim_saturation_next;
       end
     end
   end
@@ -200,6 +237,10 @@ module fm_regs_stats
 
   a_sat_count_range :
   assert property (@(posedge clk) disable iff (!checks_on) sat_valid |-> sat_count <= SatCountW'(GMaxAll + 2));
+
+  a_tim_sat_count_range :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    tim_sat_valid |-> tim_sat_count <= SatCountW'(GMaxAll));
 
   a_counter_never_wraps :
   assert property (@(posedge clk) disable iff (!checks_on) burst_q |=> bursts_q[$past(

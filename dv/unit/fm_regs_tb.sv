@@ -37,7 +37,11 @@ module fm_regs_tb;
   localparam int unsigned WPool = 11;
   localparam int unsigned WInitPhase = 12;
   localparam int unsigned WInitFreq = 13;
+  localparam int unsigned WTiming = 14;
+  localparam int unsigned WTimingGain = 15;
   localparam int unsigned WInitTaps = 16;
+  localparam int unsigned WInitEpoch = 24;
+  localparam int unsigned WInitDrift = 25;
   localparam int unsigned WKnown = 32;
   localparam int unsigned WSubset = 64;
   localparam int unsigned WBursts = 128;
@@ -51,6 +55,9 @@ module fm_regs_tb;
   localparam int unsigned WSavedTaps = 162;
   localparam int unsigned WFfInitTaps = 48;
   localparam int unsigned WSavedFf = 170;
+  localparam int unsigned WSavedEpoch = 171;
+  localparam int unsigned WSavedDrift = 172;
+  localparam int unsigned WSavedTiming = 173;
   localparam int unsigned WSavedFfTaps = 176;
   localparam int unsigned FfBlocks = (Contexts == 64) ? 16 : 8;
 
@@ -114,6 +121,9 @@ module fm_regs_tb;
   logic rls_sat_valid = 1'b0;
   logic [CtxW-1:0] rls_sat_ctx = '0;
   logic [ColW:0] rls_sat_count = '0;
+  logic tim_sat_valid = 1'b0;
+  logic [CW-1:0] tim_sat_ctx = '0;
+  logic [$clog2(GMaxAll+1)-1:0] tim_sat_count = '0;
   logic sym_ev_valid = 1'b0;
   logic [CW-1:0] sym_ev_ctx = '0;
 
@@ -176,6 +186,9 @@ module fm_regs_tb;
       .rls_sat_valid   (rls_sat_valid),
       .rls_sat_ctx     (rls_sat_ctx),
       .rls_sat_count   (rls_sat_count),
+      .tim_sat_valid   (tim_sat_valid),
+      .tim_sat_ctx     (tim_sat_ctx),
+      .tim_sat_count   (tim_sat_count),
       .sym_ev_valid    (sym_ev_valid),
       .sym_ev_ctx      (sym_ev_ctx)
   );
@@ -231,7 +244,7 @@ module fm_regs_tb;
   bit saved_m[Contexts];
   fm_init_t saved_data_m[Contexts];
   logic [6:0] err_m[Contexts];
-  logic [7:0] reasons_m[Contexts];
+  logic [8:0] reasons_m[Contexts];
   logic [5:0] glb_m;
   logic [5:0] irq_en_m;
   logic [31:0] bursts_m[Contexts];
@@ -286,6 +299,9 @@ module fm_regs_tb;
       WOutput: return field(0, 12) | field(16, 3);
       WPool: return field(0, 9) | field(16, 8);
       WInitPhase, WInitFreq: return field(0, 24);
+      WTiming: return field(0, 1);
+      WTimingGain: return field(0, 16) | field(16, 16);
+      WInitEpoch, WInitDrift: return field(0, 24);
       default: begin
         if (word >= WInitTaps && word < WInitTaps + 8) return '1;
         if (word >= WFfInitTaps && word < WFfInitTaps + BuildFilterTaps) return '1;
@@ -341,6 +357,9 @@ module fm_regs_tb;
     r.llr_shift = w[WOutput][18:16];
     r.slot_base = w[WPool][8:0];
     r.rls_base = w[WPool][23:16];
+    r.tim_on = w[WTiming][0];
+    r.tim_g1 = w[WTimingGain][15:0];
+    r.tim_g2 = w[WTimingGain][31:16];
     return r;
   endfunction
 
@@ -377,9 +396,9 @@ module fm_regs_tb;
   endfunction
 
   // Build check reasons without the overlap part, bit 0 is STATUS bit 8
-  function automatic logic [7:0] record_reasons(fm_ctx_cfg_t r);
+  function automatic logic [8:0] record_reasons(fm_ctx_cfg_t r);
     /*verilator no_inline_task*/
-    logic [7:0] bits;
+    logic [8:0] bits;
     int m;
     int n;
     int k;
@@ -407,6 +426,7 @@ module fm_regs_tb;
         (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks) ||
         (r.est == EstRls && BuildRls && int'(r.rls_base) + rows_of(r) > RlsPoolRows);
     bits[7] = 1'b0;
+    bits[8] = r.tim_on && (r.ff_mode == FfSurvivor || r.ff_mode == FfShared);
     return bits;
   endfunction
 
@@ -671,6 +691,9 @@ module fm_regs_tb;
       WSavedPhase: return saved_m[c] ? 32'(saved_data_m[c].phase) : '0;
       WSavedFreq: return saved_m[c] ? 32'(unsigned'(saved_data_m[c].freq)) : '0;
       WSavedFf: return saved_m[c] ? 32'(saved_data_m[c].ff_saved) : '0;
+      WSavedEpoch: return saved_m[c] ? {8'd0, saved_data_m[c].epoch} : '0;
+      WSavedDrift: return saved_m[c] ? {8'd0, saved_data_m[c].drift} : '0;
+      WSavedTiming: return saved_m[c] ? 32'(saved_data_m[c].tim_saved) : '0;
       default: begin
         if (word >= WSavedTaps && word < WSavedTaps + 8)
           return saved_m[c] ? saved_data_m[c].taps[word-WSavedTaps] : '0;
@@ -687,7 +710,7 @@ module fm_regs_tb;
     axi_read(ctx_addr(c, word), data, resp);
     if (word == WStatus) begin
       logic [31:0] status_expect;
-      status_expect = {16'd0, reasons_m[c], 5'd0, in_burst[c], act_valid_m[c], frozen_m[c]};
+      status_expect = {15'd0, reasons_m[c], 5'd0, in_burst[c], act_valid_m[c], frozen_m[c]};
       check(resp == Okay && (data & ~32'h8) == status_expect, $sformatf(
             "STATUS ctx %0d: %h, expected %h", c, data, status_expect));
     end else begin
@@ -729,6 +752,9 @@ module fm_regs_tb;
         WSavedTaps,
         WSavedTaps + 7,
         WSavedFf,
+        WSavedEpoch,
+        WSavedDrift,
+        WSavedTiming,
         WSavedFfTaps,
         WSavedFfTaps + BuildFilterTaps - 1,
         WSavedFfTaps + BuildFilterTaps
@@ -757,7 +783,7 @@ module fm_regs_tb;
   // Commit, wait for the check and update the model with the expected outcome
   task automatic commit(int c, output bit passed);
     fm_ctx_cfg_t r;
-    logic [7:0] expect_reasons;
+    logic [8:0] expect_reasons;
     int unsigned started;
     logic [31:0] data;
     logic [1:0] resp;
@@ -825,7 +851,7 @@ module fm_regs_tb;
     if (passed) begin
       enable_m[c] = 1;
     end else begin
-      reasons_m[c] = 8'h40;
+      reasons_m[c] = 9'h040;
       err_m[c][0] = 1'b1;
       glb_m[0] = 1'b1;
     end
@@ -917,6 +943,12 @@ module fm_regs_tb;
       init_expect.freq = act[c][WInitFreq][23:0];
       init_expect.ff_saved = 1'b0;
     end
+    // Epoch and drift: saved ones only when the saved state holds them
+    if (!(r.from_saved && saved_m[c] && saved_data_m[c].tim_saved)) begin
+      init_expect.epoch = act[c][WInitEpoch][23:0];
+      init_expect.drift = act[c][WInitDrift][23:0];
+      init_expect.tim_saved = 1'b0;
+    end
     // Filter start: saved filter, FF_INIT_TAPS, or a unit tap at position 1
     if (!(r.from_saved && saved_m[c] && saved_data_m[c].ff_saved)) begin
       for (int i = 0; i < FfTapsAll; i++) begin
@@ -942,7 +974,22 @@ module fm_regs_tb;
     logic [31:0] values[$];
     if (Contexts == 64) trellis = 32'h0000_2242 | (32'd1 << 20);  // m 2, n 4, k 2, z 2, L 1
     else trellis = 32'h0000_1121 | (32'd1 << 20);  // m 1, n 2, k 1, z 1, L 1
-    words = '{WTrellis, WEst, WMu, WPhase, WFf, WBurst, WOutput, WPool, WInitPhase, WInitFreq};
+    words = '{
+        WTrellis,
+        WEst,
+        WMu,
+        WPhase,
+        WFf,
+        WBurst,
+        WOutput,
+        WPool,
+        WInitPhase,
+        WInitFreq,
+        WTiming,
+        WTimingGain,
+        WInitEpoch,
+        WInitDrift
+    };
     values = '{
         trellis,
         32'h0000_0031,  // LMS, bm_shift 3
@@ -952,6 +999,10 @@ module fm_regs_tb;
         32'h0020_0408 | 32'($urandom_range(0, 1) << 16),
         $urandom,
         32'(slot_base) | ($urandom & 32'hFF0000),
+        $urandom,
+        $urandom,
+        32'h0,  // timing off, so every filter mode stays legal
+        $urandom,
         $urandom,
         $urandom
     };
@@ -1043,6 +1094,36 @@ module fm_regs_tb;
     end
   endtask
 
+  // All three saturation ports in one cycle, a negative context leaves its port idle
+  task automatic sat_ports(int lms_ctx, int lms_count, int rls_ctx, int rls_count, int tim_ctx,
+                           int tim_count);
+    int port_ctx  [3];
+    int port_count[3];
+    port_ctx = '{lms_ctx, rls_ctx, tim_ctx};
+    port_count = '{lms_count, rls_count, tim_count};
+    sat_valid = lms_ctx >= 0;
+    sat_ctx = CtxW'(lms_ctx);
+    sat_count = (ColW + 1)'(lms_count);
+    rls_sat_valid = rls_ctx >= 0;
+    rls_sat_ctx = CtxW'(rls_ctx);
+    rls_sat_count = (ColW + 1)'(rls_count);
+    tim_sat_valid = tim_ctx >= 0;
+    tim_sat_ctx = CW'(tim_ctx);
+    tim_sat_count = 4'(tim_count);
+    @(negedge clk);
+    sat_valid = 1'b0;
+    rls_sat_valid = 1'b0;
+    tim_sat_valid = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      if (port_ctx[i] < 0) continue;
+      saturation_m[port_ctx[i]] = sat_add(saturation_m[port_ctx[i]], 32'(port_count[i]));
+      if (port_count[i] != 0) begin
+        err_m[port_ctx[i]][5] = 1'b1;
+        glb_m[4] = 1'b1;
+      end
+    end
+  endtask
+
   task automatic sym_event(int c);
     sym_ev_valid = 1'b1;
     sym_ev_ctx   = CW'(c);
@@ -1081,9 +1162,10 @@ module fm_regs_tb;
     axi_read(20'h00004, data, resp);
     check(data == {8'(CFG.lanes), 8'(Contexts), 16'(CFG.states)}, $sformatf("BUILD0 %h", data));
     axi_read(20'h00008, data, resp);
+    // Bit 25, the timing epoch, is set in both builds
     check(
         data == (32'(BuildTaps) | 32'(BuildFilterTaps) << 4 | 32'(CFG.m_max) << 16
-                   | 32'(BuildRls) << 24),
+                   | 32'(BuildRls) << 24 | 32'd1 << 25),
         $sformatf("BUILD1 %h", data));
     glb_check();
     foreach (ctx_list[i]) check_context(ctx_list[i]);
@@ -1156,7 +1238,7 @@ module fm_regs_tb;
                             int reason);
     bit passed;
     logic [31:0] old;
-    logic [7:0] expect_reasons;
+    logic [8:0] expect_reasons;
     old = pend[c][word];
     reg_write(c, word, (old & keep_mask) | value);
     expect_reasons = record_reasons(decode(pending_record(c)));
@@ -1488,7 +1570,7 @@ module fm_regs_tb;
     for (int n = 0; n < 40; n++) begin
       int e;
       int k;
-      e = $urandom_range(0, 5);
+      e = $urandom_range(0, 7);
       k = ctx_list[$urandom_range(0, 2)];
       case (e)
         0: burst_event(k, random_status());
@@ -1498,6 +1580,10 @@ module fm_regs_tb;
         4:
         rls_sat_event(k, $urandom_range(1, 4), ctx_list[$urandom_range(0, 2)], $urandom_range(0, 8
                       ));
+        5: sat_ports(-1, 0, -1, 0, k, $urandom_range(0, 8));
+        6:
+        sat_ports(ctx_list[$urandom_range(0, 2)], $urandom_range(0, 8), ctx_list[$urandom_range(0, 2
+                  )], $urandom_range(0, 4), k, $urandom_range(0, 8));
         default: sym_event(k);
       endcase
     end
@@ -1513,18 +1599,23 @@ module fm_regs_tb;
     glb_check();
     reg_check(c, WErr);
 
-    // Hardware event in the very cycle of the clear: the event wins
-    for (int n = 0; n < 2; n++) begin
+    // Hardware event in the very cycle of the clear: the event wins. The last round uses the
+    // timing saturation port.
+    for (int n = 0; n < 3; n++) begin
       sat_event(c, 1);
       fork
         reg_write(c, WErr, 32'h7F);
         begin
           while (!u_dut.err_write) @(negedge clk);
-          sat_valid = 1'b1;
-          sat_ctx   = CtxW'(c);
+          sat_valid = n < 2;
+          sat_ctx = CtxW'(c);
           sat_count = 1;
+          tim_sat_valid = n == 2;
+          tim_sat_ctx = CW'(c);
+          tim_sat_count = 1;
           @(negedge clk);
           sat_valid = 1'b0;
+          tim_sat_valid = 1'b0;
         end
       join
       saturation_m[c] = sat_add(saturation_m[c], 1);
@@ -1628,6 +1719,9 @@ module fm_regs_tb;
     s.freq  = FreqW'($urandom);
     for (int i = 0; i < FfTapsAll; i++) s.ff_taps[i] = (i < BuildFilterTaps) ? $urandom : '0;
     s.ff_saved = 1'($urandom);
+    s.epoch = EpochW'($urandom);
+    s.drift = EpochW'($urandom);
+    s.tim_saved = 1'($urandom);
     saved_wr_en = 1'b1;
     saved_wr_ctx = CW'(c);
     saved_wr_data = s;
@@ -1644,6 +1738,97 @@ module fm_regs_tb;
     reg_write(c, WEst, 32'h0000_0031);
     commit(c, passed);
     take(c);
+  endtask
+
+  // Timing registers: access, refusal while frozen, reason 16, take, start epoch and drift
+  task automatic test_timing();
+    int c;
+    bit passed;
+    logic [31:0] data;
+    logic [1:0] resp;
+    fm_init_t s;
+    int timing_words[4] = '{WTiming, WTimingGain, WInitEpoch, WInitDrift};
+    where = "timing";
+    c = ctx_list[1];
+
+    // Whole and partial writes
+    for (int n = 0; n < 16; n++) begin
+      reg_write(c, timing_words[n%4], $urandom, (n < 4) ? 4'hF : 4'($urandom_range(1, 14)));
+      reg_check(c, timing_words[n%4]);
+    end
+
+    // Reason 16 alone, with a per-survivor and with a shared filter
+    write_legal(c, 100);
+    reg_write(c, WTiming, 32'h1);
+    for (int mode = 1; mode <= 2; mode++) begin
+      reg_write(c, WFf, 32'(mode) | (32'd4 << 4));
+      commit(c, passed);
+      check(!passed, $sformatf("timing with filter mode %0d not refused", mode));
+      axi_read(ctx_addr(c, WStatus), data, resp);
+      check(data[31:8] == 24'h0001_00, $sformatf(
+            "STATUS %h after timing with filter mode %0d, expected reasons 0x100", data, mode));
+    end
+
+    // Timing with the filter bypassed passes, and the frozen copy refuses every timing word
+    reg_write(c, WFf, 32'h0);
+    commit(c, passed);
+    check(passed, "timing with the filter bypassed refused");
+    for (int n = 0; n < 4; n++) reg_write(c, timing_words[n], $urandom);
+    check_context(c);
+    glb_check();
+    take(c);
+    check(
+        active_cfg[c].tim_on && active_cfg[c].tim_g1 == pend[c][WTimingGain][15:0]
+            && active_cfg[c].tim_g2 == pend[c][WTimingGain][31:16],
+        "timing fields not taken");
+
+    // Start values: no saved state, a saved state without and with an epoch, and a saved
+    // epoch that from_saved does not ask for
+    for (int variant = 0; variant < 4; variant++) begin
+      bit use_epoch;
+      if (variant == 1 || variant == 2) begin
+        for (int i = 0; i < TapsAll; i++) s.taps[i] = $urandom;
+        s.phase = PhaseW'($urandom);
+        s.freq = FreqW'($urandom);
+        s.ff_taps = '0;
+        s.ff_saved = 1'b0;
+        s.epoch = EpochW'($urandom) | EpochW'(1) << (EpochW - 1);
+        s.drift = EpochW'($urandom);
+        s.tim_saved = variant == 2;
+        saved_wr_en = 1'b1;
+        saved_wr_ctx = CW'(c);
+        saved_wr_data = s;
+        @(negedge clk);
+        saved_wr_en = 1'b0;
+        saved_m[c] = 1;
+        saved_data_m[c] = s;
+      end
+      reg_write(c, WEst, (variant == 3) ? 32'h0000_0031 : 32'h0000_0231);
+      reg_write(c, WInitEpoch, $urandom);
+      reg_write(c, WInitDrift, $urandom);
+      commit(c, passed);
+      check(passed, $sformatf("start value case %0d refused", variant));
+      take(c);
+      check_context(c);
+      use_epoch   = variant == 2;
+      init_rd_en  = 1'b1;
+      init_rd_ctx = CW'(c);
+      @(negedge clk);
+      init_rd_en = 1'b0;
+      check(
+          init_rd_data.tim_saved == use_epoch
+            && init_rd_data.epoch == (use_epoch ? s.epoch : pend[c][WInitEpoch][23:0])
+            && init_rd_data.drift == (use_epoch ? s.drift : pend[c][WInitDrift][23:0])
+            && init_rd_data.phase == ((variant == 1 || variant == 2) ? s.phase
+                                                                     : pend[c][WInitPhase][23:0]),
+          $sformatf(
+          "start case %0d: epoch %h drift %h saved %0d",
+          variant,
+          init_rd_data.epoch,
+          init_rd_data.drift,
+          init_rd_data.tim_saved
+          ));
+    end
   endtask
 
   // A context moves its slot or RLS range while it runs, and another context then commits
@@ -2020,6 +2205,7 @@ module fm_regs_tb;
     test_freeze();
     test_events();
     test_saved();
+    test_timing();
     max_delay = 0;
     test_freeze();
     max_delay = 3;
