@@ -3,8 +3,9 @@
 // Decoded symbols and end-of-burst markers from the traceback wait in a RAM FIFO, which
 // feeds a three-entry prefetch buffer so that the head can leave every cycle. A data symbol
 // becomes one beat. A marker reads the context's status record and becomes 3 + T status
-// beats. Each context has two status slots used in turn, so burst control can write the
-// next burst's record while the previous marker still waits here.
+// beats, followed by F filter taps in a filter mode or by the epoch and drift with the timing
+// epoch. Each context has two status slots used in turn, so burst control can write the next
+// burst's record while the previous marker still waits here.
 module fm_egress
   import fm_pkg::*;
 #(
@@ -48,6 +49,8 @@ module fm_egress
   localparam int unsigned BeatW = 5;
   localparam logic [BeatW-1:0] LastBeat = BeatW'(StatusBeats + Taps - 1);
   localparam logic [BeatW-1:0] LastFfBeat = BeatW'(StatusBeats + Taps + FfTaps - 1);
+  localparam logic [BeatW-1:0] EpochBeat = BeatW'(StatusBeats + Taps);
+  localparam logic [BeatW-1:0] LastTimBeat = BeatW'(StatusBeats + Taps + TimingBeats - 1);
 
   // Status beat 0 layout
   localparam int unsigned FlagLock = 24;
@@ -97,6 +100,7 @@ module fm_egress
   logic [31:0] beat_data;
   logic beat_status;
   logic beat_last;
+  logic [BeatW-1:0] last_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +192,8 @@ module fm_egress
   assign load = out_free && head_valid
       && ((state_q == EmitSymbol && !head.marker) || state_q == EmitStatus);
   assign beat_status = state_q == EmitStatus;
-  assign beat_last = beat_status && beat_q == (status.ff_on ? LastFfBeat : LastBeat);
+  assign last_beat = status.ff_on ? LastFfBeat : status.tim_on ? LastTimBeat : LastBeat;
+  assign beat_last = beat_status && beat_q == last_beat;
   assign pop = load && (!beat_status || beat_last);
 
   always_comb begin
@@ -208,6 +213,12 @@ module fm_egress
       beat_data = {{(32 - FreqW) {status.freq[FreqW-1]}}, status.freq};
     end else if (beat_q < BeatW'(StatusBeats + Taps)) begin
       beat_data = status.taps[3'(beat_q-BeatW'(StatusBeats))];
+    end else if (status.tim_on) begin
+      if (beat_q == EpochBeat) begin
+        beat_data = {{(32 - EpochW) {status.epoch[EpochW-1]}}, status.epoch};
+      end else begin
+        beat_data = {{(32 - EpochW) {status.drift[EpochW-1]}}, status.drift};
+      end
     end else begin
       beat_data = status.ff_taps[4'(beat_q-BeatW'(StatusBeats+Taps))];
     end
@@ -341,6 +352,10 @@ module fm_egress
   a_marker_has_record :
   assert property (@(posedge clk) disable iff (!checks_on)
     status_rd_en |-> status_count_q[head.ctx[CW-1:0]] != 2'd0);
+
+  a_filter_or_timing :
+  assert property (@(posedge clk) disable iff (!checks_on)
+    status_wr_en |-> !(status_wr_data.ff_on && status_wr_data.tim_on));
 
   a_record_not_overwritten :
   assert property (@(posedge clk) disable iff (!checks_on)

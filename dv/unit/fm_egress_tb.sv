@@ -10,6 +10,7 @@ module fm_egress_tb;
   localparam int unsigned CW = $clog2(CFG.contexts);
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned Taps = int'(CFG.taps);
+  localparam int unsigned FilterTaps = int'(CFG.ff_taps);
   localparam int unsigned Watchdog = 200_000;
   localparam int unsigned ReportLimit = 20;
 
@@ -89,6 +90,7 @@ module fm_egress_tb;
   bit generate_on;
   int unsigned ready_percent;
   bit saw_full;
+  int unsigned kind_done[3];
 
   function automatic fm_status_t random_status();
     fm_status_t status;
@@ -103,6 +105,21 @@ module fm_egress_tb;
     for (int i = 0; i < TapsAll; i++) begin
       status.taps[i] = 32'($urandom);
     end
+    // Plain, filter taps or epoch and drift, never both extras
+    status.ff_on  = 1'b0;
+    status.tim_on = 1'b0;
+    case ($urandom_range(
+        0, 2
+    ))
+      1: status.ff_on = 1'b1;
+      2: status.tim_on = 1'b1;
+      default: ;
+    endcase
+    for (int i = 0; i < FfTapsAll; i++) begin
+      status.ff_taps[i] = 32'($urandom);
+    end
+    status.epoch = EpochW'($urandom);
+    status.drift = EpochW'($urandom);
     return status;
   endfunction
 
@@ -110,6 +127,7 @@ module fm_egress_tb;
   function automatic void expect_symbol(fm_sym_t s);
     beat_t beat;
     int c;
+    int beats;
     c = int'(s.ctx);
     if (!s.marker) begin
       beat.data = {4'd0, s.llr[3], s.llr[2], s.llr[1], s.llr[0], s.label};
@@ -125,19 +143,32 @@ module fm_egress_tb;
         return;
       end
       r = records[c].pop_front();
-      for (int b = 0; b < 3 + int'(Taps); b++) begin
+      // 3 + T beats, then F filter taps in a filter mode or two timing beats
+      beats = 3 + int'(Taps);
+      if (r.ff_on) beats += int'(FilterTaps);
+      if (r.tim_on) beats += 2;
+      for (int b = 0; b < beats; b++) begin
         beat.dest = c;
         beat.user = 1'b1;
-        beat.last = b == 2 + int'(Taps);
-        case (b)
-          0:
+        beat.last = b == beats - 1;
+        if (b == 0) begin
           beat.data = {3'd0, r.saturated, r.aborted, r.odd, r.short_burst, r.lock, 6'd0, r.metric};
-          1: beat.data = {8'd0, r.phase};
-          2: beat.data = {{8{r.freq[FreqW-1]}}, r.freq};
-          default: beat.data = {r.taps[b-3].im, r.taps[b-3].re};
-        endcase
+        end else if (b == 1) begin
+          beat.data = {8'd0, r.phase};
+        end else if (b == 2) begin
+          beat.data = {{8{r.freq[FreqW-1]}}, r.freq};
+        end else if (b < 3 + int'(Taps)) begin
+          beat.data = {r.taps[b-3].im, r.taps[b-3].re};
+        end else if (r.ff_on) begin
+          beat.data = {r.ff_taps[b-3-Taps].im, r.ff_taps[b-3-Taps].re};
+        end else if (b == 3 + int'(Taps)) begin
+          beat.data = {{8{r.epoch[EpochW-1]}}, r.epoch};
+        end else begin
+          beat.data = {{8{r.drift[EpochW-1]}}, r.drift};
+        end
         expected.push_back(beat);
       end
+      kind_done[r.tim_on?2 : r.ff_on?1 : 0]++;
     end
   endfunction
 
@@ -347,6 +378,12 @@ module fm_egress_tb;
     check_events();
     check(markers_done > 20 && data_done > 500, $sformatf(
           "too little traffic: %0d markers, %0d data beats", markers_done, data_done));
+    check(kind_done[0] > 5 && kind_done[1] > 5 && kind_done[2] > 5, $sformatf(
+          "status records: %0d plain, %0d filter, %0d timing",
+          kind_done[0],
+          kind_done[1],
+          kind_done[2]
+          ));
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks, %0d data beats, %0d status records)", checks, data_done,
