@@ -15,7 +15,12 @@
 #define FM_SMALL_TABLE_ENTRIES 64u
 #define FM_LARGE_TAPS 8u
 #define FM_SMALL_TAPS 4u
+#define FM_LARGE_FF_TAPS 16u
+#define FM_SMALL_FF_TAPS 8u
+#define FM_TIMING_BEATS 2u
 #define FM_STATUS_BEATS(taps) (3u + (taps))
+#define FM_STATUS_BEATS_FF(taps, ff_taps) (FM_STATUS_BEATS(taps) + (ff_taps))
+#define FM_STATUS_BEATS_TIMING(taps) (FM_STATUS_BEATS(taps) + FM_TIMING_BEATS)
 
 /* Global registers */
 #define FM_REG_ID 0x000u
@@ -43,8 +48,13 @@
 #define FM_CTX_POOL 0x02Cu
 #define FM_CTX_INIT_PHASE 0x030u
 #define FM_CTX_INIT_FREQ 0x034u
+#define FM_CTX_TIMING 0x038u
+#define FM_CTX_TIMING_GAIN 0x03Cu
 #define FM_CTX_INIT_TAP(i) (0x040u + 4u * (i))
+#define FM_CTX_INIT_EPOCH 0x060u
+#define FM_CTX_INIT_DRIFT 0x064u
 #define FM_CTX_KNOWN(word) (0x080u + 4u * (word))
+#define FM_CTX_FF_INIT_TAP(i) (0x0C0u + 4u * (i))
 #define FM_CTX_SUBSET(word) (0x100u + 4u * (word))
 #define FM_CTX_BURSTS 0x200u
 #define FM_CTX_SYMBOLS 0x204u
@@ -55,6 +65,11 @@
 #define FM_CTX_SAVED_PHASE 0x280u
 #define FM_CTX_SAVED_FREQ 0x284u
 #define FM_CTX_SAVED_TAP(i) (0x288u + 4u * (i))
+#define FM_CTX_SAVED_FF 0x2A8u
+#define FM_CTX_SAVED_EPOCH 0x2ACu
+#define FM_CTX_SAVED_DRIFT 0x2B0u
+#define FM_CTX_SAVED_TIMING 0x2B4u
+#define FM_CTX_SAVED_FF_TAP(i) (0x2C0u + 4u * (i))
 
 #define FM_KNOWN_WORDS 10u
 #define FM_KNOWN_TAIL_FIRST 64u
@@ -83,6 +98,8 @@
 #define FM_BUILD1_M_MAX_MASK 0x001F0000u
 #define FM_BUILD1_RLS_SHIFT 24u
 #define FM_BUILD1_RLS_MASK 0x01000000u
+#define FM_BUILD1_TIMING_SHIFT 25u
+#define FM_BUILD1_TIMING_MASK 0x02000000u
 
 /* GLB_ERR and GLB_IRQ_EN */
 #define FM_GLB_COMMIT_REFUSED (1u << 0)
@@ -103,7 +120,7 @@
 #define FM_STATUS_IN_BURST (1u << 2)
 #define FM_STATUS_CHECK_BUSY (1u << 3)
 #define FM_STATUS_REASONS_SHIFT 8u
-#define FM_STATUS_REASONS_MASK 0x0000FF00u
+#define FM_STATUS_REASONS_MASK 0x0001FF00u
 #define FM_REASON_TRELLIS (1u << 8)
 #define FM_REASON_TAPS (1u << 9)
 #define FM_REASON_ESTIMATOR (1u << 10)
@@ -112,6 +129,7 @@
 #define FM_REASON_TABLE (1u << 13)
 #define FM_REASON_POOL (1u << 14)
 #define FM_REASON_FEATURE (1u << 15)
+#define FM_REASON_TIMING (1u << 16)
 
 /* ERR */
 #define FM_ERR_REFUSED (1u << 0)
@@ -177,6 +195,8 @@
 #define FM_FF_TAPS_MASK 0x000001F0u
 #define FM_FF_BASE_SHIFT 16u
 #define FM_FF_BASE_MASK 0x003F0000u
+#define FM_FF_INIT_SHIFT 24u
+#define FM_FF_INIT_MASK 0x01000000u
 
 /* BURST */
 #define FM_BURST_PRE_LEN_SHIFT 0u
@@ -204,7 +224,23 @@
 #define FM_ANGLE_SHIFT 0u
 #define FM_ANGLE_MASK 0x00FFFFFFu
 
-/* INIT_TAPS and SAVED_TAPS */
+/* TIMING and TIMING_GAIN */
+#define FM_TIMING_ENABLE (1u << 0)
+#define FM_TIMING_GAIN_G1_SHIFT 0u
+#define FM_TIMING_GAIN_G1_MASK 0x0000FFFFu
+#define FM_TIMING_GAIN_G2_SHIFT 16u
+#define FM_TIMING_GAIN_G2_MASK 0xFFFF0000u
+
+/* INIT_EPOCH, INIT_DRIFT, SAVED_EPOCH and SAVED_DRIFT: signed, 22 fraction bits of a T/2 sample */
+#define FM_EPOCH_SHIFT 0u
+#define FM_EPOCH_MASK 0x00FFFFFFu
+#define FM_EPOCH_FRAC 22u
+
+/* SAVED_FF and SAVED_TIMING */
+#define FM_SAVED_FF_VALID (1u << 0)
+#define FM_SAVED_TIMING_VALID (1u << 0)
+
+/* INIT_TAPS, SAVED_TAPS, FF_INIT_TAPS and SAVED_FF_TAPS */
 #define FM_TAP_RE_SHIFT 0u
 #define FM_TAP_RE_MASK 0x0000FFFFu
 #define FM_TAP_IM_SHIFT 16u
@@ -231,5 +267,8 @@
 #define FM_BEAT_ODD (1u << 26)
 #define FM_BEAT_ABORTED (1u << 27)
 #define FM_BEAT_SATURATED (1u << 28)
+
+/* Output stream, first timing beat (tau, then delta'), both sign-extended */
+#define FM_BEAT_EPOCH_INDEX(taps) (3u + (taps))
 
 #endif /* FM_MLSE_REGS_H */
