@@ -1033,8 +1033,9 @@ them all.
 
 A FINAL step reads the terminal survivor's slot, and ``fm_timing`` drives its τ and δ' on
 the final bus at StFinal. The status record, the saved state (with its timing-valid flag)
-and the two extra status beats take them from there, and the output grant before FINAL
-counts the two beats. ``fm_regs`` chooses τ_0 and δ_0 for the INIT values, from the saved
+and the two extra status beats take them from there. The longer record needs no larger
+grant, because the egress FIFO holds one marker per record and its beats come from the
+status memory, whose room (``status_room``) is counted in records of any length. ``fm_regs`` chooses τ_0 and δ_0 for the INIT values, from the saved
 state only when its timing-valid flag is set.
 
 Memories
@@ -1130,7 +1131,7 @@ wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays 
      - kept in
      - reason
    * - active record ``active_cfg``
-     - 188
+     - 221
      - flops
      - a port of ``fm_regs``, and ``fm_burst`` reads several of its fields for every
        context in the same cycle
@@ -1140,7 +1141,7 @@ wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays 
      - flops
      - read for every context at once (burst control, round-robin pick of the check)
    * - ERR and build check reasons
-     - 15
+     - 16
      - flops
      - reset to 0, and several event ports set bits of different contexts in one cycle
    * - slot, RLS and filter ranges, active and frozen
@@ -1151,7 +1152,7 @@ wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays 
    * - statistics counters, last metric and flags
      - 151
      - flops
-     - reset to 0, and the burst, symbol, drop and two saturation ports update
+     - reset to 0, and the burst, symbol, drop and three saturation ports update
        different contexts in one cycle. Each counter array is 2,048 bits in the large
        build.
    * - pending row valid flags
@@ -1159,16 +1160,16 @@ wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays 
      - flops
      - words never written since reset read as 0, because reset does not clear the RAMs
    * - pending record, taps, known symbols, SUBSET
-     - 2,432 (large), 1,664 (small)
+     - 2,560 (large), 1,792 (small)
      - ``fm_ram_1r1w``
      - read one context at a time
    * - active known symbols, code table, initial values, saved state
-     - 2,978 (large), 2,210 (small)
+     - 3,076 (large), 2,308 (small)
      - ``fm_ram_1r1w``
      - read one context at a time
 
-Counted from these widths, the per-context state comes to 29,504 flops and 346,240 RAM
-bits in the large build (64 contexts) and 3,640 flops and 30,992 RAM bits in the small
+Counted from these widths, the per-context state comes to 31,680 flops and 360,704 RAM
+bits in the large build (64 contexts) and 3,912 flops and 32,800 RAM bits in the small
 build (8 contexts). In the small build only the pending taps, the initial values and the
 saved state exceed 4,096 bits per RAM, so the other five RAMs of the register block also
 end up in flops after synthesis.
