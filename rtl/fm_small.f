@@ -16,6 +16,8 @@ rtl/fm_acs_compare.sv
 rtl/fm_acs_select.sv
 rtl/fm_acs.sv
 rtl/fm_trig_table.sv
+rtl/fm_timing_interp.sv
+rtl/fm_timing.sv
 rtl/fm_ffe_dot.sv
 rtl/fm_ffe_update.sv
 rtl/fm_ffe_shared.sv
