@@ -17,6 +17,7 @@ module fm_ffe
     input  fm_sel_t                             sel,
     input  fm_cy_t      [          GMaxAll-1:0] sel_eps,
     output fm_sample_t  [          GMaxAll-1:0] rot_in,
+    output fm_sample_t  [          BehindW-1:0] tim_behind,
     output fm_ff_taps_t                         final_ff_taps,
     input  logic                                est_sat_valid,
     input  logic        [             CtxW-1:0] est_sat_ctx,
@@ -70,6 +71,7 @@ module fm_ffe
   logic     [SlotAddrW-1:0] slot_wr_addr;
   slot_t                    slot_wr_data;
   logic                     filter_on;
+  logic                     history_on;
   logic                     mode1;
   logic                     slot_rd_en;
   logic     [SlotAddrW-1:0] slot_rd_addr;
@@ -78,12 +80,13 @@ module fm_ffe
   history_t                 hist_rd_data;
 
   assign filter_on = issue.valid && issue.cfg.ff_mode != FfBypass;
+  assign history_on = filter_on || (issue.valid && issue.cfg.tim_on);
   assign mode1 = issue.valid && issue.cfg.ff_mode == FfSurvivor;
   assign slot_rd_en = mode1 && issue.src[0].valid && issue.step != StepInit;
   assign slot_rd_addr = {
     issue.bank, issue.cfg.ff_base[BlockW-1:0], issue.src[0].state[FfBlockW-1:0]
   };
-  assign hist_rd_en = filter_on && issue.step_first && issue.step != StepInit &&
+  assign hist_rd_en = history_on && issue.step_first && issue.step != StepInit &&
       issue.step != StepFinal;
 
   fm_ram_1r1w #(
@@ -135,6 +138,7 @@ module fm_ffe
   // Read stage
   typedef struct packed {
     fm_ff_e            mode;
+    logic              timing;
     fm_step_e          step;
     logic              step_first;
     logic              step_last;
@@ -160,6 +164,7 @@ module fm_ffe
 
   always_ff @(posedge clk) begin
     meta1_q.mode <= issue.cfg.ff_mode;
+    meta1_q.timing <= issue.cfg.tim_on;
     meta1_q.step <= issue.step;
     meta1_q.step_first <= issue.step_first;
     meta1_q.step_last <= issue.step_last;
@@ -220,7 +225,15 @@ module fm_ffe
     if (!rst_n) begin
       hist_wr_en <= 1'b0;
     end else begin
-      hist_wr_en <= filter1 && meta1_q.step_first && (init1 || symbol1);
+      hist_wr_en <= (filter1 || (valid1_q && meta1_q.timing)) && meta1_q.step_first &&
+          (init1 || symbol1);
+    end
+  end
+
+  // Samples behind the next pair for the timing epoch, s(2j + 1) first
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < BehindW; i++) begin
+      tim_behind[i] <= init1 ? '0 : hist1[i];
     end
   end
 

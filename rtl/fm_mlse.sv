@@ -109,6 +109,14 @@ module fm_mlse
   logic           [             CtxW-1:0]             est_sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             est_sat_count;
   fm_sample_t     [          GMaxAll-1:0]             rot_in;
+  fm_sample_t     [          BehindW-1:0]             tim_behind;
+  logic           [          GMaxAll-1:0]             tim_rot_valid;
+  fm_sample_t     [          GMaxAll-1:0]             tim_rot;
+  logic signed    [           EpochW-1:0]             final_epoch;
+  logic signed    [           EpochW-1:0]             final_drift;
+  logic                                               tim_sat_valid;
+  logic           [             CtxW-1:0]             tim_sat_ctx;
+  logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
@@ -273,6 +281,7 @@ module fm_mlse
       .sel          (sel),
       .sel_eps      (sel_eps),
       .rot_in       (rot_in),
+      .tim_behind   (tim_behind),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(est_sat_valid),
       .est_sat_ctx  (est_sat_ctx),
@@ -285,15 +294,35 @@ module fm_mlse
   fm_phase #(
       .CFG(CFG)
   ) u_phase (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .issue        (issue),
+      .rot_in       (rot_in),
+      .tim_rot_valid(tim_rot_valid),
+      .tim_rot      (tim_rot),
+      .sel          (sel),
+      .fwd_y        (fwd_y),
+      .sel_eps      (sel_eps),
+      .final_phase  (final_phase),
+      .final_freq   (final_freq)
+  );
+
+  fm_timing #(
+      .CFG(CFG)
+  ) u_timing (
       .clk        (clk),
       .rst_n      (rst_sync_n),
       .issue      (issue),
-      .rot_in     (rot_in),
+      .behind     (tim_behind),
       .sel        (sel),
-      .fwd_y      (fwd_y),
       .sel_eps    (sel_eps),
-      .final_phase(final_phase),
-      .final_freq (final_freq)
+      .rot_valid  (tim_rot_valid),
+      .rot_sample (tim_rot),
+      .final_epoch(final_epoch),
+      .final_drift(final_drift),
+      .sat_valid  (tim_sat_valid),
+      .sat_ctx    (tim_sat_ctx),
+      .sat_count  (tim_sat_count)
   );
 
   fm_sova #(
@@ -373,6 +402,8 @@ module fm_mlse
     final_bus.freq    = final_freq;
     final_bus.metric  = final_metric;
     final_bus.ff_taps = final_ff_taps;
+    final_bus.epoch   = final_epoch;
+    final_bus.drift   = final_drift;
   end
 
   fm_smu #(

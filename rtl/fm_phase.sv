@@ -12,6 +12,8 @@ module fm_phase
     input  logic                      rst_n,
     input  fm_issue_t                 issue,
     input  fm_sample_t  [GMaxAll-1:0] rot_in,
+    input  logic        [GMaxAll-1:0] tim_rot_valid,
+    input  fm_sample_t  [GMaxAll-1:0] tim_rot,
     input  fm_sel_t                   sel,
     output fm_cy_t      [GMaxAll-1:0] fwd_y,
     output fm_cy_t      [GMaxAll-1:0] sel_eps,
@@ -167,6 +169,7 @@ module fm_phase
     logic signed [   ProdW-1:0] re_sin_s4;
     logic signed [     ProdW:0] rot_re;
     logic signed [     ProdW:0] rot_im;
+    fm_sample_t                 sample_s3;
     fm_cy_t                     y_s5;
 
     fm_ram_1r1w #(
@@ -200,12 +203,14 @@ module fm_phase
       state_s3 <= state_s2;
     end
 
-    // Products
+    // Products, on the interpolated sample in timing mode
+    assign sample_s3 = tim_rot_valid[c] ? tim_rot[c] : rot_in[c];
+
     always_ff @(posedge clk) begin
-      re_cos_s4 <= rot_in[c].re * cos_s3;
-      im_sin_s4 <= rot_in[c].im * sin_s3;
-      im_cos_s4 <= rot_in[c].im * cos_s3;
-      re_sin_s4 <= rot_in[c].re * sin_s3;
+      re_cos_s4 <= sample_s3.re * cos_s3;
+      im_sin_s4 <= sample_s3.im * sin_s3;
+      im_cos_s4 <= sample_s3.im * cos_s3;
+      re_sin_s4 <= sample_s3.re * sin_s3;
       state_s4  <= state_s3;
       cos_s4    <= cos_s3;
       sin_s4    <= sin_s3;
@@ -235,7 +240,7 @@ module fm_phase
 
   for (genvar c = Cols; c < GMaxAll; c++) begin : g_unused_col
     logic unused_rot_in;
-    assign unused_rot_in = ^rot_in[c];
+    assign unused_rot_in = ^{rot_in[c], tim_rot_valid[c], tim_rot[c]};
     assign fwd_y[c] = '0;
     assign sel_eps[c] = '0;
   end

@@ -37,6 +37,7 @@ module fm_ffe_tb;
   fm_sel_t                             sel;
   fm_cy_t      [          GMaxAll-1:0] sel_eps;
   fm_sample_t  [          GMaxAll-1:0] rot_in;
+  fm_sample_t  [          BehindW-1:0] tim_behind;
   fm_ff_taps_t                         final_ff_taps;
   logic                                est_sat_valid;
   logic        [             CtxW-1:0] est_sat_ctx;
@@ -54,6 +55,7 @@ module fm_ffe_tb;
       .sel          (sel),
       .sel_eps      (sel_eps),
       .rot_in       (rot_in),
+      .tim_behind   (tim_behind),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(est_sat_valid),
       .est_sat_ctx  (est_sat_ctx),
@@ -68,6 +70,7 @@ module fm_ffe_tb;
   int unsigned failures;
   int unsigned write_checks;
   int unsigned rot_checks;
+  int unsigned behind_checks;
   int unsigned saturations_seen;
   int unsigned bound_landings[2][2];
   int unsigned mode_steps[3];
@@ -273,6 +276,7 @@ module fm_ffe_tb;
   fm_cy_t [GMaxAll-1:0] eps_at[longint];
   est_event_t est_at[longint];
   rot_expect_t rot_at[longint];
+  fm_sample_t [BehindW-1:0] behind_at[longint];
   filter_t final_at[longint];
   sat_expect_t sat_at[longint];
   write_expect_t write_queue[$];
@@ -380,6 +384,8 @@ module fm_ffe_tb;
       default: cfg.ff_mu = 16'($urandom_range(2000));
     endcase
     cfg.ff_base = 6'(ctx_block[m]);
+    // The timing epoch runs with the filter bypassed only, and keeps the history then
+    cfg.tim_on  = cfg.ff_mode == FfBypass && $urandom_range(1) == 1;
     if (ctx_edge[m] != 0) begin
       cfg.ff_len = 5'(Taps);
       cfg.ff_mu  = (ctx_edge[m] == 1) ? 16'd0 : 16'd256;
@@ -622,6 +628,13 @@ module fm_ffe_tb;
         end
         issue_at[c0+cyc] = iss;
         rot_at[c0+cyc+StRotIn] = rot;
+        if (step != StepFinal && (cfg.ff_mode != FfBypass || cfg.tim_on)) begin
+          fm_sample_t [BehindW-1:0] history;
+          for (int i = 0; i < BehindW; i++) begin
+            history[i] = (step == StepInit) ? '0 : to_sample(sample_at(m, 2 * j + 1 - i));
+          end
+          behind_at[c0+cyc+StBehind] = history;
+        end
         if (step == StepFinal) begin
           filter_t f;
           for (int i = 0; i < FfTapsAll; i++) f[i] = '{re: 0, im: 0};
@@ -803,6 +816,23 @@ module fm_ffe_tb;
       rot_at.delete(now);
     end
 
+    if (behind_at.exists(now)) begin
+      for (int i = 0; i < BehindW; i++) begin
+        behind_checks++;
+        check(tim_behind[i] == behind_at[now][i], $sformatf(
+              "history sample %0d for the timing epoch %s, expected %s",
+              i,
+              cpx_text(
+                  tim_behind[i].re, tim_behind[i].im
+              ),
+              cpx_text(
+                  behind_at[now][i].re, behind_at[now][i].im
+              )
+              ));
+      end
+      behind_at.delete(now);
+    end
+
     if (final_at.exists(now)) begin
       for (int i = 0; i < FfTapsAll; i++) begin
         fm_tap_t expected;
@@ -903,6 +933,7 @@ module fm_ffe_tb;
   function automatic bit schedule_empty();
     return issue_at.size() == 0 && sel_at.size() == 0 && rot_at.size() == 0 &&
         final_at.size() == 0 && sat_at.size() == 0 && write_queue.size() == 0 &&
+        behind_at.size() == 0 &&
         eps_at.size() == 0 && est_at.size() == 0;
   endfunction
 
@@ -913,6 +944,7 @@ module fm_ffe_tb;
     eps_at.delete();
     est_at.delete();
     rot_at.delete();
+    behind_at.delete();
     final_at.delete();
     sat_at.delete();
     write_queue.delete();
@@ -998,6 +1030,7 @@ module fm_ffe_tb;
     check(now <= Watchdog, "watchdog expired");
     check(write_checks > 200, $sformatf("only %0d slot writes checked", write_checks));
     check(rot_checks > 200, $sformatf("only %0d rotator inputs checked", rot_checks));
+    check(behind_checks > 200, $sformatf("only %0d history samples checked", behind_checks));
     check(saturations_seen > 5, $sformatf("only %0d saturation events seen", saturations_seen));
     for (int high = 0; high < 2; high++) begin
       for (int moved = 0; moved < 2; moved++) begin

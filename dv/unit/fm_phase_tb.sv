@@ -28,6 +28,8 @@ module fm_phase_tb;
   fm_sel_t sel;
   fm_cy_t [GMaxAll-1:0] fwd_y;
   fm_sample_t [GMaxAll-1:0] rot_in;
+  logic [GMaxAll-1:0] tim_rot_valid;
+  fm_sample_t [GMaxAll-1:0] tim_rot;
   fm_cy_t [GMaxAll-1:0] sel_eps;
   logic [PhaseW-1:0] final_phase;
   logic signed [FreqW-1:0] final_freq;
@@ -35,15 +37,17 @@ module fm_phase_tb;
   fm_phase #(
       .CFG(Build)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .issue      (issue),
-      .rot_in     (rot_in),
-      .sel        (sel),
-      .fwd_y      (fwd_y),
-      .sel_eps    (sel_eps),
-      .final_phase(final_phase),
-      .final_freq (final_freq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .rot_in       (rot_in),
+      .tim_rot_valid(tim_rot_valid),
+      .tim_rot      (tim_rot),
+      .sel          (sel),
+      .fwd_y        (fwd_y),
+      .sel_eps      (sel_eps),
+      .final_phase  (final_phase),
+      .final_freq   (final_freq)
   );
 
   // Rotator input as the front filter gives it in bypass: the step's sample, three cycles on
@@ -195,9 +199,16 @@ module fm_phase_tb;
     logic [FreqW-1:0]  omega;
   } final_expect_t;
 
+  // Interpolated samples of the timing epoch, one per source
+  typedef struct packed {
+    logic [GMaxAll-1:0]               valid;
+    fm_sample_t [GMaxAll-1:0] sample;
+  } tim_drive_t;
+
   fm_issue_t issue_at[int];
   fm_sel_t sel_at[int];
   fwd_expect_t fwd_at[int];
+  tim_drive_t tim_at[int];
   fwd_expect_t eps_at[int];
   final_expect_t final_at[int];
 
@@ -273,6 +284,8 @@ module fm_phase_tb;
     fm_issue_t one;
     fm_sel_t sel_one;
     fm_sample_t sample;
+    fm_sample_t own_sample[MaxStates];
+    bit timing;
     fm_cy_t y_src[MaxStates];
     longint theta_next[MaxStates];
     longint omega_next[MaxStates];
@@ -319,8 +332,11 @@ module fm_phase_tb;
       return 1;
     end
 
+    // Half of the symbol steps rotate a sample of each source's own in place of the step's
+    timing = step != StepInit && $urandom_range(1) == 1;
     for (int s = 0; s < cx.states; s++) begin
-      y_src[s] = rotate(sample, theta_model[cx.ctx][s]);
+      own_sample[s] = timing ? random_sample() : sample;
+      y_src[s] = rotate(own_sample[s], theta_model[cx.ctx][s]);
     end
 
     for (int cyc = 0; cyc < cycles; cyc++) begin
@@ -331,6 +347,8 @@ module fm_phase_tb;
       one.grp_first = cyc % cx.group_cycles == 0;
       one.grp_last = cyc % cx.group_cycles == cx.group_cycles - 1;
       if (step != StepInit) fwd_at[t0+cyc+StFwd] = '0;
+      tim_at[t0+cyc+StRotIn] = '0;
+      for (int c = 0; c < GMaxAll; c++) tim_at[t0+cyc+StRotIn].sample[c] = random_sample();
       for (int pos = 0; pos < positions; pos++) begin
         state = int'(fm_source(cx.cfg, cx.geom, CycleW'(cyc), 4'(pos)));
         col = column_of(cx, state);
@@ -340,6 +358,10 @@ module fm_phase_tb;
         if (step != StepInit) begin
           fwd_at[t0+cyc+StFwd].mask[col] = 1'b1;
           fwd_at[t0+cyc+StFwd].y[col] = y_src[state];
+        end
+        if (timing) begin
+          tim_at[t0+cyc+StRotIn].valid[col]  = 1'b1;
+          tim_at[t0+cyc+StRotIn].sample[col] = own_sample[state];
         end
       end
       issue_at[t0+cyc] = one;
@@ -486,6 +508,8 @@ module fm_phase_tb;
     failures = 0;
     issue = idle_issue();
     sel = idle_sel();
+    tim_rot_valid = '0;
+    tim_rot = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -540,6 +564,14 @@ module fm_phase_tb;
       sel   = sel_at.exists(cycle) ? sel_at[cycle] : idle_sel();
       issue_at.delete(cycle);
       sel_at.delete(cycle);
+      if (tim_at.exists(cycle)) begin
+        tim_rot_valid = tim_at[cycle].valid;
+        tim_rot = tim_at[cycle].sample;
+        tim_at.delete(cycle);
+      end else begin
+        tim_rot_valid = '0;
+        for (int c = 0; c < GMaxAll; c++) tim_rot[c] = random_sample();
+      end
 
       if (fwd_at.exists(cycle)) begin
         for (int c = 0; c < Cols; c++) begin
