@@ -258,7 +258,7 @@ module fm_timing
       own_deriv_s3[c] <= meta_s2.init ? '0 : deriv_s2;
     end
 
-    // Predicted epoch; INIT takes the start values instead
+    // Predicted epoch, or the start values at INIT
     assign epoch_sum = base_s3 + EpochSumW'(stored_s3[c].drift);
     assign clamped   = EpochSumW'(clamp_epoch(epoch_sum)) != epoch_sum;
 
