@@ -209,6 +209,9 @@ module fm_mlse
       .rls_sat_valid   (rls_sat_valid),
       .rls_sat_ctx     (rls_sat_ctx),
       .rls_sat_count   (rls_sat_count),
+      .tim_sat_valid   (tim_sat_valid),
+      .tim_sat_ctx     (tim_sat_ctx[CtxBits-1:0]),
+      .tim_sat_count   (tim_sat_count),
       .sym_ev_valid    (sym_ev_valid),
       .sym_ev_ctx      (sym_ev_ctx)
   );

@@ -126,6 +126,7 @@ module fm_ffe_formal
   // Design under proof
   fm_sample_t  [          GMaxAll-1:0] rot_in;
   fm_ff_taps_t                         final_ff_taps;
+  fm_sample_t  [          BehindW-1:0] tim_behind;
   logic                                sat_valid;
   logic        [             CtxW-1:0] sat_ctx;
   logic        [$clog2(GMaxAll+1)-1:0] sat_count;
@@ -139,6 +140,7 @@ module fm_ffe_formal
       .sel          (sel),
       .sel_eps      (pick.eps),
       .rot_in       (rot_in),
+      .tim_behind   (tim_behind),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(1'b0),
       .est_sat_ctx  ('0),
@@ -186,7 +188,7 @@ module fm_ffe_formal
       slot_base[c] = (SlotBits + 1)'(cfg[c].ff_base) << FfBlockW;
       slot_size[c] = (cfg[c].ff_mode == FfSurvivor) ? (SlotBits + 1)'(1) << cfg[c].n : '0;
       ctx_base[c] = (CfgCtxW + 1)'(c);
-      history_size[c] = (CfgCtxW + 1)'(cfg[c].ff_mode != FfBypass);
+      history_size[c] = (CfgCtxW + 1)'(cfg[c].ff_mode != FfBypass || cfg[c].tim_on);
       shared_size[c] = (CfgCtxW + 1)'(cfg[c].ff_mode == FfShared);
     end
   end

@@ -134,15 +134,17 @@ module fm_phase_formal
   fm_phase #(
       .CFG(CFG)
   ) dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .issue      (issue),
-      .sel        (sel),
-      .rot_in     (rot_in),
-      .fwd_y      (fwd_y),
-      .sel_eps    (sel_eps),
-      .final_phase(final_phase),
-      .final_freq (final_freq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .sel          (sel),
+      .rot_in       (rot_in),
+      .tim_rot_valid('0),
+      .tim_rot      ('0),
+      .fwd_y        (fwd_y),
+      .sel_eps      (sel_eps),
+      .final_phase  (final_phase),
+      .final_freq   (final_freq)
   );
 
   // Phase memory writes as the memories see them
