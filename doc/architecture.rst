@@ -987,9 +987,9 @@ read by the next step (δ' and t of the specification), which gives the same epo
 drifts one stage group later. The stored drift is therefore one step behind, and a FINAL
 step applies the last drift update when it reads the terminal survivor. The write lands
 at StWrite as in every other per-survivor unit, so the recursion loop and the scheduler's
-spacing do not change. INIT and FINAL cycles read a slot whose φ_t is stale, so both take
-φ_t as 0 and count no event, and INIT carries τ_0 and δ_0 from the issue bus through the
-survivor buffer, because the select bus does not carry them. A source whose candidates
+spacing do not change. INIT cycles read slots whose φ_t is stale, so they count no event,
+store φ_t = 0, and carry τ_0 and δ_0 from the issue bus through the survivor buffer,
+because the select bus does not carry them. FINAL counts no event either. A source whose candidates
 span several issue cycles is predicted in each of them, and only its first cycle counts
 an event.
 
