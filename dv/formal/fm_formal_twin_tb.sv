@@ -108,6 +108,19 @@ module fm_formal_twin_tb;
       .config_legal(config_legal),
       .choice      (choice)
   );
+`elsif FM_TWIN_TIMING
+  fm_timing_formal #(
+      .Contexts(Contexts),
+      .NMax    (NMax),
+      .ChoiceW (ChoiceW)
+  ) harness (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_in      (cfg_in),
+      .enable_in   (enable_in),
+      .config_legal(config_legal),
+      .choice      (choice)
+  );
 `else
   fm_smu_formal #(
       .Contexts(Contexts),
@@ -135,6 +148,7 @@ module fm_formal_twin_tb;
   longint unsigned valid_writes;
   // Filter slot, history, record and best-error writes
   longint unsigned filter_writes[4];
+  longint unsigned timing_steps;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -158,6 +172,10 @@ module fm_formal_twin_tb;
       filter_writes[3] <= filter_writes[3] + longint'(harness.error_wr_en);
 `elsif FM_TWIN_PHASE
       writes <= writes + longint'($countones(harness.phase_wr_en));
+`elsif FM_TWIN_TIMING
+      writes <= writes + longint'($countones(harness.epoch_wr_en));
+      timing_steps <= timing_steps + longint'(harness.issue.valid && harness.issue.step_first &&
+                                              harness.issue.cfg.tim_on);
 `else
       writes <= writes + longint'($countones(harness.tail_wr_en)) +
           longint'($countones(harness.ring_wr_en));
@@ -210,6 +228,10 @@ module fm_formal_twin_tb;
         record.ff_len  = 5'(draw(2, 8));
         record.ff_mu   = 16'($urandom);
         record.ff_base = 6'(draw(0, 1));
+`elsif FM_TWIN_TIMING
+        record.tim_on = 1'($urandom);
+        record.tim_g1 = GainW'($urandom);
+        record.tim_g2 = GainW'($urandom);
 `endif
         cfg_in[c] = record;
       end
@@ -232,6 +254,7 @@ module fm_formal_twin_tb;
     steps = 0;
     valid_writes = 0;
     filter_writes = '{default: 0};
+    timing_steps = 0;
     // A falling edge at the start, so every flop resets before the first clock edge
     rst_n = 1'b1;
     clock_on = 1'b0;
@@ -258,6 +281,9 @@ module fm_formal_twin_tb;
         filter_writes[3] == 0) begin
       $display("FAIL: a filter memory was never written");
     end
+`elsif FM_TWIN_TIMING
+    $display("steps of timing contexts %0d", timing_steps);
+    if (timing_steps == 0) $display("FAIL: no context ran the timing epoch");
 `endif
     if (steps < Epochs * 10 || writes < Epochs * 10) begin
       $display("FAIL: too little traffic");
