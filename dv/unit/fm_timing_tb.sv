@@ -601,7 +601,15 @@ module fm_timing_tb;
     sel = idle_sel();
     behind = random_behind();
     sel_eps = random_eps();
-    repeat (3) @(negedge clk);
+
+    // No step in reset, so no sample and no event
+    repeat (3) begin
+      @(negedge clk);
+      checks++;
+      if (sat_valid !== 1'b0 || rot_valid !== '0) begin
+        fail($sformatf("%s: sat_valid %b, rot_valid %b in reset", BuildName, sat_valid, rot_valid));
+      end
+    end
     rst_n = 1'b1;
     @(negedge clk);
 
