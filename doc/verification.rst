@@ -945,6 +945,10 @@ followed by the ring row of the step. A write with no owner fails.
      - ``fm_phase``
      - 5
      - bank
+   * - epoch, drift, detector, sample and derivative
+     - ``fm_timing``
+     - 5
+     - bank
    * - tail
      - ``fm_smu``
      - 2
@@ -976,6 +980,15 @@ Two filter memories are written from the issue side, so their owner is the conte
 issue cycle L cycles earlier instead of a select cycle. A context that runs either filter
 owns its row of the two sample histories of ``fm_ffe`` (L = 2), and a context that runs the
 shared filter owns its row of the filter records of ``fm_ffe_shared`` (L = 11).
+
+The timing harness takes the timing epoch on or off per context from the free records, so
+both kinds of context meet in the pool. The filter-frame errors that ``fm_phase`` hands over
+are free in every cycle. The history samples of ``fm_ffe`` are free as well, but the harness
+holds them for a whole step and zeroes them for INIT, as ``fm_ffe`` does. Neither reaches a
+write enable or address, but a source that spans several issue cycles must interpolate the
+same sample in each of them, or the copy check inside ``fm_survivor_buf`` fails. A first
+version of the harness drew new samples in every cycle, and its twin test failed on
+``a_copy_on_select`` at 200,920 ns.
 
 The small build has no RLS estimator, so the RLS harness builds the small configuration
 with RLS switched on for the proof only. Its RLS pool has 64 slots (16 rows per lane), far
@@ -1083,6 +1096,9 @@ prints as its last line. Their process times add up to 1,315 s, and the longest 
 (``acs_owner``, 188 s of process time) sets the end. In the last ``.ci/run`` in a fresh
 clone, ``make formal`` took 4 minutes on 8 cores shared with other runs, and 12 minutes
 with the run pinned to 2 cores (``taskset``).
+The rows of ``timing_owner`` and ``survivor_buf_timing_small`` come from single later runs of
+their make targets (``make formal.<name>``) on the same shared machine, and the totals above
+do not include them.
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
@@ -1144,6 +1160,12 @@ configuration is the small build's, with the pool shortened as stated.
      - bounded, depth 26
      - ``smtbmc bitwuzla``
      - pass, 37 s (38 s)
+   * - ``survivor_buf_timing_small``
+     - ``a_copy_on_select``
+     - as ``survivor_buf_ram_small``, with ``InStage`` 11 as in ``fm_timing``
+     - bounded, depth 30
+     - ``abc dc2; bmc3``
+     - pass, 63 s (59 s)
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
@@ -1186,6 +1208,12 @@ configuration is the small build's, with the pool shortened as stated.
      - proof
      - ``abc dc2; pdr``
      - pass, 15 s (14 s)
+   * - ``timing_owner``
+     - ``a_write_owner``, epoch memory
+     - 2 contexts, 16-row pool, timing epoch on or off per context
+     - proof
+     - ``abc dc2; pdr``
+     - pass, 29 s (29 s)
    * - ``smu_owner``
      - ``a_write_owner``, tail memory and ring
      - 2 contexts, 16-row pool
@@ -1372,10 +1400,14 @@ engine or option changed.
      - ``abc dc2; pdr``
      - pass, 18 s (18 s), where ``pdr`` alone took 198 s of the engine in the earlier
        complete run
+   * - ``survivor_buf_timing_small``
+     - ``abc dc2; pdr``, prove mode
+     - at frame 18 after 10 minutes, stopped
 
-The ownership tasks of ``fm_acs``, ``fm_est``, ``fm_phase``, ``fm_smu``, ``fm_est_rls``
-and ``fm_ffe`` map the memories, flatten the words to bits and clean the netlist before
-SymbiYosys prepares the model (``memory_map``, ``opt -full``, ``techmap``, ``opt -fast``).
+The ownership tasks of ``fm_acs``, ``fm_est``, ``fm_phase``, ``fm_timing``, ``fm_smu``,
+``fm_est_rls`` and ``fm_ffe`` map the memories, flatten the words to bits and clean the
+netlist before SymbiYosys prepares the model (``memory_map``, ``opt -full``, ``techmap``,
+``opt -fast``).
 The spread tasks skip this step, because their cone holds the whole metric datapath anyway
 and ``opt -full`` spends many minutes on the harness's closure check.
 SymbiYosys itself maps memories only after its own clean-up, so a memory or flop word that
@@ -1409,8 +1441,9 @@ that a coded DATA step with M = 8 never writes its last select cycle fails at st
 ``spread_step_coded``.
 
 Unbounded engines were tried on every new check. ``abc pdr`` proves the ownership of the
-tap, phase, tail, ring and filter memories, and after a ``dc2`` rewrite the round-robin
-bound of the scheduler and the one-column RLS ownership, so these run in prove mode. On the ``fm_acs``
+tap, phase, epoch, tail, ring and filter memories, and after a ``dc2`` rewrite the
+round-robin bound of the scheduler and the one-column RLS ownership, so these run in prove
+mode. On the ``fm_acs``
 ownership tasks ``abc pdr`` ran for 50 minutes without a result on the word-level model,
 and for 10 minutes without a result on the bit-level one. After a ``dc2`` rewrite it was
 at frame 21 of the one-column task after 7 minutes and was stopped, so they stay bounded. For the
@@ -1463,6 +1496,19 @@ with the trellis state that first took it, and a repeat of the tracked source pr
 recorded state again, because it reads the same entry. The geometry (n, k, G and R) is
 fixed within a group, as it is for one step of one context.
 
+``fm_timing`` feeds its survivor buffer at ``InStage`` 11 and, in the small build, keeps the
+butterfly buffers in the RAM. Its source line is then only two entries deep, a case that the
+tasks at stages 2 and 6 never reach, so ``survivor_buf_timing_small`` runs the RAM task at
+stage 11. The buffer moves its state bit by bit and never looks at it, so the 2-bit state of
+the harness stands for the 136-bit source record of ``fm_timing``. The large build of
+``fm_timing`` keeps eight columns of flop buffers at stage 11, and no task covers that
+configuration. There the check is the concurrent ``a_copy_on_select`` inside
+``fm_survivor_buf``, which runs in ``fm_timing_tb``. It also runs at the small build's
+configuration in ``fm_timing_small_tb`` and ``fm_formal_timing_twin``. The log of the task
+warns about undriven bits of ``pos_q``, which Yosys keeps as a memory of 16 words of which
+11 are written. Every read of it has a constant index below 11, so those bits reach no
+assertion.
+
 Twin tests
 ~~~~~~~~~~
 
@@ -1478,7 +1524,10 @@ context right after INIT only, with one branch metric per TRAIN step (``TrainEqu
 it also runs ``a_train_equal`` and the levels after coded TRAIN steps. Its branch metrics
 are 0 or 4095 in half of the draws so that the spread reaches its bound. The RLS test runs
 four columns, so all four RLS lanes write, in a 64-slot RLS pool. The filter test runs two
-columns, so shared-filter steps of a single issue cycle come back to back.
+columns, so shared-filter steps of a single issue cycle come back to back. The timing test
+turns the timing epoch on in about half of the contexts, with random gains, and also fails
+when no step of a timing context ran. Its run saw 9,377 steps, 5,191 of them of timing
+contexts, and 32,024 checked writes.
 
 .. list-table::
    :header-rows: 1
@@ -1498,6 +1547,10 @@ columns, so shared-filter steps of a single issue cycle come back to back.
    * - ``fm_formal_phase_twin``
      - ``fm_phase_formal``
      - ``a_write_owner`` of the phase memories
+   * - ``fm_formal_timing_twin``
+     - ``fm_timing_formal``
+     - ``a_write_owner`` of the epoch memories, and ``a_copy_on_select`` of the unit's
+       survivor buffer
    * - ``fm_formal_smu_twin``
      - ``fm_smu_formal``
      - ``a_write_owner`` of the tail memories and the ring
@@ -1525,6 +1578,16 @@ current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one lin
      - ``fm_formal_phase_twin``
      - fails, ``a_write_owner``
      - fails at step 24 (``abc bmc3``, depth 40)
+   * - ``fm_timing`` takes the write address one stage early
+     - ``fm_formal_timing_twin``
+     - fails at 120,890 ns, ``a_write_owner``
+     - ``timing_owner`` fails at step 24 (``abc dc2; pdr``)
+   * - ``fm_survivor_buf`` reads its source line one entry late (``Delay`` for
+       ``Delay - 1``)
+     - ``fm_formal_timing_twin``
+     - fails at 215 ns, ``a_no_collision`` of the line RAM
+     - ``survivor_buf_timing_small``: ``abc bmc3`` reports a failure after 6 s, and the
+       trace conversion then stops with an error, so no trace
    * - ``fm_est`` writes the taps to the read bank
      - ``fm_formal_est_twin``
      - fails, ``a_write_owner``
@@ -1583,7 +1646,8 @@ memory. Every stored metric then still lies within 4095 above the least candidat
 in random traffic the spread seldom reaches its bound, and a twin that checked only the
 spread passed with an earlier form of this bug. ``a_metric_update`` compares every stored
 metric with the least candidate sum and fails at once. These bugs were planted by hand in
-copies of the tree under ``build``, with the twin run there by ``scripts/run_test.sh``.
+copies of the tree under ``build``, with the twin run there by ``scripts/run_test.sh``, and
+so were the two bugs of ``fm_timing`` and ``fm_survivor_buf``.
 
 The record row taken one stage early is harmless with one column. The context pipeline of
 the shared filter holds its value between runs, so the early stage differs from the right
@@ -1603,10 +1667,11 @@ old and new text and the test that must catch it, and ``make mutants`` applies e
 to a copy of the tree under ``build/mutants`` and runs that test there. The product is
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
-``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, and then the second draw
-below, 61 in all. Six rows are marked removed because their lines are gone (M024, M026, M027,
-M028 and M030 when the register slave and the register block were rewritten, and M045 when
-``win_label`` of ``fm_sova`` changed its type), which leaves 55 rows that run. The unit name
+``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, then the second draw
+below, 61 in all, and four rows for the timing epoch unit, 65 in all. Six rows are marked
+removed because their lines are gone (M024, M026, M027, M028 and M030 when the register
+slave and the register block were rewritten, and M045 when
+``win_label`` of ``fm_sova`` changed its type), which leaves 59 rows that run. The unit name
 ``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of
 ``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that
 file, ``--seed-name fm_sova_win`` and ``--tests fm_sova=fm_sova_win_tb``.
@@ -1631,7 +1696,8 @@ Old and new text are never edited. Text that now stands on several lines of the 
 reported as ambiguous and fails the run until the row is settled by hand.
 
 Two rows are waived as equivalent with a written reason (M009 and M012, both in the
-phase detector's saturation). Four more are proved equivalent (M036, M038, M050 and M061).
+phase detector's saturation). Six more are proved equivalent (M036, M038, M050, M061, M064
+and M065).
 For a row whose status begins with ``equivalent``, ``make mutants`` runs ``eqy`` with the
 script ``dv/mutants/<file>.eqy`` of the row's RTL file, reading the unchanged tree as gold
 and the mutated copy as gate, and the row passes only when eqy reports PASS. An eqy error
@@ -1695,6 +1761,49 @@ check. A listed row that is marked equivalent
 gets a 5-minute eqy limit (``--known-eqy-timeout``) instead of 20 minutes, and the
 equivalent rows start first.
 
+The timing epoch unit got its four rows once its tests passed, drawn with
+
+.. code-block:: sh
+
+   python3 scripts/mutants.py draw --files rtl/fm_timing.sv:3,rtl/fm_timing_interp.sv:1 \
+     --seed-name timing_epoch_draw --tests fm_timing=fm_timing_small_tb
+
+``dv/mutant_tests.map`` names ``fm_timing_small_tb`` for the unit and its interpolator,
+because it built and ran in 28 s against 31 s for ``fm_timing_tb``, one run each from a
+fresh build folder. The
+rows were committed and then run with ``python3 scripts/mutants.py run --ids
+M062,M063,M064,M065 --jobs 2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - change
+     - result
+   * - M062
+     - any read of the column raises the rotator valid (``||`` for ``&&``)
+     - killed, ``rot_valid`` where the model expects none
+   * - M063
+     - the saturation event port leaves reset valid
+     - survived, then killed by the reset check of ``fm_timing_tb``
+   * - M064
+     - ``stored_s3`` two entries longer
+     - equivalent, proved by eqy in 32 s
+   * - M065
+     - the first operand of ``h1_sum`` one bit wider
+     - equivalent, proved by eqy in 11 s
+
+M063 raises ``sat_valid`` with a zero count while ``rst_n`` is low. The error flags and the
+statistics of ``fm_regs`` both ignore an event with a zero count, but the unit must not
+signal an event without a step. The first run (100 s) killed M062 and left the other three
+standing. ``fm_timing_tb`` now checks in every reset cycle that ``sat_valid`` and
+``rot_valid`` are low, and the second run (79 s) killed M062 and M063 and proved M064 and
+M065. Both builds of ``fm_timing_tb`` pass with the new check. M064 adds two entries that
+are never driven or read, and M065 widens an operand whose sum is cut back to the width of
+``h1_sum``, so both are equivalent. Verilator ``-Wall`` flags both (``UNDRIVEN`` and
+``WIDTHTRUNC`` in ``scripts/lint.sh small fm_timing`` on the mutated copies), so a unit lint
+test like ``unit_lint_ffe`` would catch them too.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
@@ -1717,6 +1826,13 @@ configuration and entry width, as ``fm_smu`` does. The ring script also purges l
 reaches no output or RAM pin, because the small build leaves the low half of the group
 write data unused, and it reads a constant index past the end of an array as a warning,
 as Verilator does.
+
+The ``fm_timing`` script also reads the RAM wrapper with ``FM_SYNTH_MACROS`` and keeps
+``fm_ram_1r1w_macro`` as a black box, together with the two interpolators. slang cannot
+make a module with a type parameter a black box, so ``fm_ram_1r1w`` and
+``fm_survivor_buf`` are read whole and flattened into the proof. Both timing scripts set
+the small build's configuration (``-G CFG=fm_pkg::FM_CFG_SMALL``), so M064 and M065 are
+proved with one column. The two lines are the same for every column count.
 
 .. list-table:: Proved rows (``python3 scripts/mutants.py run --ids M036,M038,M050,M056,M061 --jobs 2``, 160 s in all at a load of about 12 on 8 cores)
    :header-rows: 1
@@ -1773,6 +1889,12 @@ with the same gold and gate folders, and none of them passed:
    * - ``fm_smu_ring.eqy``
      - the low half of a ring word taken from the group register instead of the hold copy
      - eqy stops with an error (conflicting matches), so no proof
+   * - ``fm_timing.eqy``
+     - the write address taken one stage early (``lane_s17`` for ``lane_s18``)
+     - FAIL, partition ``g_col.0.u_mem.wr_addr.0`` not equivalent
+   * - ``fm_timing_interp.eqy``
+     - ``+`` to ``-`` in ``h1_sum``
+     - FAIL, partition ``g_col.0.h1_sum.0`` not equivalent
 
 Note that ``fm_regs`` reads only the low seven bits of ``byte_mask`` (the error and global
 flag fields are 7 and 6 bits wide), so a change in bytes 1 to 3 of the mask is equivalent
