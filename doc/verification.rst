@@ -988,7 +988,7 @@ holds them for a whole step and zeroes them for INIT, as ``fm_ffe`` does. Neithe
 write enable or address, but a source that spans several issue cycles must interpolate the
 same sample in each of them, or the copy check inside ``fm_survivor_buf`` fails. A first
 version of the harness drew new samples in every cycle, and its twin test failed on
-``a_copy_on_select`` at 200,920 ns.
+``a_copy_on_select`` at 200,920 ps.
 
 The small build has no RLS estimator, so the RLS harness builds the small configuration
 with RLS switched on for the proof only. Its RLS pool has 64 slots (16 rows per lane), far
@@ -1580,12 +1580,12 @@ current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one lin
      - fails at step 24 (``abc bmc3``, depth 40)
    * - ``fm_timing`` takes the write address one stage early
      - ``fm_formal_timing_twin``
-     - fails at 120,890 ns, ``a_write_owner``
+     - fails at 120,890 ps, ``a_write_owner``
      - ``timing_owner`` fails at step 24 (``abc dc2; pdr``)
    * - ``fm_survivor_buf`` reads its source line one entry late (``Delay`` for
        ``Delay - 1``)
      - ``fm_formal_timing_twin``
-     - fails at 215 ns, ``a_no_collision`` of the line RAM
+     - fails at 215 ps, ``a_no_collision`` of the line RAM
      - ``survivor_buf_timing_small``: ``abc bmc3`` reports a failure after 6 s, and the
        trace conversion then stops with an error, so no trace
    * - ``fm_est`` writes the taps to the read bank
