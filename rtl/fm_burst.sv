@@ -35,7 +35,9 @@ module fm_burst
     output logic                            pop_valid,
     output logic                            pop_ahead,
     output logic                            peek_valid,
+    output logic                            pair2_valid,
     output logic                            ahead_zero,
+    output logic                            ahead2_zero,
     output logic [  CtxIdW-1:0]             pop_ctx,
     output logic                            skip_valid,
     output logic [  CtxIdW-1:0]             skip_ctx,
@@ -70,10 +72,12 @@ module fm_burst
     input fm_done_t  done,
     input fm_final_t final_bus,
 
-    input logic            sat_valid,
-    input logic [CtxW-1:0] sat_ctx,
-    input logic            rls_sat_valid,
-    input logic [CtxW-1:0] rls_sat_ctx,
+    input logic              sat_valid,
+    input logic [  CtxW-1:0] sat_ctx,
+    input logic              rls_sat_valid,
+    input logic [  CtxW-1:0] rls_sat_ctx,
+    input logic              tim_sat_valid,
+    input logic [CtxIdW-1:0] tim_sat_ctx,
 
     output logic                    tb_valid,
     input  logic                    tb_ready,
@@ -189,6 +193,7 @@ module fm_burst
   logic [Contexts-1:0][CountW-1:0] remaining;
   logic [Contexts-1:0] end_here;
   logic [Contexts-1:0] tail_next;
+  logic [Contexts-1:0] init_fed;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -197,13 +202,24 @@ module fm_burst
       logic sym_now;
       logic fed;
       logic [4:0] tail_len;
+      logic [4:0] ahead_len;
       tail_len = active_cfg[c].tail_len;
       remaining[c] = q_head_len[c] - CountW'(q_head_odd[c]);
       end_here[c] = q_end_known[c] && !consumed_q[c];
       tail_next[c] = end_here[c] && 7'(remaining[c]) <= 7'(tail_len);
-      // A filter also needs the next symbol's pair
-      fed = end_here[c] || (8'(q_count[c]) >= 8'(tail_len) + 8'd1 &&
-                            (active_cfg[c].ff_mode == FfBypass || q_count[c] >= CountW'(2)));
+      // A filter also needs the next symbol's pair, and the timing interpolator the two next
+      // pairs. The tail's lookahead is never shorter, so the queue limit holds for both.
+      ahead_len = tail_len;
+      if (active_cfg[c].tim_on) begin
+        ahead_len = (tail_len < 5'd2) ? 5'd2 : tail_len;
+      end else if (active_cfg[c].ff_mode != FfBypass && tail_len == '0) begin
+        ahead_len = 5'd1;
+      end
+      fed = end_here[c] || 8'(q_count[c]) >= 8'(ahead_len) + 8'd1;
+      // A timing INIT interpolates from the pairs of symbols 0 and 1. After an abort it reads
+      // nothing and runs at once.
+      init_fed[c] = !active_cfg[c].tim_on || consumed_q[c] || end_here[c] ||
+          q_count[c] >= CountW'(2);
       short_now = !abort_q[c] && end_here[c] && !data_seen_q[c] && !tail_seen_q[c] &&
           8'(remaining[c]) < 8'(train_left_q[c]) + 8'(tail_len) + 8'd1;
       // FINAL overwrites the terminal soft-output window that the previous burst's last blocks
@@ -214,7 +230,7 @@ module fm_burst
       sym_now = !abort_q[c] && !consumed_q[c] && !(end_here[c] && remaining[c] == '0) &&
           q_count[c] != '0 && fed && !due_q[c] && (started_q[c] || jobs_q[c] == '0) &&
           (!started_q[c] || live_q[c] < RingRows);
-      cand_init[c] = state_q[c] == BInit;
+      cand_init[c] = state_q[c] == BInit && init_fed[c];
       cand_short[c] = state_q[c] == BRun && short_now && status_room[c];
       cand_final[c] = state_q[c] == BRun && !short_now && final_now && status_room[c];
       cand_sym[c] = state_q[c] == BRun && !short_now && !final_now && sym_now;
@@ -261,11 +277,32 @@ module fm_burst
     end
   end
 
+  // Queue reads. Pairs at or beyond the burst's symbol count read as zero, and so do the pairs
+  // of a timing INIT after an abort, because the queue may already hold the next burst.
+  logic act_init;
+  logic act_tim;
+  logic pick_gone;
+
+  assign act_init  = act_issue && cand_init[pick_ctx];
+  assign act_tim   = active_cfg[pick_ctx].tim_on;
+  assign pick_gone = consumed_q[pick_ctx];
+
+  always_comb begin
+    ahead_zero  = act_sym && end_here[pick_ctx] && remaining[pick_ctx] == CountW'(1);
+    ahead2_zero = act_sym && end_here[pick_ctx] && remaining[pick_ctx] <= CountW'(2);
+    if (act_init && act_tim) begin
+      ahead_zero  = pick_gone || (end_here[pick_ctx] && remaining[pick_ctx] == '0);
+      ahead2_zero = pick_gone || (end_here[pick_ctx] && remaining[pick_ctx] <= CountW'(1));
+    end
+  end
+
   assign pop_valid = act_sym;
   assign pop_ctx = pick_ctx;
-  assign ahead_zero = act_sym && end_here[pick_ctx] && remaining[pick_ctx] == CountW'(1);
-  assign pop_ahead = act_sym && active_cfg[pick_ctx].ff_mode != FfBypass && !ahead_zero;
-  assign peek_valid = act_issue && cand_init[pick_ctx] && active_cfg[pick_ctx].ff_mode != FfBypass;
+  assign pop_ahead = act_sym && (active_cfg[pick_ctx].ff_mode != FfBypass || act_tim) &&
+      !ahead_zero;
+  assign peek_valid = act_init &&
+      (act_tim ? !ahead_zero : active_cfg[pick_ctx].ff_mode != FfBypass);
+  assign pair2_valid = (act_sym || act_init) && act_tim && !ahead2_zero;
   assign skip_valid = act_short || (act_final && !consumed_q[pick_ctx]);
   assign skip_ctx = pick_ctx;
 
@@ -356,7 +393,8 @@ module fm_burst
         end
       end
 
-      if ((sat_valid && sat_ctx == CtxW'(c)) || (rls_sat_valid && rls_sat_ctx == CtxW'(c))) begin
+      if ((sat_valid && sat_ctx == CtxW'(c)) || (rls_sat_valid && rls_sat_ctx == CtxW'(c)) ||
+          (tim_sat_valid && tim_sat_ctx == CtxIdW'(c))) begin
         sat_d[c] = 1'b1;
       end
 

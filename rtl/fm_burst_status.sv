@@ -84,6 +84,11 @@ module fm_burst_status
     end
   end
 
+  // A burst without the timing epoch saves a zero epoch and drift with the flag clear
+  logic final_tim;
+
+  assign final_tim = active_cfg[final_bus.ctx[CtxIdW-1:0]].tim_on;
+
   always_ff @(posedge clk) begin
     fs1_ctx_q <= final_bus.ctx[CtxIdW-1:0];
     fs1_values_q.taps <= final_bus.taps;
@@ -91,6 +96,9 @@ module fm_burst_status
     fs1_values_q.freq <= final_bus.freq;
     fs1_values_q.ff_taps <= final_bus.ff_taps;
     fs1_values_q.ff_saved <= active_cfg[final_bus.ctx[CtxIdW-1:0]].ff_mode != FfBypass;
+    fs1_values_q.epoch <= final_tim ? final_bus.epoch : '0;
+    fs1_values_q.drift <= final_tim ? final_bus.drift : '0;
+    fs1_values_q.tim_saved <= final_tim;
     fs1_metric_q <= final_bus.metric;
     fs1_snap_q <= snap[final_bus.ctx[CtxIdW-1:0]];
     fs1_tail_len_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].tail_len;
@@ -111,9 +119,9 @@ module fm_burst_status
     end
   end
 
-  // The saved-filter flag plays no part in a short burst's record
+  // The saved-state flags play no part in a short burst's record
   logic unused_hold;
-  assign unused_hold = hold_init_q.ff_saved;
+  assign unused_hold = hold_init_q.ff_saved ^ hold_init_q.tim_saved;
 
   assign fs2_lock = fs2_has_tail_q && !fs2_abort_q && $signed(
       fs2_diff_q
@@ -138,6 +146,9 @@ module fm_burst_status
       status_d.taps = fs2_values_q.taps;
       status_d.ff_on = fs2_values_q.ff_saved;
       status_d.ff_taps = fs2_values_q.ff_taps;
+      status_d.tim_on = fs2_values_q.tim_saved;
+      status_d.epoch = fs2_values_q.epoch;
+      status_d.drift = fs2_values_q.drift;
     end else begin
       status_d.short_burst = 1'b1;
       status_d.odd = odd[hold_ctx_q];
@@ -150,6 +161,11 @@ module fm_burst_status
         if (status_d.ff_on && 5'(i) < active_cfg[hold_ctx_q].ff_len) begin
           status_d.ff_taps[i] = hold_init_q.ff_taps[i];
         end
+      end
+      status_d.tim_on = active_cfg[hold_ctx_q].tim_on;
+      if (status_d.tim_on) begin
+        status_d.epoch = hold_init_q.epoch;
+        status_d.drift = hold_init_q.drift;
       end
     end
   end

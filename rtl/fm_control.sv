@@ -50,10 +50,12 @@ module fm_control
     output logic       [Contexts-1:0] busy,
     output logic       [Contexts-1:0] in_burst,
 
-    input logic            sat_valid,
-    input logic [CtxW-1:0] sat_ctx,
-    input logic            rls_sat_valid,
-    input logic [CtxW-1:0] rls_sat_ctx,
+    input logic              sat_valid,
+    input logic [  CtxW-1:0] sat_ctx,
+    input logic              rls_sat_valid,
+    input logic [  CtxW-1:0] rls_sat_ctx,
+    input logic              tim_sat_valid,
+    input logic [CtxIdW-1:0] tim_sat_ctx,
 
     input  logic       [Contexts-1:0] status_room,
     output logic                      status_wr_en,
@@ -84,9 +86,12 @@ module fm_control
   logic [CtxIdW-1:0] pop_ctx;
   fm_sample_t pop_sample;
   fm_pair_t pop_pair;
+  fm_pair_t pop_pair2;
   logic pop_ahead;
   logic peek_valid;
+  logic pair2_valid;
   logic ahead_zero;
+  logic ahead2_zero;
   logic skip_valid;
   logic [CtxIdW-1:0] skip_ctx;
   logic [Contexts-1:0][CountW-1:0] q_count;
@@ -135,9 +140,11 @@ module fm_control
       .pop_valid       (pop_valid),
       .pop_ahead       (pop_ahead),
       .peek_valid      (peek_valid),
+      .pair2_valid     (pair2_valid),
       .pop_ctx         (pop_ctx),
       .pop_sample      (pop_sample),
       .pop_pair        (pop_pair),
+      .pop_pair2       (pop_pair2),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
       .q_count         (q_count),
@@ -187,7 +194,9 @@ module fm_control
       .init_rd_data    (init_rd_data),
       .pop_sample      (pop_sample),
       .pop_pair        (pop_pair),
+      .pop_pair2       (pop_pair2),
       .ahead_zero      (ahead_zero),
+      .ahead2_zero     (ahead2_zero),
       .short_init_valid(short_init_valid),
       .short_init_ctx  (short_init_ctx),
       .short_init_data (short_init_data),
@@ -219,7 +228,9 @@ module fm_control
       .pop_valid       (pop_valid),
       .pop_ahead       (pop_ahead),
       .peek_valid      (peek_valid),
+      .pair2_valid     (pair2_valid),
       .ahead_zero      (ahead_zero),
+      .ahead2_zero     (ahead2_zero),
       .pop_ctx         (pop_ctx),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
@@ -251,6 +262,8 @@ module fm_control
       .sat_ctx         (sat_ctx),
       .rls_sat_valid   (rls_sat_valid),
       .rls_sat_ctx     (rls_sat_ctx),
+      .tim_sat_valid   (tim_sat_valid),
+      .tim_sat_ctx     (tim_sat_ctx),
       .tb_valid        (tb_valid),
       .tb_ready        (tb_ready),
       .tb_req          (tb_req),

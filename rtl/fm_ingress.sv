@@ -1,9 +1,8 @@
 // Stream ingress: skid register, per-context sample-pair queues, drops and room.
-// Beats land in a skid register and are paired per context, the first sample of a pair waiting in
-// a flop, before a pair is written to the shared queue RAM. Queue pointers, counts and the
-// position of the first queued TLAST are flops, so the scheduler can see the length of the burst
-// at the head of each queue without reading the RAM. Disable, reset and enable in mid-burst drop
-// whole bursts by moving a pointer, and the dropped samples are reported one per cycle.
+// Beats land in a skid register and are paired per context before a pair is written to the queue,
+// which is split by the parity of the pair index into two RAM banks, so one read returns two
+// consecutive pairs. Pointers, counts and the length of the burst at the head of each queue are
+// flops, and disable, reset and enable in mid-burst drop whole bursts by moving a pointer.
 module fm_ingress
   import fm_pkg::*;
 #(
@@ -31,9 +30,11 @@ module fm_ingress
     input  logic                    pop_valid,
     input  logic                    pop_ahead,
     input  logic                    peek_valid,
+    input  logic                    pair2_valid,
     input  logic       [CtxIdW-1:0] pop_ctx,
     output fm_sample_t              pop_sample,
     output fm_pair_t                pop_pair,
+    output fm_pair_t                pop_pair2,
     input  logic                    skip_valid,
     input  logic       [CtxIdW-1:0] skip_ctx,
 
@@ -49,6 +50,7 @@ module fm_ingress
 );
 
   localparam int unsigned AddrW = CtxIdW + PtrW;
+  localparam int unsigned BankAddrW = AddrW - 1;
   localparam int unsigned OwedW = 8;
   localparam int unsigned SampleCountW = CountW + 2;
   localparam logic [CountW-1:0] FullCount = CountW'(Pairs);
@@ -374,28 +376,70 @@ module fm_ingress
     end
   end
 
-  // Queue memory. In filter modes a symbol step reads the pair after the one it pops, and
-  // INIT reads the first pair without popping it.
+  // Queue banks, even and odd pair indices. In filter modes a symbol step reads the pair after
+  // the one it pops, and INIT reads the first pair without popping it. With the timing epoch
+  // the pair after that comes from the other bank in the same cycle.
+  logic [PtrW-1:0] head_ptr;
+  logic [PtrW-1:0] next_ptr;
+  logic [PtrW-2:0] after_row;
+  logic [PtrW-1:0] first_ptr;
+  logic [PtrW-2:0] second_row;
+  logic first_rd;
+  logic [1:0] bank_rd_en;
+  logic [1:0][BankAddrW-1:0] bank_rd_addr;
+  logic [1:0] bank_wr_en;
+  logic first_odd_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  pair_t read_pair;
+  pair_t [1:0] bank_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  fm_pair_t [1:0] bank_pair;
 
-  fm_ram_1r1w #(
-      .Depth (Contexts * Pairs),
-      .data_t(pair_t)
-  ) u_queue (
-      .clk    (clk),
-      .rd_en  (pop_valid || peek_valid),
-      .rd_addr({pop_ctx, PtrW'(rd_ptr_q[pop_ctx] + PtrW'(pop_ahead))}),
-      .rd_data(read_pair),
-      .wr_en  (q_wr_en),
-      .wr_addr(q_wr_addr),
-      .wr_data(q_wr_data)
-  );
+  // The three places are formed before pop_ahead picks from them, because it comes late
+  // from the pick.
+  assign head_ptr   = rd_ptr_q[pop_ctx];
+  assign next_ptr   = head_ptr + PtrW'(1);
+  assign after_row  = head_ptr[PtrW-1:1] + (PtrW - 1)'(1);
+  assign first_ptr  = pop_ahead ? next_ptr : head_ptr;
+  assign second_row = pop_ahead ? after_row : next_ptr[PtrW-1:1];
+  assign first_rd   = pop_valid || peek_valid;
 
-  assign pop_sample = read_pair.sample0;
-  assign pop_pair.even = read_pair.sample0;
-  assign pop_pair.odd = read_pair.sample1;
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      logic first_here;
+      first_here = first_ptr[0] == 1'(b);
+      bank_rd_en[b] = first_here ? first_rd : pair2_valid;
+      bank_rd_addr[b] = {pop_ctx, first_here ? first_ptr[PtrW-1:1] : second_row};
+      bank_wr_en[b] = q_wr_en && q_wr_addr[0] == 1'(b);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_rd) begin
+      first_odd_q <= first_ptr[0];
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    fm_ram_1r1w #(
+        .Depth (Contexts * Pairs / 2),
+        .data_t(pair_t)
+    ) u_queue (
+        .clk    (clk),
+        .rd_en  (bank_rd_en[b]),
+        .rd_addr(bank_rd_addr[b]),
+        .rd_data(bank_rd_data[b]),
+        .wr_en  (bank_wr_en[b]),
+        .wr_addr(q_wr_addr[AddrW-1:1]),
+        .wr_data(q_wr_data)
+    );
+
+    assign bank_pair[b].even = bank_rd_data[b].sample0;
+    assign bank_pair[b].odd  = bank_rd_data[b].sample1;
+  end
+
+  assign pop_pair   = bank_pair[first_odd_q];
+  assign pop_pair2  = bank_pair[!first_odd_q];
+  assign pop_sample = pop_pair.even;
 
   // Burst lengths
   fm_ram_1r1w #(
@@ -511,6 +555,16 @@ module fm_ingress
   assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
       q_wr_en && pop_valid |-> q_wr_addr != {pop_ctx, rd_ptr_q[pop_ctx]});
 
+  // Reads past the popped pair stay inside the queued pairs
+  a_ahead_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      pop_valid && pop_ahead |-> count_q[pop_ctx] >= CountW'(2));
+
+  a_second_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
+      pair2_valid |-> first_rd && (CountW + 1)'(count_q[pop_ctx]) >=
+      (CountW + 1)'(pop_ahead) + (CountW + 1)'(2));
+
   for (genvar c = 0; c < Contexts; c++) begin : g_assert
     a_count_range :
     assert property (@(posedge clk) disable iff (!rst_n || !alive_q) count_q[c] <= FullCount);
@@ -574,12 +628,17 @@ module fm_ingress
   logic                    order_pop;
   logic                    order_removed;
 
-  // A filter step reads the pair after the one it pops, and INIT reads without popping
+  // A filter step reads the pair after the one it pops, and INIT reads without popping. The
+  // second pair of a timing read sits one place further.
   logic                    order_read;
+  logic                    order_read2;
+  logic                    order_second_q;
 
   assign order_pop = pop_valid && pop_ctx == order_ctx_q;
   assign order_read = (order_pop || (peek_valid && pop_ctx == order_ctx_q)) &&
       order_ahead_q == (CountW + 1)'(pop_valid && pop_ahead);
+  assign order_read2 = pair2_valid && pop_ctx == order_ctx_q &&
+      order_ahead_q == (CountW + 1)'(pop_ahead) + (CountW + 1)'(1);
   assign order_removed = (skip_valid && skip_ctx == order_ctx_q) || flush_head[order_ctx_q] ||
       flush_all[order_ctx_q] || flush_open[order_ctx_q];
 
@@ -589,6 +648,7 @@ module fm_ingress
       order_ctx_q <= '0;
       order_ahead_q <= '0;
       order_expect_q <= 1'b0;
+      order_second_q <= 1'b0;
     end else begin
       order_expect_q <= 1'b0;
       if (!order_tracking_q) begin
@@ -602,9 +662,10 @@ module fm_ingress
         end
       end else if (order_removed) begin
         order_tracking_q <= 1'b0;
-      end else if (order_read) begin
+      end else if (order_read || order_read2) begin
         order_tracking_q <= 1'b0;
         order_expect_q   <= 1'b1;
+        order_second_q   <= order_read2;
       end else if (order_pop) begin
         if (order_ahead_q == '0) begin
           order_tracking_q <= 1'b0;
@@ -617,7 +678,7 @@ module fm_ingress
 
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_expect_q |-> pop_sample == order_sample_q);
+      order_expect_q |-> (order_second_q ? pop_pair2.even : pop_sample) == order_sample_q);
 `endif
 
 endmodule

@@ -49,8 +49,10 @@ module fm_sched
     input  fm_init_t                            init_rd_data,
 
     input fm_sample_t pop_sample,
-    input fm_pair_t pop_pair,
-    input logic ahead_zero,
+    input fm_pair_t   pop_pair,
+    input fm_pair_t   pop_pair2,
+    input logic       ahead_zero,
+    input logic       ahead2_zero,
 
     output logic                  short_init_valid,
     output logic     [CtxIdW-1:0] short_init_ctx,
@@ -84,6 +86,7 @@ module fm_sched
     fm_geom_t            geom;
     fm_sample_t sample;
     fm_pair_t            ahead;
+    fm_pair_t            ahead2;
     logic [LabelW-1:0]   known;
     fm_init_t            init;
   } step_t;
@@ -270,6 +273,7 @@ module fm_sched
   logic [StateW-1:0] d_final_state_q;
   fm_ctx_cfg_t d_cfg_q;
   logic d_ahead_zero_q;
+  logic d_ahead2_zero_q;
   step_t d_step;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,21 +296,27 @@ module fm_sched
       d_final_state_q <= act_final_state;
       d_cfg_q <= active_cfg[pick_ctx];
       d_ahead_zero_q <= ahead_zero;
+      d_ahead2_zero_q <= ahead2_zero;
     end
   end
 
+  // With the timing epoch the rotator takes the interpolated sample, and the queue read
+  // returns the two pairs after the popped one, so the bypass sample is zero.
   always_comb begin
     logic symbol_step;
+    logic reads;
     symbol_step = d_step_q == StepTrain || d_step_q == StepData || d_step_q == StepTail;
+    reads = symbol_step || d_step_q == StepInit;
     d_step.ctx = d_ctx_q;
     d_step.step = d_step_q;
     d_step.bank = d_bank_q;
     d_step.ring_row = d_ring_row_q;
     d_step.cfg = d_cfg_q;
     d_step.geom = fm_geometry(d_cfg_q, LanesLog, GMaxLog);
-    d_step.sample = symbol_step ? pop_sample : '0;
-    d_step.ahead = ((symbol_step || d_step_q == StepInit) && d_cfg_q.ff_mode != FfBypass &&
+    d_step.sample = (symbol_step && !d_cfg_q.tim_on) ? pop_sample : '0;
+    d_step.ahead = (reads && (d_cfg_q.ff_mode != FfBypass || d_cfg_q.tim_on) &&
                     !d_ahead_zero_q) ? pop_pair : '0;
+    d_step.ahead2 = (reads && d_cfg_q.tim_on && !d_ahead2_zero_q) ? pop_pair2 : '0;
     d_step.known = d_known_en_q ? known_rd_label : '0;
     d_step.init = d_step_q == StepInit ? init_rd_data : '0;
   end
@@ -450,6 +460,7 @@ module fm_sched
     issue_d.geom = s1_step_q.geom;
     issue_d.sample = s1_step_q.sample;
     issue_d.ahead = s1_step_q.ahead;
+    issue_d.ahead2 = s1_step_q.ahead2;
     issue_d.known = s1_step_q.known;
     issue_d.x_base = s1_x_base_q;
     issue_d.init = s1_step_q.init;

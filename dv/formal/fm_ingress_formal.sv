@@ -172,9 +172,12 @@ module fm_ingress_formal
       .pop_valid       (pop_valid),
       .pop_ctx         (pop_ctx),
       .pop_sample      (pop_sample),
-      // Bypass reads only: the filter look-ahead reads are checked by a_queue_order in simulation
+      // Bypass reads only: the filter and timing look-ahead reads are checked by a_queue_order
+      // in simulation
       .pop_ahead       (1'b0),
       .peek_valid      (1'b0),
+      .pair2_valid     (1'b0),
+      .pop_pair2       (),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
       .q_count         (q_count),

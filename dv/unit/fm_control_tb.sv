@@ -66,6 +66,8 @@ module fm_control_tb;
   logic [CtxW-1:0] sat_ctx;
   logic rls_sat_valid;
   logic [CtxW-1:0] rls_sat_ctx;
+  logic tim_sat_valid;
+  logic [CtxIdW-1:0] tim_sat_ctx;
   logic status_wr_en;
   logic [CtxIdW-1:0] status_wr_ctx;
   fm_status_t status_wr_data;
@@ -123,6 +125,8 @@ module fm_control_tb;
       .sat_ctx         (sat_ctx),
       .rls_sat_valid   (rls_sat_valid),
       .rls_sat_ctx     (rls_sat_ctx),
+      .tim_sat_valid   (tim_sat_valid),
+      .tim_sat_ctx     (tim_sat_ctx),
       .status_wr_en    (status_wr_en),
       .status_wr_ctx   (status_wr_ctx),
       .status_wr_data  (status_wr_data),
@@ -176,7 +180,10 @@ module fm_control_tb;
       value.taps[t].im = 16'(-t);
     end
     value.phase = 24'(16'h1234 + c);
-    value.freq  = 24'(c * 3);
+    value.freq = 24'(c * 3);
+    value.epoch = 24'(-1500000 + 40503 * c);
+    value.drift = 24'(-17 * c - 3);
+    value.tim_saved = c[0];
     return value;
   endfunction
 
@@ -316,6 +323,19 @@ module fm_control_tb;
     return StepData;
   endfunction
 
+  // Pair p of a burst as the timing epoch reads it, zero at or beyond the symbol count
+  function automatic fm_pair_t pair_of(burst_t b, int p);
+    if (p >= b.n) return '0;
+    return {24'(b.samples[2*p+1]), 24'(b.samples[2*p])};
+  endfunction
+
+  // Pairs after its own that a symbol step waits for
+  function automatic int lookahead_of(fm_ctx_cfg_t cfg);
+    if (cfg.tim_on) return (int'(cfg.tail_len) < 2) ? 2 : int'(cfg.tail_len);
+    if (cfg.ff_mode != FfBypass && cfg.tail_len == '0) return 1;
+    return int'(cfg.tail_len);
+  endfunction
+
   // Issue bus checker
   longint unsigned accept_cycle[Contexts][$];
   burst_t started_log[Contexts][$];
@@ -329,6 +349,10 @@ module fm_control_tb;
   bit count_idle;
   int finals_without_step;
   int order_log[$];
+  int timing_inits;
+  int timing_steps;
+  int timing_zero_pairs;
+  int timing_saved_checks;
 
   always @(posedge clk) begin
     if (rst_n && issue.valid) begin
@@ -355,6 +379,7 @@ module fm_control_tb;
       check(int'(issue.cycle) == (q % 256), $sformatf(
             "cycle field %0d, expected %0d", issue.cycle, q));
       check(issue.cfg == cfg, "issue carries a record other than the active one");
+      if (!cfg.tim_on) check(issue.ahead2 == '0, "second look-ahead pair without timing");
       if (issue.step_first) begin
         check(issue.bank == bank_of[c] || !bank_known[c], $sformatf(
               "ctx %0d bank %0d", c, issue.bank));
@@ -418,6 +443,35 @@ module fm_control_tb;
                   $sformatf("ctx %0d INIT look-ahead %012h, expected the first pair", c, issue.ahead
                   ));
           end
+          // Timing: pairs 0 and 1, or the TLAST, had arrived, and both ride on the issue bus
+          if (cfg.tim_on && !aborted_now[c]) begin
+            check(
+                accepted_beats[c] - burst_beats_at_start[c] >= 4 ||
+                  accepted_beats[c] - burst_beats_at_start[c] >= current[c].samples.size(),
+                $sformatf("ctx %0d timing INIT issued before pair 1 arrived", c));
+            check(issue.ahead == pair_of(current[c], 0) && issue.ahead2 == pair_of(current[c], 1),
+                  $sformatf(
+                  "ctx %0d timing INIT pairs %012h %012h, expected %012h %012h",
+                  c,
+                  issue.ahead,
+                  issue.ahead2,
+                  pair_of(
+                      current[c], 0
+                  ),
+                  pair_of(
+                      current[c], 1
+                  )
+                  ));
+            if (prompt_check[c]) begin
+              int needed;
+              needed = (current[c].samples.size() < 4) ? current[c].samples.size() : 4;
+              prompt_checks++;
+              check(cycle <= accept_cycle[c][burst_beats_at_start[c]+needed-1] + PromptCycles,
+                    $sformatf("ctx %0d timing INIT issued late", c));
+            end
+            timing_inits++;
+            if (current[c].n < 2) timing_zero_pairs++;
+          end
           last_best[c] = cfg.blind ? '0 : cfg.init_state;
           snapshot_metric[c] = '0;
           best_at[c].delete();
@@ -444,7 +498,7 @@ module fm_control_tb;
                 "ctx %0d symbol %0d of %0d: step %s", c, j, current[c].n, issue.step.name()));
           check(int'(issue.ring_row) == j % 128, "ring row");
           // Filter modes take the rotator input from the filter, so only bypass uses sample
-          if (cfg.ff_mode == FfBypass && j < current[c].samples.size()) begin
+          if (cfg.ff_mode == FfBypass && !cfg.tim_on && j < current[c].samples.size()) begin
             check(int'(issue.sample) == current[c].samples[2*j], $sformatf(
                   "ctx %0d symbol %0d sample %06h, expected %06h",
                   c,
@@ -482,12 +536,40 @@ module fm_control_tb;
                   "ctx %0d symbol %0d look-ahead %012h, expected %012h", c, j, issue.ahead, pair));
           end
 
+          // Timing: the pairs of the next max(2, tail_len) symbols, or TLAST, had arrived,
+          // and pairs j + 1 and j + 2 ride on the issue bus
+          if (cfg.tim_on) begin
+            check(accepted_beats[c] - burst_beats_at_start[c] >= 2 * (j + 1 + lookahead_of(cfg
+                  )) || accepted_beats[c] - burst_beats_at_start[c] >= current[c].samples.size(),
+                  $sformatf("ctx %0d symbol %0d issued before its timing look-ahead arrived", c, j
+                  ));
+            check(issue.ahead == pair_of(current[c], j + 1), $sformatf(
+                  "ctx %0d symbol %0d first timing pair %012h, expected %012h",
+                  c,
+                  j,
+                  issue.ahead,
+                  pair_of(
+                      current[c], j + 1
+                  )
+                  ));
+            check(issue.ahead2 == pair_of(current[c], j + 2), $sformatf(
+                  "ctx %0d symbol %0d second timing pair %012h, expected %012h",
+                  c,
+                  j,
+                  issue.ahead2,
+                  pair_of(
+                      current[c], j + 2
+                  )
+                  ));
+            timing_steps++;
+            if (j + 2 >= current[c].n) timing_zero_pairs++;
+          end
+
           // Spaced beats: the step issues soon after the last sample it needs
           if (prompt_check[c]) begin
             int needed;
             longint unsigned ready_at;
-            needed = 2 * (j + 1 + int'(cfg.tail_len));
-            if (cfg.ff_mode != FfBypass && needed < 2 * (j + 2)) needed = 2 * (j + 2);
+            needed = 2 * (j + 1 + lookahead_of(cfg));
             if (needed > current[c].samples.size()) needed = current[c].samples.size();
             ready_at = free_at[c];
             if (accept_cycle[c][burst_beats_at_start[c]+needed-1] > ready_at) begin
@@ -526,6 +608,9 @@ module fm_control_tb;
           ev.record.phase  = 24'(c * 1000 + burst_number[c]);
           ev.record.freq   = 24'(-c - 1);
           ev.record.metric = last_metric[c];
+          // fm_timing drives these for every FINAL, and only a timing context may use them
+          ev.record.epoch  = 24'(2000000 - 4099 * c - 3 * burst_number[c]);
+          ev.record.drift  = 24'(-11 * (c + burst_number[c]) - 1);
           final_pipe.push_back(ev);
           final_sent[c].push_back(ev.record);
           check(int'(issue.src[fm_column(last_best[c], cfg.n, cfg.k, 3'(geo.g)
@@ -915,6 +1000,12 @@ module fm_control_tb;
       check(status.metric == '0 && !status.lock, "short burst reports metric 0 and no lock");
       check(status.phase == init.phase && status.freq == init.freq && status.taps == init.taps,
             "short burst reports the INIT values");
+      check(status.tim_on == cfg.tim_on, $sformatf(
+            "ctx %0d short record timing flag %0d", c, status.tim_on));
+      if (cfg.tim_on) begin
+        check(status.epoch == init.epoch && status.drift == init.drift,
+              "short timing burst reports the INIT epoch and drift");
+      end
     end else begin
       fm_final_t fin;
       check(final_sent[c].size() != 0, "FINAL read-out sent");
@@ -928,6 +1019,18 @@ module fm_control_tb;
         check(status.metric == fin.metric, "status metric is the final best metric");
         check(status.phase == fin.phase && status.freq == fin.freq && status.taps == fin.taps,
               "status carries the FINAL read-out");
+        check(status.tim_on == cfg.tim_on, $sformatf(
+              "ctx %0d record timing flag %0d", c, status.tim_on));
+        if (cfg.tim_on) begin
+          check(status.epoch == fin.epoch && status.drift == fin.drift, $sformatf(
+                "ctx %0d record epoch %06h drift %06h, expected %06h %06h",
+                c,
+                status.epoch,
+                status.drift,
+                fin.epoch,
+                fin.drift
+                ));
+        end
         if (!aborted) begin
           check(status.lock == lock, $sformatf(
                 "ctx %0d lock %0d, expected %0d", c, status.lock, lock));
@@ -937,6 +1040,19 @@ module fm_control_tb;
             saved = saved_log[c].pop_front();
             check(saved.taps == fin.taps && saved.phase == fin.phase && saved.freq == fin.freq,
                   "saved state is the FINAL read-out");
+            if (cfg.tim_on) begin
+              check(saved.tim_saved && saved.epoch == fin.epoch && saved.drift == fin.drift,
+                    $sformatf("ctx %0d saved timing state", c));
+            end else begin
+              check(!saved.tim_saved && saved.epoch == '0 && saved.drift == '0, $sformatf(
+                    "ctx %0d saved state without timing holds flag %0d epoch %06h drift %06h",
+                    c,
+                    saved.tim_saved,
+                    saved.epoch,
+                    saved.drift
+                    ));
+            end
+            timing_saved_checks++;
           end
         end else begin
           check(!status.lock, "aborted burst reports no lock");
@@ -1033,6 +1149,8 @@ module fm_control_tb;
     sat_ctx = '0;
     rls_sat_valid = 1'b0;
     rls_sat_ctx = '0;
+    tim_sat_valid = 1'b0;
+    tim_sat_ctx = '0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
     s_axis_tuser = '0;
@@ -1476,6 +1594,180 @@ module fm_control_tb;
     end
     $display("soft output: %0d FINALs without a symbol step, none while a job was open",
              finals_without_step);
+    check(timing_saved_checks > 20, "saved states checked");
+
+
+    // Timing epoch: two pairs per queue read, zero pairs past the burst, the look-ahead waits
+    // of INIT and of symbol steps, status records, saved state and saturation
+    phase_name = "timing epoch";
+    begin
+      fm_ctx_cfg_t cfgs[6];
+      int big_tail;
+      int steps_before;
+      int earlier_drops;
+      int max_count;
+      int guard;
+      bit sat_seen[2];
+      burst_t held_burst;
+      int held_id;
+      burst_t sent[2][$];
+      int first_id[2];
+      big_tail = (Pairs - 1 < 16) ? Pairs - 1 : 16;
+      cfgs[0]  = make_cfg(2, 4, 2, 2, 0, 3, 0, 12, 460);  // tail 0, waits for two pairs
+      cfgs[1]  = make_cfg(1, 3, 1, 1, 0, 1, 1, 8, 30);  // tail 1, waits for two pairs
+      cfgs[2]  = make_cfg(2, 4, 2, 2, 0, 2, big_tail, 20, 60);  // the tail fills the queue
+      cfgs[3]  = make_cfg(1, 2, 1, 1, 0, 2, 2, 6, 90);  // INIT waits for pair 1
+      cfgs[4]  = make_cfg(1, 2, 1, 1, 0, 2, 2, 6, 100);  // aborted while INIT waits
+      cfgs[5]  = make_cfg(1, 2, 1, 1, 0, 1, 1, 6, 110);  // spaced beats
+      for (int c = 0; c < 6; c++) begin
+        cfgs[c].tim_on = 1'b1;
+        cfgs[c].tim_g1 = 16'(362 + c);
+        cfgs[c].tim_g2 = 16'(1851 - c);
+        configure(c, cfgs[c]);
+        ctx_enable[c] = 1'b1;
+        last_job_seen[c] = 1'b0;
+        status_log[c].delete();
+        saved_log[c].delete();
+        final_sent[c].delete();
+        jobs_seen[c].delete();
+      end
+      timing_inits = 0;
+      timing_steps = 0;
+      timing_zero_pairs = 0;
+
+      // Bursts back to back, so that the pairs of the next burst sit behind each TLAST. The odd
+      // burst's dropped sample and the short bursts' missing pairs must read as zero.
+      send_burst(0, 2 * 40);
+      send_burst(0, 2 * 30 + 1);
+      send_burst(0, 3);
+      send_burst(0, 2 * 5);
+      sent[0] = expected[0];
+      first_id[0] = burst_number[0] + 1;
+      send_burst_head(1, 2 * 50, 40);
+      sent[1] = expected[1];
+      first_id[1] = burst_number[1] + 1;
+      check(sent[0].size() == 4 && sent[1].size() == 1, "timing bursts queued in the model");
+
+      // Saturation of the timing loop, reported on its own port
+      phase_name = "timing epoch, saturation";
+      guard = 0;
+      while (!(running[1] && next_index[1] >= 10) && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000 && current[1].samples.size() == 100, "ctx 1 runs its first burst");
+      tim_sat_valid = 1'b1;
+      tim_sat_ctx   = CtxIdW'(1);
+      @(posedge clk);
+      tim_sat_valid = 1'b0;
+      send_rest(1);
+      send_burst(1, 2 * 2 + 1);
+      sent[1].push_back(expected[1][$]);
+      send_burst(1, 2 * 3);
+      sent[1].push_back(expected[1][$]);
+      wait_idle(60000);
+      check(status_log[1].size() == 3, $sformatf("ctx 1 %0d records", status_log[1].size()));
+      if (status_log[1].size() == 3) begin
+        check(status_log[1][0].saturated, "a timing saturation event marks the burst");
+        check(!status_log[1][1].saturated && !status_log[1][2].saturated,
+              "later bursts start without saturation");
+      end
+      check(status_log[0].size() == 4 && !status_log[0][0].saturated,
+            "a timing saturation event of another context leaves this one clear");
+      for (int c = 0; c < 2; c++) begin
+        foreach (sent[c][i]) check_burst_results(c, sent[c][i], first_id[c] + i, 1'b0, 1'b1);
+        check(status_log[c].size() == 0, $sformatf("every record of ctx %0d checked", c));
+      end
+
+      // A full queue with the largest tail: the sender ignores room, so tready may fall
+      phase_name = "timing epoch, full queue";
+      respect_room = 1'b0;
+      tready_must_hold = 1'b0;
+      steps_before = symbol_steps[2];
+      send_burst(2, 2 * 80);
+      max_count = 0;
+      guard = 0;
+      while ((lane[2].size() != 0 || running[2] || !last_job_seen[2]) && guard < 40000) begin
+        @(posedge clk);
+        if (int'(dut.u_ingress.count_q[2]) > max_count) max_count = int'(dut.u_ingress.count_q[2]);
+        guard++;
+      end
+      check(guard < 40000, $sformatf("ctx 2 with tail %0d finished its burst", big_tail));
+      check(max_count >= big_tail + 1, $sformatf(
+            "ctx 2 queue held %0d pairs, the look-ahead needs %0d", max_count, big_tail + 1));
+      if (Pairs == big_tail + 1) begin
+        check(max_count == Pairs, $sformatf("ctx 2 queue filled (%0d of %0d)", max_count, Pairs));
+      end
+      check(symbol_steps[2] - steps_before == 80, $sformatf(
+            "ctx 2 ran %0d of 80 symbol steps", symbol_steps[2] - steps_before));
+      check_burst_results(2, current[2], burst_number[2], 1'b0, 1'b1);
+      respect_room = 1'b1;
+      tready_must_hold = 1'b1;
+      $display("timing: tail %0d ran with up to %0d of %0d pairs queued", big_tail, max_count,
+               Pairs);
+
+      // INIT of a timing burst waits for pair 1
+      phase_name = "timing epoch, INIT wait";
+      send_burst_head(3, 2 * 20, 3);
+      wait_cycles(300);
+      check(in_burst[3] && !running[3], "timing INIT waits while pair 1 is incomplete");
+      send_rest(3);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check(running[3] == 1'b0 && current[3].samples.size() == 40, "ctx 3 burst ran");
+      check_burst_results(3, current[3], burst_number[3], 1'b0, 1'b1);
+
+      // A reset while INIT waits: INIT and FINAL run at once, and the burst is dropped
+      phase_name = "timing epoch, reset in INIT wait";
+      earlier_drops = drops_discard[4] + drops_disabled[4];
+      send_burst_head(4, 2 * 20, 2);
+      wait_cycles(300);
+      check(in_burst[4] && !running[4], "timing INIT waits with pair 0 alone");
+      held_burst = expected[4][0];
+      held_id = burst_number[4] + 1;
+      aborted_now[4] = 1'b1;
+      ctx_reset[4] = 1'b1;
+      @(posedge clk);
+      ctx_reset[4] = 1'b0;
+      guard = 0;
+      while (!last_job_seen[4] && guard < 5000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 5000, "a timing burst reset while INIT waits ends");
+      last_job_seen[4] = 1'b0;
+      check_burst_results(4, held_burst, held_id, 1'b1, 1'b0);
+      send_rest(4);
+      wait_lanes_empty();
+      wait_cycles(50);
+      check(drops_discard[4] + drops_disabled[4] - earlier_drops == 40, $sformatf(
+            "dropped %0d samples of the reset timing burst, expected 40",
+            drops_discard[4] + drops_disabled[4] - earlier_drops
+            ));
+      send_burst(4, 2 * 12);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check_burst_results(4, current[4], burst_number[4], 1'b0, 1'b1);
+      check(current[4].samples.size() == 24, "the timing burst after the reset decoded");
+
+      // Spaced beats: INIT and every step issue soon after the pairs they wait for
+      phase_name = "timing epoch, spaced beats";
+      prompt_checks = 0;
+      prompt_waits = 0;
+      prompt_check[5] = 1'b1;
+      send_burst_spaced(5, 2 * 14 + 1, 0);
+      while (drips_running != 0) @(posedge clk);
+      wait_lanes_empty();
+      wait_idle(30000);
+      prompt_check[5] = 1'b0;
+      check_burst_results(5, current[5], burst_number[5], 1'b0, 1'b1);
+      check(prompt_checks >= 12 && prompt_waits >= 10, $sformatf(
+            "%0d spaced timing steps checked, %0d of them waited", prompt_checks, prompt_waits));
+
+      $display("timing: %0d INIT and %0d symbol steps checked, %0d with a zero pair", timing_inits,
+               timing_steps, timing_zero_pairs);
+      check(timing_inits >= 10 && timing_zero_pairs >= 15, "timing cases exercised");
+    end
 
     // Reset in mid-traffic, then a beat in the first cycle after reset
     phase_name = "block reset";
