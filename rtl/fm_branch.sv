@@ -430,7 +430,7 @@ module fm_branch
   logic unused_issue;
   assign unused_issue = ^{issue.ctx, issue.step_first, issue.step_last, issue.grp_first,
                           issue.grp_last, issue.cycle, issue.bank, issue.ring_row, issue.cfg,
-                          issue.geom, issue.sample, issue.ahead, issue.init, issue.src, fwd,
+                          issue.geom, issue.sample, issue.ahead, issue.ahead2, issue.init, issue.src, fwd,
                           late_q[4]};
 
   // Assertions

@@ -115,7 +115,10 @@ module fm_mlse
   logic signed    [           EpochW-1:0]             final_epoch;
   logic signed    [           EpochW-1:0]             final_drift;
   logic                                               tim_sat_valid;
+  // The timing unit reports a full-width context, and the small build reads its low bits
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [             CtxW-1:0]             tim_sat_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
   fm_ff_taps_t                                        final_ff_taps;
@@ -261,6 +264,8 @@ module fm_mlse
       .sat_ctx         (sat_ctx),
       .rls_sat_valid   (rls_sat_valid),
       .rls_sat_ctx     (rls_sat_ctx),
+      .tim_sat_valid   (tim_sat_valid),
+      .tim_sat_ctx     (tim_sat_ctx[CtxBits-1:0]),
       .issue           (issue),
       .done            (done),
       .final_bus       (final_bus),
