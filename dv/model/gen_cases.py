@@ -3381,6 +3381,19 @@ def case_timing_init_pause(build: str) -> Case:
     case.idle(SETTLE)
     timing_counters(case, ctx)
     check_decoded(case, ctx, 0.02)
+
+    # INIT has not issued, so the aborted burst reports the INIT values from the saved state
+    case.comment("pair 0 alone, then a reset before INIT can issue")
+    case.send(ctx, words[:2], last=False)
+    case.sync()
+    case.idle(2000)
+    case.write(case.ctx_addr(ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    case.send(ctx, words[2:], last=True)
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(ctx, ERR), 0x10)
+    case.read(case.ctx_addr(ctx, DROPPED))
+    timing_counters(case, ctx)
     return case
 
 
