@@ -1,9 +1,10 @@
 """Floating-point variant of the Fennimore-MLSE recursion.
 
 Every quantity keeps the scale of its fixed-point counterpart (y' and e in quarter units,
-taps with 1.0 at 8192, phase in 2^24 per turn), but nothing is rounded, saturated or
-wrapped, and the rotation uses exact trigonometry. Decisions and the traceback are those
-of fm_model.Engine, so the two models differ only in arithmetic.
+taps with 1.0 at 8192, phase in 2^24 per turn, epochs in 2^22 per T/2 sample), but
+nothing is rounded, saturated or wrapped, and the rotation uses exact trigonometry.
+Decisions and the traceback are those of fm_model.Engine, so the two models differ only
+in arithmetic.
 """
 
 from __future__ import annotations
@@ -11,7 +12,7 @@ from __future__ import annotations
 import numpy as np
 
 from fm_model import (BUILDS, Build, ContextConfig, Engine, STEP_DATA, STEP_TAIL, STEP_TRAIN,
-                      KNOWN_TAIL_BASE, BLOCK_LEN)
+                      KNOWN_TAIL_BASE, BLOCK_LEN, timing_window)
 
 
 class FloatArith:
@@ -87,6 +88,35 @@ class FloatArith:
         z_im = (p_im * 256 - alpha * (eps_re * c_im + eps_im * c_re)) / (1 << 22)
         return z_re, z_im, np.zeros(np.shape(z_re), dtype=bool)
 
+    # Timing epoch, with τ and δ in units of 2^-22 T/2 samples
+    def tim_drift(self, drift, phi, g2):
+        out = drift - g2 * phi / 256
+        return out, np.zeros(np.shape(out), dtype=bool)
+
+    def tim_predict(self, tau, drift, phi, g1, g2):
+        drift_new, _ = self.tim_drift(drift, phi, g2)
+        raw = tau + drift_new - g1 * phi
+        tau_new = np.clip(raw, -EPOCH_LIMIT, EPOCH_LIMIT - 1)
+        return tau_new, drift_new, tau_new != raw
+
+    def tim_interp(self, w_re, w_im, tau):
+        """Sample and derivative at epoch tau (batch, S) from the seven samples
+        s(2j - 1) .. s(2j + 5) of each burst (batch, 7)"""
+        whole = np.floor(tau / EPOCH_ONE)
+        mu = tau / EPOCH_ONE - whole
+        first = (whole + 2).astype(np.int64)
+        out = []
+        for window in (w_re, w_im):
+            window = np.asarray(window, dtype=np.float64)
+            x = [np.take_along_axis(window, first + m, axis=1) for m in range(4)]
+            a3, a2, a1, a0 = catmull_rom(*x)
+            out.append((a0 + mu * (a1 + mu * (a2 + mu * a3))) / 2)
+            out.append(a1 + mu * (2 * a2 + 3 * a3 * mu))
+        return out[0], out[2], out[1], out[3]
+
+    def tim_detector(self, eps_re, eps_im, d_re, d_im):
+        return (eps_re * d_re + eps_im * d_im) / 4
+
     def relative(self, value, ref):
         return value - ref
 
@@ -95,6 +125,19 @@ class FloatArith:
 
 
 FLOAT_ARITH = FloatArith()
+
+# Epoch unit and range, 22 fraction bits of a T/2 sample and τ from -2 up to 2
+EPOCH_ONE = 1 << 22
+EPOCH_LIMIT = 1 << 23
+
+
+def catmull_rom(before, here, after, later):
+    """Coefficients a_3 .. a_0 of the four-point cubic, twice the usual ones, from the
+    samples at -1, 0, 1 and 2"""
+    return (-before + 3 * here - 3 * after + later,
+            2 * before - 5 * here + 4 * after - later,
+            after - before,
+            2 * here)
 
 
 def float_engine(build: str | Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
@@ -116,13 +159,15 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
     """Run whole bursts through an engine of either kind.
 
     samples holds symbol-spaced samples (B, N), or T/2 samples (B, 2N) for a context in a
-    filter mode, whose engine must have been built with x0 from them. Returns the decided
-    labels of the DATA symbols (B, N - pre_len - tail_len), using the same block traceback
-    as the block. keep_trace(engine, j) is called after every step.
+    filter mode or with the timing epoch, whose engine must have been built with x0 or the
+    INIT window from them. Returns the decided labels of the DATA symbols
+    (B, N - pre_len - tail_len), using the same block traceback as the block.
+    keep_trace(engine, j) is called after every step.
     """
     cfg = engine.cfg
     filtered = cfg.ff_mode != 0
-    n_symbols = samples.shape[1] // 2 if filtered else samples.shape[1]
+    half = filtered or cfg.tim_on
+    n_symbols = samples.shape[1] // 2 if half else samples.shape[1]
     for j in range(n_symbols):
         if j >= n_symbols - cfg.tail_len:
             kind, known = STEP_TAIL, cfg.known[KNOWN_TAIL_BASE + j - (n_symbols - cfg.tail_len)]
@@ -133,6 +178,8 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
         if filtered:
             engine.step(0, 0, kind, known, half_regressor(samples, j, cfg.ff_taps),
                         half_regressor(samples, j + 1, cfg.ff_taps))
+        elif cfg.tim_on:
+            engine.step(0, 0, kind, known, window=timing_window(samples.real, samples.imag, j))
         elif engine.arith.exact:
             engine.step(samples[:, j].real.astype(np.int64), samples[:, j].imag.astype(np.int64),
                         kind, known)
