@@ -870,6 +870,9 @@ when the queue of context c can take two more beats beyond every beat already ac
 A sender that starts a beat for context c only while ``s_axis_room[c]`` is high never
 sees ``s_axis_tready`` low outside reset, so one slow context never blocks the others.
 A sender that ignores ``s_axis_room`` is still served correctly but can be held.
+Note that a small-build context at tail_len 15 needs all 32 samples of its queue before a
+step issues, which is more than a sender that waits for room will offer. Such a context
+must be fed by a sender that offers its beats without waiting for room.
 
 Beats for a disabled or nonexistent context are accepted, dropped and counted. When a
 context is disabled or reset in mid-burst, or enabled while its input is in mid-burst,

@@ -854,6 +854,13 @@ module fm_acs_tb;
       value.k = 3'(shape[c].k);
       value.z = 3'(shape[c].z);
       value.nu = 4'(shape[c].nu);
+      // Only records that the build check accepts, since the geometry follows the modes
+      if (value.ff_mode == FfSurvivor && shape[c].n > 4 || value.ff_mode == 2'd3) begin
+        value.ff_mode = FfBypass;
+      end
+      if (value.est == EstRls && (!CFG.rls || shape[c].n > 6) || value.est == 2'd3) begin
+        value.est = EstLms;
+      end
       geom[c] = fm_geometry(value, LanesLog, ColumnLog);
       value.slot_base = RowW'(next_row);
       next_row += (1 << shape[c].n) >> geom[c].g_log;
