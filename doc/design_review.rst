@@ -678,3 +678,136 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
        buffers are what keep the later read clear of the next fill.
      - documentation
      - fixed
+
+Timing epoch review
+-------------------
+
+The per-survivor timing epoch was planned after the first release and reviewed twice from
+the requirements and the changed design alone. The first review (T1 to T4) read the plan,
+and the second (T5 to T12) read the design as specified, with the two-bank queue, the stored
+detector and INIT as step -1. The second review recomputed the forward and select stages,
+the queue look-ahead of both builds and the detector scale, and found them as stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - T1
+     - The next sample was to be formed after selection from the destination's new epoch.
+       That puts a multiply for the detector, a gain multiply, two adds and three Horner
+       steps behind the select stage, so one 64-state QPSK five-tap context would need about
+       35 cycles per step, 9.1 Msym/s against 10.
+     - high
+     - The forward stages form each source's next sample and derivative at its predicted
+       epoch and carry them in the survivor buffer, and the destination copies the winner's.
+       Only the detector follows selection (see T9).
+     - ``top_timing_throughput_large_1ctx`` at 10 Msym/s or more,
+       ``top_timing_large_correction_large``, ``top_timing_large_correction_small``
+     - passes
+   * - T2
+     - The cubic of step j + 1 uses samples down to s(2j - 1), which nothing kept. Holding
+       them in the queue would hang the small build at tail length 15, and INIT could issue
+       with only pair 0 queued and read stale queue words.
+     - medium
+     - The samples behind come from the front filter's sample history, idle in timing mode.
+       A step waits for max(2, tail_len) pairs ahead and INIT for pairs 0 and 1, or TLAST.
+     - ``top_timing_small_tail15_ignore_room``, ``top_timing_init_pause_large``,
+       ``top_timing_init_pause_small``, ``fm_control_tb``, ``fm_control_small_tb``
+     - passes. ``top_timing_small_tail15``, whose sender waits for room, hangs with or
+       without timing and is a known issue
+   * - T3
+     - A burst without timing followed by a timing burst with from_saved would load an epoch
+       and a drift that no burst wrote.
+     - medium
+     - The saved state has a timing-valid flag (``SAVED_TIMING``), and INIT takes τ and δ
+       from it only when the flag is set.
+     - ``top_timing_from_saved_large``, ``top_timing_from_saved_small``, ``fm_regs_tb``
+     - passes
+   * - T4
+     - A timing status record is two beats longer, and a grant that counted the old length
+       would let a nearly full output FIFO overrun and lose TLAST.
+     - medium
+     - Egress keeps one marker per record in its FIFO and the beats in the status memory,
+       whose room counts records of any length, so the longer record needs no larger grant.
+       The two beats are specified under Status beats.
+     - ``top_timing_output_held_large``, ``top_timing_output_held_small``,
+       ``fm_egress_tb``
+     - passes
+   * - T5
+     - Every step read both queue banks. With tail length 0, or at the end of a timing burst,
+       a read could name the slot of the next burst's pair in the cycle that pair is written,
+       and the RAM wrapper returns X there.
+     - medium
+     - A bank is read only for a pair that the mode uses and that lies below the burst's
+       symbol count once its TLAST is queued. Pairs beyond it are zero without a read.
+     - the wrapper's ``a_no_collision`` in every test, ``fm_control_tb``,
+       ``fm_control_small_tb``
+     - passes
+   * - T6
+     - In a 256-state step the forward-side timing events of one context meet the
+       select-side events of its own earlier cycles, so two saturation ports name the same
+       context in one cycle and one count would be lost.
+     - medium
+     - The registers add the counts of every port that names the context. The
+       specification lists the meeting under Requests that meet.
+     - ``fm_regs_tb``, ``fm_regs_small_tb`` (three ports in one cycle)
+     - passes
+   * - T7
+     - Small build, 8-state 8-PSK: every source spans two issue cycles, and a count per issue
+       cycle would give 16 events per step where the specification gives 8.
+     - medium
+     - Only the first issue cycle of a source counts its event.
+     - ``fm_timing_small_tb``
+     - passes
+   * - T8
+     - A context switches from bypass to timing between bursts. Judged with the old record,
+       INIT would issue on pair 0 alone and read pair 1 before it was written.
+     - medium
+     - INIT's wait and reads follow the record that INIT takes, the frozen one when a
+       commit is waiting.
+     - ``top_timing_reconfigure_large``, ``top_timing_reconfigure_small``,
+       ``fm_control_tb``
+     - passes
+   * - T9
+     - The error in the filter frame reaches the select side only two stages before the
+       write, so the detector and both gain products after it would move the timing write
+       two cycles behind every other unit and slow every timing context.
+     - medium
+     - The slot stores the detector, and the next read applies both gains, so the write
+       lands at StWrite. FINAL applies the last drift update when it reads the terminal
+       survivor.
+     - ``fm_timing_tb``, ``fm_timing_small_tb``, ``top_timing_throughput_large_1ctx``
+     - passes
+   * - T10
+     - Each queue bank of the small build is 3,072 bits, below the 4,096 bits at which the
+       RAM wrapper maps onto a macro, so the queue moves into flops.
+     - low
+     - None in the design. The cost is about 6,400 flops in the small build and is recorded
+       in the architecture document.
+     - ``make storage FM_BUILD=small``
+     - recorded
+   * - T11
+     - The loop was written two ways (τ + δ + c in the plan, δ' first in the
+       specification), and φ, γ1 and γ2 named both the phase and the timing loop.
+     - low
+     - The specification gives one loop, with δ' formed first, and names the timing
+       quantities φ_t, γ_t1 and γ_t2.
+     - documentation, ``fm_timing_tb``
+     - fixed
+   * - T12
+     - Points that two implementers would build differently: the bank of a pair (the slot
+       pointer's bit 0, not the pair's number in its burst), an abort before a timing INIT,
+       the history length when ``FF.taps`` is 0, and the path of τ_0 and δ_0 to the INIT
+       write.
+     - low
+     - The architecture document fixes each: slot pointer bit 0, the INIT values reported
+       with the aborted flag, at least three history samples, and τ_0 and δ_0 carried from
+       the issue bus through the survivor buffer.
+     - ``fm_control_tb``, ``fm_timing_tb``, ``top_timing_init_pause_large``
+     - fixed

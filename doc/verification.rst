@@ -758,6 +758,63 @@ memory and of its model with arbitrary P, which is the only way to reach a P tha
 positive definite and a negative aᴴPa. Two destinations of one butterfly often pick the
 same winner, and the run requires every one of these cases at least once.
 
+Timing epoch tests
+~~~~~~~~~~~~~~~~~~
+
+The timing cases send raised-cosine T/2 samples whose symbol j peaks at sample
+2j + epoch + drift·j, at about the amplitude of the constellation points, so the epoch has
+something to follow. Each generator also asserts on the model that the case does what its
+name says (the epoch crosses the integer, sits at the clamp or acquires the drift, the
+commit is refused with reason 16, ``SAVED_TIMING`` reads as intended, the data decodes),
+so a case cannot quietly lose its point when the model changes. Every case runs in both
+builds unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``top_timing_cross_large``, ``_small``
+     - a drift that carries the epoch over an integer sample, upward in one burst and
+       downward in the next
+   * - ``top_timing_clamp_large``, ``_small``
+     - an offset beyond +2 and below -2 samples, so the epoch sits at each clamp and the
+       saturation shows in the status beat and in SATURATION
+   * - ``top_timing_blind_drift_large``, ``_small``
+     - a drift acquired from a blind start
+   * - ``top_timing_trained_lms_large``, ``_small``
+     - a trained start with LMS channel estimation
+   * - ``top_timing_reconfigure_large``, ``_small``
+     - one context switched from bypass to timing between bursts while others run, with a
+       gap after its pair 0
+   * - ``top_timing_refused_large``, ``_small``
+     - timing with filter mode 1 and with mode 2 refused at commit, reason 16 in STATUS
+   * - ``top_timing_throughput_large_1ctx``
+     - the first release's one-context throughput case with timing on, at 10 Msym/s or more
+   * - ``top_timing_small_tail15``, ``top_timing_small_tail15_ignore_room``
+     - a small-build context at tail length 15, once with a sender that respects
+       ``s_axis_room`` and once with the queue kept full by a sender that ignores it
+   * - ``top_timing_init_pause_large``, ``_small``
+     - INIT with a positive start epoch and only pair 0 sent before a pause, and a burst
+       aborted before its INIT has issued
+   * - ``top_timing_from_saved_large``, ``_small``
+     - a burst without timing followed by one with timing and from_saved, and the same
+       after a block reset
+   * - ``top_timing_output_held_large``, ``_small``
+     - output backpressure at the FIFO limit while a timing context finishes its burst
+   * - ``top_timing_large_correction_large``, ``_small``
+     - a step right after a large correction (large γ_t1 and an offset start), with the
+       saved epoch, drift and flag read back
+   * - ``fm_timing_tb``, ``fm_timing_small_tb``
+     - the unit against the testbench's own model of the specification's arithmetic: every
+       integer part, both clamps, drift saturation, butterflies over several issue cycles
+       and one event per source
+   * - ``fm_formal_timing_twin``
+     - the ownership property of ``timing_owner`` as concurrent SVA in Verilator
+   * - ``model_stats_timing``
+     - the floating-point interpolator and loop, and agreement of the two models on a
+       clean burst
+
 Review findings
 ---------------
 
@@ -2142,6 +2199,21 @@ RTL, bit for bit. Its generator checks in the bit-exact model that the phase sta
 than π/8 from the channel phase modulo a half turn after every one of the 1,500 steps, so
 the case covers the whole false lock.
 
+
+Timing epoch
+~~~~~~~~~~~~
+
+The timing figures decode QPSK with 4-state DFSE and LMS (step 0.01) through the timing
+loop at the specification's example gains (γ_t1 = 362, γ_t2 = 1851). The channel has three
+static raised-cosine paths (roll-off 0.35) one symbol apart with the DFSE workload's
+decaying profile and random phases, sampled at T/2 instants that drift by up to ±0.002
+T/2 samples per symbol (``drifting_multipath`` in ``dv/model/channels.py``). The SER bursts
+start at the true epoch and taps with the drift unknown. The acquisition bursts start at
+epoch 0 against a true start within ±1 sample, with 32 training symbols, and a burst has
+acquired once the best survivor's epoch is within 0.1 T/2 sample of the true one. The
+requirements set no target for the timing acquisition, so the figure is held to the 20 %
+rule of the phase and LMS figures.
+
 Comparisons
 ~~~~~~~~~~~
 
@@ -2167,7 +2239,7 @@ downstream must scale the LLRs by its own SNR estimate.
 Replays on the RTL
 ~~~~~~~~~~~~~~~~~~
 
-Five top-level cases tie the statistical workloads to the RTL. Each draws a few bursts
+Six top-level cases tie the statistical workloads to the RTL. Each draws a few bursts
 from the setup functions of ``dv/model/stats.py`` with a named seed of one point of the
 statistical run, sends them through the burst model, and checks while it is generated
 that the model's data beats carry exactly the decisions of the batch decode that the
@@ -2197,6 +2269,9 @@ per-burst start value (true phase, true taps) is committed before the burst that
    * - ``stats_llr_calibration``
      - window 32, 16-state 16-QAM at 14 dB and 16-state QPSK on five taps at 7 dB
      - 3 of 300 symbols on each setup
+   * - ``stats_timing_ramp``
+     - timing epoch, 4-state DFSE QPSK over the drifting multipath channel, 10 dB
+     - the first bursts of the SER workload
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -2219,6 +2294,8 @@ STATS_ARGS="--only lms_acquisition"``, and the two comparisons are the full run 
 ``make stats STATS_ARGS="--only rls_against_lms --only filter_against_bypass"``. The LLR
 row is the full run of ``make stats STATS_ARGS="--only llr_calibration"``, which took under
 a minute.
+The timing rows are ``make stats STATS_ARGS="--only timing_ser"`` (406 seconds) and
+``make stats STATS_ARGS="--only timing_acquisition"``.
 The quick run took 3 minutes, and 15 minutes when the shared machine was heavily loaded,
 most of it in the LMS figure. The full LMS run took 24 minutes under that load.
 
@@ -2264,6 +2341,13 @@ most of it in the LMS figure. The full LMS run took 24 minutes under that load.
    * - LLR calibration, QPSK over five taps at 5, 7 and 9 dB, the same bins
      - none
      - 3.5e-1, 1.6e-2, 0 at 5 dB; 2.6e-1, 1.2e-3, 0 at 7 dB; 1.7e-1, 0, 0 at 9 dB
+   * - SER 1e-3, timing epoch, 4-state DFSE QPSK over drifting multipath, 5,000 bursts of
+       300 symbols a point
+     - bit-exact within 0.3 dB of floating point
+     - 10.16 dB against 10.15 dB, +0.00 dB (line through 8 to 12 dB)
+   * - timing acquisition to 0.1 T/2 sample at 15 dB, 100 bursts of 600 symbols
+     - bit-exact mean at most 20 % above floating point (no requirement)
+     - 21.2 against 21.2 symbols, every burst acquired in both models
 
 The spread of the quick LMS figure comes from the acquisition times themselves, which
 range over more than a factor of ten from burst to burst, so 20 bursts are a smoke check
