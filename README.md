@@ -14,9 +14,9 @@ Polydoros and Tzou).
         |                                                              +---------+
         |                                                              | egress  |
         v                                                              +---------+
-   +---------+    +---------+   issue bus   +-------+ +-------+             ^
-   | ingress |--->|  sched  |-------------->|  ffe  |>| phase |   +--------------------+
-   | queues  |    |  burst  |<-- done --+   +-------+ +-------+   |        smu         |
+   +---------+    +---------+   issue bus   +--------+ +-------+            ^
+   | ingress |--->|  sched  |-------------->|  ffe,  |>| phase |   +--------------------+
+   | queues  |    |  burst  |<-- done --+   | timing | +-------+   |        smu         |
    +---------+    +---------+           |   +-----------------+   | tails, banked ring |
         ^              ^  traceback jobs ---| est (LMS, RLS)  |-->| four walkers       |
         |              |                |   +-----------------+   +--------------------+
@@ -27,7 +27,7 @@ Polydoros and Tzou).
                                                |     ACS     |-- rivals -->| windows   |
                                                +-------------+             +-----------+
                                                   |
-                                                  +-- select bus --> ffe, phase, est, smu, sova
+                                                  +-- select bus --> ffe, timing, phase, est, smu, sova
 ```
 
 ## Features
@@ -39,6 +39,7 @@ Polydoros and Tzou).
 | per-survivor LMS channel estimator with copy-on-select | in place |
 | per-survivor RLS estimator (large build, up to 4 taps and 64 survivors, own pool) | in place |
 | T/2 front filter: per survivor up to 16 survivors, shared and decision-directed above, or bypass | in place |
+| per-survivor timing epoch: four-point cubic interpolation of the T/2 samples, second-order loop from each survivor's own decisions, copy-on-select, both builds and every state count, with the front filter bypassed | in place |
 | per-survivor phase rotator and second-order loop | in place |
 | trained and blind start, preamble, tail termination by branch label, saved state | in place |
 | block traceback with four walkers reading two ring steps per cycle | in place |
@@ -66,6 +67,7 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, same configuration, one context, SOVA window 32 | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_sova_throughput_large_1ctx`) |
 | small build, 16 states, M = 4, SOVA window 32 | at least 18 Msym/s | 19.04 Msym/s | `make test` (`top_sova_throughput_small_16state`) |
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | above the one-step traceback limit of 107 Msym/s | 132.85 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
+| large build, 64 states, M = 4, 5 taps, one context, timing epoch on | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_timing_throughput_large_1ctx`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
 at a 320 MHz clock in simulation.
@@ -115,6 +117,8 @@ The statistical targets are measured on the models by `make stats`. The last run
 | SER 1e-3, 4-state DFSE, Rayleigh multipath | within 0.3 dB of floating point | +0.07 dB, 1,224 and 1,190 errors at 30 dB (`make stats STATS_ARGS="--only dfse_ser"`) |
 | blind phase acquisition to π/8 at 15 dB, step 0.1, 100 bursts of 6,000 symbols (error taken modulo the half turn that the code cannot see) | at most 20% above floating point, every burst acquiring | 354.6 against 355.7 symbols, every burst acquired in both models (`make stats STATS_ARGS="--only phase_acquisition"`) |
 | LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`make stats STATS_ARGS="--only lms_acquisition"`) |
+| SER 1e-3, QPSK 4-state DFSE with LMS and the timing epoch, multipath with a drifting sampling instant | within 0.3 dB of floating point | +0.00 dB, 10.16 dB against 10.15 dB (`make stats STATS_ARGS="--only timing_ser"`) |
+| timing acquisition to 0.1 T/2 sample at 15 dB, 100 bursts (no target in the requirements, held to the 20% rule) | at most 20% above floating point | 21.2 against 21.2 symbols, every burst acquired (`make stats STATS_ARGS="--only timing_acquisition"`) |
 
 The SER crossings come from a line through the points near SER 1e-3, because on Rayleigh
 fading the neighbouring points differ by less than their scatter. *Verification*, section
