@@ -12,6 +12,15 @@ export VERILOG_FILES = $(addprefix $(FM_ROOT)/,$(shell grep -vE '^[[:space:]]*($
 export VERILOG_DEFINES = -D FM_SYNTH_MACROS
 export SDC_FILE = $(FM_ROOT)/syn/constraint.sdc
 
+# A unit synthesized alone takes the build's configuration through slang's -G. A unit without
+# CFG (fm_reset_sync) ignores it.
+FM_CFG_large = FM_CFG_LARGE
+FM_CFG_small = FM_CFG_SMALL
+FM_CFG_layout = FM_CFG_LAYOUT
+ifneq ($(FM_DESIGN),fm_mlse_$(FM_BUILD))
+export VERILOG_TOP_PARAMS = CFG fm_pkg::$(FM_CFG_$(FM_BUILD))
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 # FSM extraction is off because it does not finish on the large build. It takes the traceback
 # round-robin pointer of fm_burst_job (job_rr_q) for a state machine with 66 control inputs, one
