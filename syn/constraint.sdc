@@ -27,17 +27,21 @@ foreach variable {DESIGN_NAME FM_TOP} {
     set unit_name $::env($variable)
   }
 }
+set block_top [expr {$unit_name eq "" || [string match fm_mlse_* $unit_name]}]
 if {[dict exists $registered_inputs $unit_name]} {
   foreach pattern [dict get $registered_inputs $unit_name] {
     set_input_delay -clock clk -max $registered_max [get_ports $pattern]
   }
+}
+if {!$block_top && [llength [get_ports -quiet rst_n]] > 0} {
+  set_input_delay -clock clk -max $registered_max [get_ports rst_n]
 }
 
 # A unit laid out alone (make pnr FM_UNIT=...) takes its inputs from flops of the neighbouring
 # units, which hang on the same clock tree. We therefore time their earliest change from the
 # clock's arrival at one of the unit's own flops. Otherwise, once the clock is propagated, the
 # hold check charges the whole insertion delay to every input that reaches a RAM macro directly.
-if {$unit_name ne "" && ![string match fm_mlse_* $unit_name]} {
+if {!$block_top} {
   set unit_flops [get_cells -hierarchical -filter "ref_name =~ *DFF*"]
   if {[llength $unit_flops] > 0} {
     set reference [get_pins [get_full_name [lindex $unit_flops 0]]/CLK]
@@ -48,6 +52,9 @@ if {$unit_name ne "" && ![string match fm_mlse_* $unit_name]} {
 set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
-# rst_n has its delays like every other input, but it only reaches the asynchronous inputs of the
-# reset synchronizer, whose output is timed.
-set_false_path -from [get_ports rst_n]
+# The block's rst_n has its delays like every other input, but it only reaches the asynchronous
+# inputs of the reset synchronizer, whose output is timed. In a unit rst_n is that output, a flop
+# of fm_reset_sync, so it keeps the registered delay above and its recovery checks.
+if {$block_top} {
+  set_false_path -from [get_ports rst_n]
+}
