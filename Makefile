@@ -22,7 +22,7 @@ ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(F
             FM_DESIGN=$(FM_DESIGN) WORK_HOME=$(ORFS_WORK)
 
 .PHONY: all lint elab test format format-check mutants synth pnr coverage formal clean check-tops stats storage \
-  memories xstart gatesim pnr-check timing-buffered
+  memories xstart gatesim pnr-check timing-buffered boundary-check
 
 all: lint elab test
 
@@ -94,16 +94,31 @@ synth pnr:
 	$(if $(filter synth,$@),$(MAKE) timing-buffered)
 	$(if $(filter pnr,$@),$(MAKE) -k pnr-check $(if $(FM_UNIT),,gatesim))
 
-# WC timing of the synthesized netlist after the buffering that placement adds
+# WC timing of the synthesized netlist after the buffering that placement adds, and for a unit
+# the internal delay at each of its ports
 timing-buffered:
+	@[[ -z "$(FM_UNIT)" ]] || rm -f $(ORFS_WORK)/port_timing.tsv
 	@FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_LEFS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
 	    sed 's/^[A-Z_]*: //' | tr '\n' ' ')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
-	  FM_SDC=syn/constraint.sdc openroad -no_init -no_splash -exit syn/buffered_timing.tcl \
+	  FM_SDC=syn/constraint.sdc $(if $(FM_UNIT),FM_PORT_REPORT=$(ORFS_WORK)/port_timing.tsv) \
+	  openroad -no_init -no_splash -exit syn/buffered_timing.tcl \
 	  >$(ORFS_WORK)/timing_buffered.rpt 2>&1 || { tail -5 $(ORFS_WORK)/timing_buffered.rpt; exit 1; }
 	@grep -q '^worst slack max' $(ORFS_WORK)/timing_buffered.rpt || \
 	  { echo "timing-buffered: no worst slack in $(ORFS_WORK)/timing_buffered.rpt"; exit 1; }
+	@[[ -z "$(FM_UNIT)" ]] || grep -qx end $(ORFS_WORK)/port_timing.tsv || \
+	  { echo "timing-buffered: $(ORFS_WORK)/port_timing.tsv is incomplete"; exit 1; }
+
+# Setup timing across the unit boundaries of fm_mlse from the port reports of the unit runs of
+# FM_BUILD, not run in CI. BOUNDARY_UNITS=fm_a,fm_b checks the connections among those units
+# alone and always fails, because it is not the whole check.
+boundary-check:
+	@mkdir -p build/boundary
+	FM_BUILD=$(FM_BUILD) yosys -q -c syn/unit_connections.tcl >build/boundary/$(FM_BUILD).log 2>&1 || \
+	  { tail -20 build/boundary/$(FM_BUILD).log; exit 1; }
+	@python3 syn/boundary_check.py --build $(FM_BUILD) --connections build/boundary/$(FM_BUILD).json \
+	  $(if $(BOUNDARY_UNITS),--units $(BOUNDARY_UNITS))
 
 # Release checks after the flow, not run in CI. xstart starts the RTL from X in Icarus, gatesim
 # does the same and replays one case on the flow's netlist (GATE_NETLIST to name another), and

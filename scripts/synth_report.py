@@ -58,15 +58,15 @@ def main(folders):
                 raise ValueError(f"{folder}: no synth_stat.txt or timing_wc.rpt")
             buffered = folder / "timing_buffered.rpt"
             after = timing(buffered)[2:4] if buffered.exists() else (float("nan"), float("nan"))
-            rows.append((stats[0].parent.parent.name, *hierarchy_stats(stats[0]), *timing(report), *after))
+            rows.append((folder.name, *hierarchy_stats(stats[0]), *timing(report), *after))
         except ValueError as error:
             print(error)
             failed += 1
-    print(f"{'design':14} {'cells':>9} {'flops':>8} {'macros':>6} {'macro um2':>10} {'area um2':>10} "
+    print(f"{'run':20} {'cells':>9} {'flops':>8} {'macros':>6} {'macro um2':>10} {'area um2':>10} "
           f"{'WNS ps':>8} {'TNS ps':>10} {'worst ps':>8} {'reg ps':>8} {'buf ps':>8} {'buf reg':>8}  worst path")
-    for design, cells, flops, macros, macro_area, area, tns, wns, worst, register, path_text, \
+    for run, cells, flops, macros, macro_area, area, tns, wns, worst, register, path_text, \
             buffered, buffered_register in rows:
-        print(f"{design:14} {cells:9,} {flops:8,} {macros:6} {macro_area:10,.0f} {area:10,.0f} "
+        print(f"{run:20} {cells:9,} {flops:8,} {macros:6} {macro_area:10,.0f} {area:10,.0f} "
               f"{wns:8.1f} {tns:10.1f} {worst:8.1f} {register:8.1f} {buffered:8.1f} "
               f"{buffered_register:8.1f}  {path_text}")
     return 1 if failed or not rows else 0
