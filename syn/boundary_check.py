@@ -92,7 +92,7 @@ def read_report(path, module, period):
         raise CheckError(f"{path}: no port report for {module}")
     report = {"input": set(), "output": set(), "launch": {}, "capture": {}, "through": {}}
     fields = [line.split("\t") for line in path.read_text().splitlines()]
-    if not fields or fields[-1] != ["end"]:
+    if not fields or fields[-1] != ["end"] or not {"design", "period"} <= {field[0] for field in fields}:
         raise CheckError(f"{path}: incomplete")
     for field in fields[:-1]:
         kind = field[0]
@@ -113,11 +113,6 @@ def read_report(path, module, period):
         if port not in report[kind]:
             raise CheckError(f"{path}: {port} is timed but not listed as an {kind}")
     return report
-
-
-def latest(choices):
-    timed = [choice for choice in choices if choice[0] is not None]
-    return max(timed, key=lambda choice: choice[0]) if timed else (None, None)
 
 
 def main():
@@ -174,63 +169,43 @@ def main():
     remaining = {}
     active = set()
 
-    def arrival_at(node):
-        if node in arrival:
-            return arrival[node][0]
+    def longest(node, table, forward):
+        if node in table:
+            return table[node][0]
         if node in active:
             raise CheckError(f"combinational loop through {node[0]}.{node[1]}")
         active.add(node)
         instance, port = node
+        choices = []
         if instance == "block":
-            choice = (None if port in FALSE_INPUTS else sdc["input_max"], "block input")
-        elif port in reports[instance]["output"]:
-            choices = [(reports[instance]["launch"].get(port), "launch")]
-            for (start, end), delay in reports[instance]["through"].items():
-                if end == port and arrival_at((instance, start)) is not None:
-                    choices.append((arrival_at((instance, start)) + delay, (instance, start)))
-            choice = latest(choices)
+            if forward and port not in FALSE_INPUTS:
+                choices.append((sdc["input_max"], "block"))
+            elif not forward:
+                choices.append((sdc["output_max"], "block"))
+        elif port in reports[instance]["output" if forward else "input"]:
+            report = reports[instance]
+            choices.append((report["launch" if forward else "capture"].get(port), "unit"))
+            for (start, end), delay in report["through"].items():
+                near, far = (end, start) if forward else (start, end)
+                if near == port and longest((instance, far), table, forward) is not None:
+                    choices.append((longest((instance, far), table, forward) + delay, (instance, far)))
         else:
-            choices = []
-            for driver in drivers_of.get(node, ()):
-                if arrival_at(driver) is not None:
-                    choices.append((arrival_at(driver) + (0 if driver[0] == "block" else WIRE_PS), driver))
-            choice = latest(choices)
+            for other in (drivers_of if forward else sinks_of).get(node, ()):
+                if longest(other, table, forward) is not None:
+                    wire = 0 if other[0] == "block" else WIRE_PS
+                    choices.append((longest(other, table, forward) + wire, other))
+        timed = [choice for choice in choices if choice[0] is not None]
+        table[node] = max(timed, key=lambda choice: choice[0]) if timed else (None, None)
         active.discard(node)
-        arrival[node] = choice
-        return choice[0]
-
-    def remaining_from(node):
-        if node in remaining:
-            return remaining[node][0]
-        if node in active:
-            raise CheckError(f"combinational loop through {node[0]}.{node[1]}")
-        active.add(node)
-        instance, port = node
-        if instance == "block":
-            choice = (sdc["output_max"], "block output")
-        elif port in reports[instance]["input"]:
-            choices = [(reports[instance]["capture"].get(port), "capture")]
-            for (start, end), delay in reports[instance]["through"].items():
-                if start == port and remaining_from((instance, end)) is not None:
-                    choices.append((delay + remaining_from((instance, end)), (instance, end)))
-            choice = latest(choices)
-        else:
-            choices = []
-            for sink in sinks_of.get(node, ()):
-                if remaining_from(sink) is not None:
-                    choices.append((remaining_from(sink) + (0 if sink[0] == "block" else WIRE_PS), sink))
-            choice = latest(choices)
-        active.discard(node)
-        remaining[node] = choice
-        return choice[0]
+        return table[node][0]
 
     rows = []
-    untimed = 0
+    untimed = []
     try:
         for driver, sink in connections:
-            start, end = arrival_at(driver), remaining_from(sink)
+            start, end = longest(driver, arrival, True), longest(sink, remaining, False)
             if start is None or end is None:
-                untimed += 1
+                untimed.append((driver, sink))
                 continue
             wire = 0 if "block" in (driver[0], sink[0]) else WIRE_PS
             rows.append((start + wire + end, start, wire, end, driver, sink))
@@ -261,10 +236,12 @@ def main():
 
     through = sorted({(name((instance, start)), end, delay) for instance, report in reports.items()
                       for (start, end), delay in report["through"].items()})
-    print(f"{len(rows)} timed connections, {untimed} without a timed path, "
+    print(f"{len(rows)} timed connections, {len(untimed)} without a timed path, "
           f"{len(through)} paths through a unit from input to output")
     for start, end, delay in through:
         print(f"    through {start} to {end}: {delay:.1f} ps")
+    for driver, sink in sorted(untimed):
+        print(f"    no timed path from {name(driver)} to {name(sink)}")
 
     failing = [row for row in rows if row[0] > period]
     for total, start, wire, end, driver, sink in failing:
