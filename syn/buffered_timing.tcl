@@ -28,7 +28,8 @@ puts "failing paths"
 report_checks -path_delay max -group_path_count 5000 -endpoint_path_count 1 \
   -slack_max 0 -fields {fanout} -digits 1
 
-# Port delays of a unit for the boundary check, after the reports above because it replaces the SDC's port delays
+# Port report of a unit for the boundary check. It comes last because it replaces the SDC's port
+# delays.
 if {[info exists ::env(FM_PORT_REPORT)]} {
   source [file join [file dirname [info script]] port_timing.tcl]
 }
