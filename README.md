@@ -107,6 +107,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
 | `make memories` | memories that Yosys infers in one build (`FM_BUILD`) outside the macros, checked by the flow's `mem_dump.py` against its 4,096-bit limit | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
+| `make boundary-check` | setup timing across the unit boundaries of one build (`FM_BUILD`) from the port reports of its unit runs, each connection's driver and receiver paths plus 100 ps within 3,125 ps | no |
 | `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist (with one top-level case), and the sign-off figures of a finished `make pnr`, which runs the last two itself (*Synthesis and layout*, section Checks after synthesis and layout) | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
