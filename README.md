@@ -76,20 +76,26 @@ at a 320 MHz clock in simulation.
 build with SOVA finished `make synth FM_BUILD=small` (1,073,442 cells, 132,076 flops, 285
 macros) and, after the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`, run by `make synth`), meets 3,125 ps at the WC corner with +342.6 ps
-(+721.7 ps register to register). The whole large build does not fit through synthesis on
-this machine, so `make synth FM_BUILD=large FM_UNIT=<unit>` synthesizes each unit of
-`fm_mlse` alone at the large build's configuration with the same flow settings and
-constraints. Nine of the ten units have finished (`fm_est` with the RLS lanes has not), and
-after buffering every path of them meets 3,125 ps, the tightest with +198 ps (`fm_branch`). A
-register path from the scheduler to `s_axis_tready` missed by 226 ps in `fm_control` until
-the ready was taken from the skid register's queue alone. The assembled large build has not
-been timed. `make pnr FM_BUILD=large FM_UNIT=fm_egress` placed and routed
-`fm_egress` alone and `make pnr-check` passes it: every net routed, no router DRC violation,
-setup +1,177.46 ps at WC and hold +11.02 ps at BC, after a first run missed hold by 0.74 ps and
-the flow's hold repair got a 20-ps margin. No other unit and no whole build has been placed, and the layout configuration `fm_mlse_layout`
-is far too large to route here. `make storage` counts the flop and RAM bits of every unit
-without technology mapping, and `make xstart` starts the RTL from X in Icarus and replays a
-case of the small build. Synthesis and layout (the document in `syn/`) has the details.
+(+721.7 ps register to register). That netlist predates the timing epoch. The whole large
+build does not fit through synthesis on this machine, so `make synth FM_UNIT=<unit>`
+synthesizes each unit of `fm_mlse` alone at the configuration of `FM_BUILD` with the same
+flow settings and constraints. Nine of the ten units of the first release have finished in
+the large build (`fm_est` with the RLS lanes has not, after three attempts, the longest
+2 h 7 min), and after buffering every path of them meets 3,125 ps, the tightest with +198 ps
+(`fm_branch`). Every unit of the small build has finished alone as well and meets with at
+least +405 ps, and `make boundary-check FM_BUILD=small` found every connection between those
+units within 3,125 ps (worst +654.8 ps) before the timing epoch was added. The timing unit
+`fm_timing` meets 3,125 ps after buffering in both builds (+491 ps large, 304,265 cells, and
++848 ps small, 37,208 cells). The assembled large build has not been timed. `make pnr
+FM_BUILD=large FM_UNIT=fm_egress` placed and routed `fm_egress` alone and `make pnr-check`
+passes it: every net routed, no router DRC violation, setup +1,177.46 ps at WC and hold
++11.02 ps at BC, after a first run missed hold by 0.74 ps and the flow's hold repair got a
+20-ps margin. That run did not time the recovery and removal of the unit's reset, which the
+constraints now do. No other unit and no whole build has been placed, and the layout
+configuration `fm_mlse_layout` is far too large to route here. `make storage` counts the flop
+and RAM bits of every unit without technology mapping, and `make xstart` starts the RTL from
+X in Icarus and replays a case of the small build. Synthesis and layout (the document in
+`syn/`) has the details.
 
 ## Running the checks
 
