@@ -106,8 +106,8 @@ Everything runs from the repository root. The test command is `make test`.
 | `make lint` | Verilator `-Wall` and slang on each build (waivers with reasons in `rtl/fm_lint.vlt`) | yes |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
 | `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` (CI sets `VL_COVERAGE=1`, so the same run gathers the coverage data) | yes |
-| `make formal` | SymbiYosys checks: scheduler fairness (unbounded), copy-on-select, scheduler spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step on trellises of 2 and 4 states, coded and uncoded, and on TRAIN steps of coded trellises), and slot ownership of the metric, tap, phase, tail, ring, RLS and front-filter memories (unbounded for taps, phase, tails, ring, filter and one-column RLS, bounded for metrics and four-lane RLS) | yes |
-| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test, rows in parallel; rows marked equivalent go to eqy, which proves all four of them, and every other row is caught by its test but for the two waived | yes |
+| `make formal` | SymbiYosys checks: scheduler fairness (unbounded), copy-on-select, scheduler spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step on trellises of 2 and 4 states, coded and uncoded, and on TRAIN steps of coded trellises), and slot ownership of the metric, tap, phase, timing, tail, ring, RLS and front-filter memories (unbounded for taps, phase, timing, tails, ring, filter and one-column RLS, bounded for metrics and four-lane RLS) | yes |
+| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test, rows in parallel; rows marked equivalent go to eqy, which proves all six of them, and every other row is caught by its test but for the two waived | yes |
 | `make coverage` | Verilator line and branch coverage of `rtl/` per build (merged from the instrumented `make test` run) and the test plan's cover points | yes |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
