@@ -56,5 +56,12 @@ export ADDER_MAP_FILE :=
 # macro pins after the repair: fm_egress laid out alone ended at -0.74 ps at BC without it.
 export HOLD_SLACK_MARGIN = 20
 
+# A unit laid out alone has every bus bit as a pin on the die edge. fm_branch of the small build
+# has 6,195 pin bits, which need a perimeter of 595 um, and at 40% its die had 389 um, so the
+# pins size its die. The command line can still set CORE_UTILIZATION for another unit.
+ifeq ($(FM_DESIGN),fm_branch)
+export CORE_UTILIZATION = 15
+else
 export CORE_UTILIZATION = 40
+endif
 export PLACE_DENSITY = 0.60
