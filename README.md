@@ -72,7 +72,7 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 The figures count data symbols from the first accepted input beat to the last output beat
 at a 320 MHz clock in simulation.
 
-320 MHz is shown before placement, and after placement for one unit only. The whole small
+320 MHz is shown before placement, and after placement for two units only. The whole small
 build with SOVA finished `make synth FM_BUILD=small` (1,073,442 cells, 132,076 flops, 285
 macros) and, after the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`, run by `make synth`), meets 3,125 ps at the WC corner with +342.6 ps
@@ -91,7 +91,9 @@ FM_BUILD=large FM_UNIT=fm_egress` placed and routed `fm_egress` alone and `make 
 passes it: every net routed, no router DRC violation, setup +1,177.46 ps at WC and hold
 +11.02 ps at BC, after a first run missed hold by 0.74 ps and the flow's hold repair got a
 20-ps margin. That run did not time the recovery and removal of the unit's reset, which the
-constraints now do. No other unit and no whole build has been placed, and the layout
+constraints now do. `make pnr FM_BUILD=small FM_UNIT=fm_branch` placed and routed the small
+build's branch lanes alone, and `make pnr-check` passes them: every net routed, no router DRC
+violation, setup +220.34 ps and hold +25.56 ps. No other unit and no whole build has been placed, and the layout
 configuration `fm_mlse_layout` is far too large to route here. `make storage` counts the flop
 and RAM bits of every unit without technology mapping, and `make xstart` starts the RTL from
 X in Icarus and replays a case of the small build. Synthesis and layout (the document in
