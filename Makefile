@@ -14,7 +14,8 @@ ELAB_TARGETS := $(foreach b,$(BUILDS),$(addprefix elab.$(b).,$(TOPS_$(b))))
 SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 FM_BUILD ?= large
-# FM_UNIT synthesizes one unit of fm_mlse alone, at the configuration of FM_BUILD
+# FM_UNIT synthesizes one unit of fm_mlse alone, at the configuration of FM_BUILD. It also takes
+# fm_est_rls_lane, one RLS lane of fm_est, whose default parameter is the large build's pool
 FM_UNIT ?=
 FM_DESIGN = $(if $(FM_UNIT),$(FM_UNIT),fm_mlse_$(FM_BUILD))
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)$(if $(FM_UNIT),_$(FM_UNIT))
@@ -85,8 +86,8 @@ memories:
 synth pnr:
 	@[[ -n "$${FLOW_HOME:-}" && -d "$${FLOW_HOME}" ]] || { echo "FLOW_HOME is not set"; exit 1; }
 	@[[ -f rtl/fm_mlse_$(FM_BUILD).sv ]] || { echo "rtl/fm_mlse_$(FM_BUILD).sv does not exist yet"; exit 1; }
-	@[[ -z "$(FM_UNIT)" ]] || grep -qE '^  $(FM_UNIT)( #\(| u_)' rtl/fm_mlse.sv || \
-	  { echo "FM_UNIT must name a unit that fm_mlse instantiates"; exit 1; }
+	@[[ -z "$(FM_UNIT)" || "$(FM_UNIT)" == fm_est_rls_lane ]] || grep -qE '^  $(FM_UNIT)( #\(| u_)' rtl/fm_mlse.sv || \
+	  { echo "FM_UNIT must name a unit that fm_mlse instantiates, or fm_est_rls_lane"; exit 1; }
 	$(MAKE) -C $$FLOW_HOME $(ORFS_ARGS) $(if $(filter synth,$@),synth,finish)
 	$(if $(filter synth,$@),FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
