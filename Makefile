@@ -4,11 +4,9 @@ SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 MAKEFLAGS += --output-sync=target --no-print-directory
 
-# The layout configuration is a reduced size of the same RTL for make pnr
-BUILDS := large small layout
+BUILDS := large small
 TOPS_large := $(shell scripts/tops.sh large 2>/dev/null)
 TOPS_small := $(shell scripts/tops.sh small 2>/dev/null)
-TOPS_layout := $(shell scripts/tops.sh layout 2>/dev/null)
 LINT_TARGETS := $(foreach b,$(BUILDS),$(addprefix lint.$(b).,$(TOPS_$(b))))
 ELAB_TARGETS := $(foreach b,$(BUILDS),$(addprefix elab.$(b).,$(TOPS_$(b))))
 SV_SOURCES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)

@@ -50,23 +50,6 @@ package fm_pkg;
       queue_depth: 7'd32
   };
 
-  // Layout configuration, a reduced size of the same RTL for make pnr
-  localparam fm_cfg_t FM_CFG_LAYOUT = '{
-      states: 9'd8,
-      m_max: 5'd8,
-      taps: 4'd3,
-      ff_taps: 5'd8,
-      contexts: 7'd4,
-      lanes: 6'd4,
-      g_max: 4'd1,
-      rls: 1'b0,
-      slots: 13'd128,
-      rls_slots: 11'd0,
-      ff_slots: 9'd32,
-      ring_rows: 8'd128,
-      queue_depth: 7'd16
-  };
-
   // Widths shared by every build
   localparam int unsigned CtxW = 6;
   localparam int unsigned StateW = 8;

@@ -16,7 +16,6 @@ export SDC_FILE = $(FM_ROOT)/syn/constraint.sdc
 # CFG (fm_reset_sync) ignores it.
 FM_CFG_large = FM_CFG_LARGE
 FM_CFG_small = FM_CFG_SMALL
-FM_CFG_layout = FM_CFG_LAYOUT
 ifneq ($(FM_DESIGN),fm_mlse_$(FM_BUILD))
 export VERILOG_TOP_PARAMS = CFG fm_pkg::$(FM_CFG_$(FM_BUILD))
 endif
