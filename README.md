@@ -93,11 +93,12 @@ passes it: every net routed, no router DRC violation, setup +1,177.46 ps at WC a
 20-ps margin. That run did not time the recovery and removal of the unit's reset, which the
 constraints now do. `make pnr FM_BUILD=small FM_UNIT=fm_branch` placed and routed the small
 build's branch lanes alone, and `make pnr-check` passes them: every net routed, no router DRC
-violation, setup +220.34 ps and hold +25.56 ps. No other unit and no whole build has been placed, and the layout
-configuration `fm_mlse_layout` is far too large to route here. `make storage` counts the flop
-and RAM bits of every unit without technology mapping, and `make xstart` starts the RTL from
-X in Icarus and replays a case of the small build. Synthesis and layout (the document in
-`syn/`) has the details.
+violation, setup +220.34 ps and hold +25.56 ps. No other unit and no whole build has been
+placed. A whole build is far too large to route here (the small build's netlist has 1,073,442
+cells, and about 30,000 cells route in an hour), so layout runs unit by unit. `make storage`
+counts the flop and RAM bits of every unit without technology mapping, and `make xstart`
+starts the RTL from X in Icarus and replays a case of the small build. Synthesis and layout
+(the document in `syn/`) has the details.
 
 ## Running the checks
 
