@@ -772,8 +772,8 @@ terminal write in ``fm_smu`` and ``fm_burst``.
 
 The buffers keep labels and reliabilities apart. Each has as many positions as the build
 can name, which is the larger of G and the largest U that the build check accepts
-(``fm_buffer_positions`` in ``fm_pkg``): 16 in the large build and 8 in the small and
-layout builds. Labels go to three buffers that rotate, reliabilities to two. The
+(``fm_buffer_positions`` in ``fm_pkg``): 16 in the large build and 8 in the small build.
+Labels go to three buffers that rotate, reliabilities to two. The
 competitors' label windows are read at StSova, two cycles after the select cycle, and when
 one-cycle groups follow each other the buffer of a group is already being refilled by then,
 so a third label buffer keeps it. A competitor needs only its labels, because it lowers the
@@ -794,7 +794,7 @@ one word, but its words (two or three windows, at most 2,520 bits) stay below th
 bits at which the RAM wrapper uses a macro, so it would keep the same flops and the same
 read multiplexers.
 
-With one column (small and layout builds) one entry is filled and one winner is read per
+With one column (small build) one entry is filled and one winner is read per
 cycle, so the reliability buffers are one ``fm_ram_1r1w`` of 3 × 8 words, addressed
 {label buffer, position}. It follows the rotation of three label buffers, because a read
 one cycle after the select cycle could meet the fill of the same word by the next group

@@ -643,14 +643,6 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
      - ``make lint`` (elaboration check)
      - fixed
    * - B2
-     - The note said only the small build changes, but the layout configuration also has
-       one column, so its ``u_est`` and ``u_ffe`` buffers move to the RAM as well.
-     - low
-     - The storage table of the layout configuration comes from ``make storage
-       FM_BUILD=layout`` after the change.
-     - ``make storage FM_BUILD=layout``
-     - fixed
-   * - B3
      - Small build, 4-state TCM 8-PSK. A context is aborted after INIT, so its FINAL is
        issued at cycle f, and another context's first TRAIN group follows at f + 1. With
        both buffer pointers reset to 0, the FINAL lane reads reliability RAM word {0, 0}
@@ -662,7 +654,7 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
      - ``a_label_rotation`` and the wrapper's ``a_no_collision`` in every SOVA test,
        ``top_sova_final_hold_abort``
      - fixed, passes
-   * - B4
+   * - B3
      - The reliability RAM of step 5 was counted with no flops, but a RAM read at the
        select cycle needs the wrapper's 945-bit read register and a winner register as well.
      - low
@@ -670,7 +662,7 @@ one and several cycles, R > 1 refills and a reset in mid-traffic, and found thos
        select cycle, so its read data serves as the winner register.
      - ``make storage FM_BUILD=small``
      - fixed
-   * - B5
+   * - B4
      - The note claimed that every buffer read keeps its cycle, but the winner's labels move
        from StSel + 1 to StSel + 2 and the reliability read moves with the RAM.
      - low

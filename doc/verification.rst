@@ -1919,8 +1919,7 @@ In the last ``.ci/run`` (4 jobs on 8 cores) ``make mutants`` passed in 644 s wit
 killed, 4 proved and 2 waived. In a complete ``make mutants MUTANT_JOBS=2``, which passed in
 1141 s before M049, M056, M058 and M060 were caught, the same proofs took
 82, 79, 68 and 6 s. M036 and M038 are proved for the large build only. M061 matters only
-where the ring has one column, which is the small build (the layout size has the same
-ring parameters).
+where the ring has one column, which is the small build.
 
 Every script was also run on a planted change that is not equivalent, in a scratch copy
 with the same gold and gate folders, and none of them passed:
