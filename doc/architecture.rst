@@ -1011,16 +1011,16 @@ always sit in different banks whatever burst they belong to. Writes go to one ba
 pair as before. A bank is read only for a pair that the mode uses and, once the burst's
 TLAST is queued, only for a pair below its symbol count. A pair beyond that can belong to
 the next burst and be written in the same cycle, which the RAM wrapper flags as a
-collision. The banks hold the same bits as the single queue did, but in the small build
-each bank is 3,072 bits, under the 4,096 bits at which the wrapper maps onto a macro, so
-its queue moves from register-file macros into about 6,400 flops.
+collision. Both builds keep 64 samples per context, so each bank holds 16 pairs of 50 bits
+per context. In the small build a bank is 128 words (6,400 bits), above the 4,096 bits at
+which the wrapper maps onto a macro, so each bank is one ``fakeregfile_128x64``.
 
 With timing, a symbol step issues when the queue holds max(2, tail_len) pairs after its
 own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. INIT's wait and
 reads follow the record that INIT takes, the frozen one when a commit is waiting, because a
 context can switch from bypass to timing between bursts. The largest
-look-ahead is still the tail's, so the queue limits of the build check do not change: a
-small-build context at tail length 15 needs exactly the 16 pairs of its queue. Pairs at or
+look-ahead is still the tail's. A context at tail length 16 needs 17 of the 32 pairs of
+its queue, and a sender that waits for room stops at 31 pairs, so the step always issues. Pairs at or
 beyond the burst's symbol count are zeroed by the scheduler, as the filter's look-ahead pair
 is for the last symbol.
 

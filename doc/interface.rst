@@ -53,7 +53,7 @@ number of contexts.
      - 64
    * - ingress queue per context
      - 64 samples
-     - 32 samples
+     - 64 samples
    * - CTX_W
      - 6
      - 3
@@ -870,9 +870,8 @@ when the queue of context c can take two more beats beyond every beat already ac
 A sender that starts a beat for context c only while ``s_axis_room[c]`` is high never
 sees ``s_axis_tready`` low outside reset, so one slow context never blocks the others.
 A sender that ignores ``s_axis_room`` is still served correctly but can be held.
-Note that a small-build context at tail_len 15 needs all 32 samples of its queue before a
-step issues, which is more than a sender that waits for room will offer. Such a context
-must be fed by a sender that offers its beats without waiting for room.
+The longest look-ahead that the build check accepts (tail_len 16, 34 samples) fits in the
+queue below the room limit, so a sender that waits for room never keeps a step from issuing.
 
 Beats for a disabled or nonexistent context are accepted, dropped and counted. When a
 context is disabled or reset in mid-burst, or enabled while its input is in mid-burst,
@@ -1138,8 +1137,7 @@ configuration drops its samples as a disabled context does.
      - front-filter mode 3, more taps than the build, fewer than 2 taps in mode 1 or 2, or
        mode 1 with S > 16
    * - 12
-     - pre_len > 64, tail_len > 16 (15 in the small build, whose queue must hold the
-       lookahead), tb_depth of 0 or above 64, sova_win > 64
+     - pre_len > 64, tail_len > 16, tb_depth of 0 or above 64, sova_win > 64
    * - 13
      - C·U above the build's table size
    * - 14
