@@ -47,7 +47,7 @@ package fm_pkg;
       rls_slots: 11'd0,
       ff_slots: 9'd128,
       ring_rows: 8'd128,
-      queue_depth: 7'd32
+      queue_depth: 7'd64
   };
 
   // Layout configuration, a reduced size of the same RTL for make pnr

@@ -78,9 +78,10 @@ module fm_regs_check
   localparam int unsigned ReasonFilter = 3;
   localparam int unsigned ReasonBurst = 4;
 
-  // The lookahead of a TAIL step needs tail_len + 1 symbol pairs in the queue.
-  localparam logic [4:0] TailMax = 5'((int'(CFG.queue_depth) / 2 > 16) ? 16 :
-                                      int'(CFG.queue_depth) / 2 - 1);
+  // The lookahead of a TAIL step needs tail_len + 1 symbol pairs in the queue, and a sender
+  // that waits for room stops one pair short of a full queue.
+  localparam int unsigned RoomPairs = int'(CFG.queue_depth) / 2 - 1;
+  localparam logic [4:0] TailMax = 5'((RoomPairs > 16) ? 16 : RoomPairs - 1);
   localparam int unsigned ReasonTable = 5;
   localparam int unsigned ReasonPool = 6;
   localparam int unsigned ReasonFeature = 7;

@@ -1612,7 +1612,7 @@ module fm_control_tb;
       int held_id;
       burst_t sent[2][$];
       int first_id[2];
-      big_tail = (Pairs - 1 < 16) ? Pairs - 1 : 16;
+      big_tail = 16;
       cfgs[0]  = make_cfg(2, 4, 2, 2, 0, 3, 0, 12, 460);  // tail 0, waits for two pairs
       cfgs[1]  = make_cfg(1, 3, 1, 1, 0, 1, 1, 8, 30);  // tail 1, waits for two pairs
       cfgs[2]  = make_cfg(2, 4, 2, 2, 0, 2, big_tail, 20, 60);  // the tail fills the queue
@@ -1679,6 +1679,32 @@ module fm_control_tb;
         check(status_log[c].size() == 0, $sformatf("every record of ctx %0d checked", c));
       end
 
+      // The largest tail with a sender that waits for room, which stops one pair short of a
+      // full queue
+      phase_name   = "timing epoch, largest tail with room";
+      steps_before = symbol_steps[2];
+      send_burst(2, 2 * 80);
+      max_count = 0;
+      guard = 0;
+      while ((lane[2].size() != 0 || running[2] || !last_job_seen[2]) && guard < 40000) begin
+        @(posedge clk);
+        if (int'(dut.u_ingress.count_q[2]) > max_count) max_count = int'(dut.u_ingress.count_q[2]);
+        guard++;
+      end
+      check(guard < 40000, $sformatf("ctx 2 with tail %0d and room finished its burst", big_tail));
+      check(max_count >= big_tail + 1 && max_count <= Pairs - 1, $sformatf(
+            "ctx 2 queue held %0d pairs with room, expected %0d to %0d",
+            max_count,
+            big_tail + 1,
+            Pairs - 1
+            ));
+      check(symbol_steps[2] - steps_before == 80, $sformatf(
+            "ctx 2 ran %0d of 80 symbol steps with room", symbol_steps[2] - steps_before));
+      check_burst_results(2, current[2], burst_number[2], 1'b0, 1'b1);
+      $display("timing: tail %0d with room ran with up to %0d of %0d pairs queued", big_tail,
+               max_count, Pairs);
+      last_job_seen[2] = 1'b0;
+
       // A full queue with the largest tail: the sender ignores room, so tready may fall
       phase_name = "timing epoch, full queue";
       respect_room = 1'b0;
@@ -1695,9 +1721,7 @@ module fm_control_tb;
       check(guard < 40000, $sformatf("ctx 2 with tail %0d finished its burst", big_tail));
       check(max_count >= big_tail + 1, $sformatf(
             "ctx 2 queue held %0d pairs, the look-ahead needs %0d", max_count, big_tail + 1));
-      if (Pairs == big_tail + 1) begin
-        check(max_count == Pairs, $sformatf("ctx 2 queue filled (%0d of %0d)", max_count, Pairs));
-      end
+      check(max_count == Pairs, $sformatf("ctx 2 queue filled (%0d of %0d)", max_count, Pairs));
       check(symbol_steps[2] - steps_before == 80, $sformatf(
             "ctx 2 ran %0d of 80 symbol steps", symbol_steps[2] - steps_before));
       check_burst_results(2, current[2], burst_number[2], 1'b0, 1'b1);

@@ -1344,6 +1344,17 @@ module fm_regs_tb;
       reg_write(c, WBurst, burst);
     end
 
+    // The longest tail passes in both builds
+    begin
+      logic [31:0] burst;
+      burst = pend[c][WBurst];
+      reg_write(c, WBurst, (burst & ~32'h1F00) | (32'd16 << 8));
+      commit(c, passed);
+      check(passed, "tail_len 16 refused");
+      if (passed) take(c);
+      reg_write(c, WBurst, burst);
+    end
+
     // The legal base still passes and is taken
     commit(c, passed);
     check(passed, "legal configuration refused");
