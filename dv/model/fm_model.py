@@ -163,8 +163,33 @@ class Build:
 
 
 LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256, 16)
-SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 32, 3, 15, 0, 8)
+SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 64, 3, 16, 0, 8)
 BUILDS = {"large": LARGE, "small": SMALL}
+
+# Ingress room and the skid register in front of the queues
+ROOM_MARGIN = 2
+SKID_BEATS = 1
+
+
+def room_high(build: Build, held: int) -> bool:
+    """s_axis_room of a context with `held` accepted beats that no step has taken yet"""
+    return build.queue - held >= ROOM_MARGIN
+
+
+def room_fill(build: Build) -> int:
+    """Beats that a context which takes none accepts from a sender that waits for room.
+
+    The sender starts a beat in the cycle after one with room high, so one more beat is
+    already on the bus when room falls."""
+    held = 0
+    while room_high(build, held):
+        held += 1
+    return held + 1
+
+
+def held_limit(build: Build) -> int:
+    """Accepted beats of a context that takes none, when s_axis_tready falls"""
+    return build.queue + SKID_BEATS
 
 # Features that this release contains. The build check refuses the others with reason 15.
 FEATURE_RLS = "rls"
@@ -424,6 +449,15 @@ def pool_ranges(cfg: ContextConfig, build: Build) -> dict[str, range]:
 
 POOL_SIZES = {"slot": lambda build: build.pool_rows, "rls": lambda build: build.rls_rows,
               "ff": lambda build: build.ff_blocks}
+
+
+def lookahead_symbols(cfg: ContextConfig) -> int:
+    """Symbols after its own whose samples a step waits for until the burst's TLAST"""
+    if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
+        return max(cfg.tail_len, 1)
+    if cfg.tim_on:
+        return max(cfg.tail_len, 2)
+    return cfg.tail_len
 
 
 def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> int:
@@ -1288,6 +1322,9 @@ class BurstRunner:
         self.done = False
         self.status = None
 
+        # Set while output backpressure keeps the context from issuing any step
+        self.held = False
+
     def add(self, sample: tuple[int, int], tlast: bool):
         self.samples.append(sample)
         if tlast:
@@ -1346,6 +1383,8 @@ class BurstRunner:
 
     def advance(self):
         cfg = self.cfg
+        if self.held:
+            return
         if self.filtered and self.engine is None and len(self.samples) >= 2:
             self.start_filter()
         if self.timed and self.engine is None and (len(self.samples) >= 4 or self.tlast):
@@ -1355,12 +1394,8 @@ class BurstRunner:
                 self.finish(short=True)
                 return
             limit = self.n_symbols
-        elif self.filtered:
-            limit = len(self.samples) // 2 - max(cfg.tail_len, 1)
-        elif self.timed:
-            limit = len(self.samples) // 2 - max(cfg.tail_len, 2)
         else:
-            limit = len(self.samples) // 2 - cfg.tail_len
+            limit = len(self.samples) // 2 - lookahead_symbols(cfg)
         while self.steps < limit:
             j = self.engine.steps
             kind, known = self.step_kind(j)
@@ -1466,6 +1501,7 @@ class Context:
         self.dropping = False
         self.runner: BurstRunner | None = None
         self.outputs: list[tuple[int, int, int]] = []
+        self.held = False
 
 
 def sat32(value: int) -> int:
@@ -1690,6 +1726,7 @@ class FmModel:
             return
         if context.runner is None:
             self._init_burst(ctx)
+        assert not context.runner.tlast, "the model queues no burst behind a held one"
         sample = (signed(tdata, 12), signed(tdata >> 12, 12))
         context.runner.add(sample, tlast)
         self._collect(ctx)
@@ -1710,6 +1747,7 @@ class FmModel:
             ff_start = cfg.ff_init_taps[: self.build.ff_taps]
         context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix, ff_start,
                                      tim_start)
+        context.runner.held = context.held
 
     def _collect(self, ctx: int):
         context = self.contexts[ctx]
@@ -1749,6 +1787,18 @@ class FmModel:
             context.err |= ERR_SATURATION
             self.glb_err |= GLB_SATURATION
         context.runner = None
+
+    def hold_steps(self, ctx: int, held: bool):
+        """Keep a context from issuing any step, as output backpressure can, or let it go on.
+
+        The burst in progress and those that start meanwhile queue their samples."""
+        context = self.contexts[ctx]
+        context.held = held
+        if context.runner is not None:
+            context.runner.held = held
+            if not held:
+                context.runner.advance()
+                self._collect(ctx)
 
     # Convenience for scripts and tests
     def configure(self, ctx: int, cfg: ContextConfig, enable=True) -> list[tuple[int, int, int]]:

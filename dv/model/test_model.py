@@ -695,8 +695,8 @@ SOVA_REFUSED = 0 if FEATURE_SOVA in RELEASE_FEATURES else REASON_RELEASE
     (LARGE, dict(pre_len=65), 1 << 12),
     (LARGE, dict(tail_len=17), 1 << 12),
     (LARGE, dict(tail_len=16), 0),
-    (SMALL, dict(tail_len=16), 1 << 12),
-    (SMALL, dict(tail_len=15), 0),
+    (SMALL, dict(tail_len=17), 1 << 12),
+    (SMALL, dict(tail_len=16), 0),
     (LARGE, dict(tb_depth=0), 1 << 12),
     (LARGE, dict(tb_depth=65), 1 << 12),
     (LARGE, dict(sova_win=65), (1 << 12) | SOVA_REFUSED),
@@ -727,13 +727,68 @@ def test_commit_sets_every_reason_and_keeps_the_active_configuration():
     model.configure(3, good)
     model.beat(3, 0, 0)
     active = model.contexts[3].active
-    bad = ContextConfig(m_log=3, n=4, k=3, z=3, nu=4, l=1, tb_depth=8, tail_len=16)
+    bad = ContextConfig(m_log=3, n=4, k=3, z=3, nu=4, l=1, tb_depth=8, tail_len=17)
     for offset, value in bad.words():
         model.write(ctx_addr(3, offset), value)
     model.write(ctx_addr(3, CTRL), 5)
     assert model.read(ctx_addr(3, STATUS))[0] & 0xFF00 == (1 << 12) | (1 << 13)
     assert model.read(ctx_addr(3, ERR))[0] == 1 and model.read(0x00C)[0] & 1
     assert model.contexts[3].active is active and model.contexts[3].frozen is None
+
+
+# Ingress queue and room
+@pytest.mark.parametrize("build", [LARGE, SMALL])
+def test_room_rule_at_a_queue_of_64_samples(build):
+    from fm_model import held_limit, room_fill, room_high
+    assert build.queue == 64
+    assert room_high(build, 62) and not room_high(build, 63)
+    assert room_fill(build) == 64 and held_limit(build) == 65
+
+
+@pytest.mark.parametrize("build", [LARGE, SMALL])
+def test_longest_accepted_lookahead_fits_below_the_room_limit(build):
+    """A step never waits for more samples than a sender that waits for room will send"""
+    from fm_model import lookahead_symbols, room_high
+    limit = max(held for held in range(build.queue + 1) if room_high(build, held))
+    modes = [dict(), dict(ff_mode=FF_SURVIVOR, ff_taps=4), dict(ff_mode=FF_SHARED, ff_taps=4),
+             dict(tim_on=True)]
+    longest = 0
+    for tail_len in range(32):
+        for mode in modes:
+            cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16, tail_len=tail_len, **mode)
+            if build_check(cfg, build) == 0:
+                longest = max(longest, 2 * (lookahead_symbols(cfg) + 1))
+    assert longest == 34 and longest <= limit
+
+
+def test_held_context_queues_its_burst_until_released():
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=gen_cases.mu_word(0.01),
+                        pre_len=4, tail_len=2, tb_depth=8)
+    gen_cases.set_taps(cfg, [1.0, 0.25])
+    rng = np.random.default_rng(61)
+    _, labels = gen_cases.make_labels(cfg, 40, rng)
+    words = gen_cases.channel_words(2, labels, [1.0, 0.25], 25, rng)
+    free = FmModel("small")
+    free.configure(2, cfg)
+    send(free, 2, words)
+    expected = free.take_outputs(2)
+
+    held = FmModel("small")
+    held.configure(2, cfg)
+    held.hold_steps(2, True)
+    send(held, 2, words)
+    assert held.take_outputs(2) == [] and held.contexts[2].runner.queued == 80
+    held.hold_steps(2, False)
+    assert held.take_outputs(2) == expected and held.contexts[2].runner is None
+
+    # A reset while held drops the whole burst, which reports its INIT values
+    held.hold_steps(2, True)
+    send(held, 2, words[:65], last=False)
+    held.write(ctx_addr(2, CTRL), 3)
+    send(held, 2, words[65:])
+    status = [b[0] for b in held.take_outputs(2)]
+    assert status == [1 << 27, 0, 0, 0x2000, 0x800, 0, 0]
+    assert held.read(ctx_addr(2, DROPPED))[0] == 80 and held.read(ctx_addr(2, ERR))[0] == 0x50
 
 
 def test_subset_window_follows_the_build_table():
@@ -1096,11 +1151,27 @@ def test_case_files_follow_the_format():
         assert commands[0] in ("build large", "build small")
         words_per_line = dict(W=3, WE=4, R=4, RR=4, RE=3, S=4, O=5, SYNC=1, IDLE=2, RESET=2, QUICK=1,
                               HOLD=1, RELEASE=1, WAIT_OUTPUT=1)
+        if path.stem in gen_cases.ROOM_CASES:
+            words_per_line.update(FILL=4, OVERFILL=3)
         for line in commands[1:]:
             word = line.split()
             assert word[0] in words_per_line, line
             arity = words_per_line[word[0]]
             assert len(word) == arity, line
+
+
+def test_room_cases_run_on_the_room_testbench():
+    """FILL and OVERFILL are commands of fm_room_tb only, and every room case has a test"""
+    tops = {}
+    for line in (Path(__file__).resolve().parents[1] / "tests.list").read_text().splitlines():
+        word = line.split()
+        if len(word) >= 5 and word[0].startswith("top_"):
+            for arg in word[4:]:
+                if arg.startswith("+case="):
+                    tops.setdefault(Path(arg[6:]).stem, set()).add(word[2])
+    for name in gen_cases.ROOM_CASES:
+        assert tops.get(name) == {"fm_room_tb"}, name
+    assert {name for name, top in tops.items() if "fm_room_tb" in top} == gen_cases.ROOM_CASES
 
 
 # RLS, written from the interface specification with Python integers
