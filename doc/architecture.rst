@@ -1020,9 +1020,9 @@ own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. INI
 reads follow the record that INIT takes, the frozen one when a commit is waiting, because a
 context can switch from bypass to timing between bursts. The largest
 look-ahead is still the tail's. A context at tail length 16 needs 17 of the 32 pairs of
-its queue, and a sender that waits for room stops at 31 pairs, so the step always issues. Pairs at or
-beyond the burst's symbol count are zeroed by the scheduler, as the filter's look-ahead pair
-is for the last symbol.
+its queue, and a sender that waits for room stops at 31 pairs, so the step always issues.
+Pairs at or beyond the burst's symbol count are zeroed by the scheduler, as the filter's
+look-ahead pair is for the last symbol.
 
 Saturation events of ``fm_timing`` come from the forward side, one per source and step,
 and not from the select side where ``fm_ffe`` merges the other events. They go to the

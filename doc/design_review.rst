@@ -367,11 +367,14 @@ one changed the design.
      - passes
    * - I4
      - In the small build a tail of 16 symbols needs 17 queued symbol pairs, but the queue
-       holds 16, so such a burst waited forever.
+       holds 16, so such a burst waited forever. Refusing tail_len 16 was not enough,
+       because a sender that waits for room stops at 15 pairs and tail_len 15 needs 16.
      - medium
-     - The small build refuses tail_len above 15 with reason 12.
-     - ``fm_regs_small_tb``
-     - check in place, no directed test yet
+     - The small build's queue holds 64 samples like the large build's, and both builds
+       refuse tail_len above 16 with reason 12.
+     - ``fm_regs_small_tb`` (tail_len 16 passes), ``fm_control_small_tb`` (tail_len 16
+       with a sender that waits for room), ``top_timing_small_tail15``
+     - passes
    * - I5
      - A short-burst pick moved the round-robin pointer past a context that waited for
        the issue window, so that context could wait longer than contexts - 1 steps.
@@ -717,10 +720,10 @@ the queue look-ahead of both builds and the detector scale, and found them as st
      - medium
      - The samples behind come from the front filter's sample history, idle in timing mode.
        A step waits for max(2, tail_len) pairs ahead and INIT for pairs 0 and 1, or TLAST.
-     - ``top_timing_small_tail15_ignore_room``, ``top_timing_init_pause_large``,
-       ``top_timing_init_pause_small``, ``fm_control_tb``, ``fm_control_small_tb``
-     - passes. ``top_timing_small_tail15``, whose sender waits for room, hangs with or
-       without timing and is a known issue
+     - ``top_timing_small_tail15``, ``top_timing_small_tail15_ignore_room``,
+       ``top_timing_init_pause_large``, ``top_timing_init_pause_small``, ``fm_control_tb``,
+       ``fm_control_small_tb``
+     - passes, with the small build's queue of 64 samples (I4)
    * - T3
      - A burst without timing followed by a timing burst with from_saved would load an epoch
        and a drift that no burst wrote.
@@ -785,13 +788,14 @@ the queue look-ahead of both builds and the detector scale, and found them as st
      - ``fm_timing_tb``, ``fm_timing_small_tb``, ``top_timing_throughput_large_1ctx``
      - passes
    * - T10
-     - Each queue bank of the small build is 3,072 bits, below the 4,096 bits at which the
-       RAM wrapper maps onto a macro, so the queue moves into flops.
+     - Each queue bank of the small build was 3,200 bits, below the 4,096 bits at which the
+       RAM wrapper maps onto a macro, so the queue moved into about 6,400 flops.
      - low
-     - None in the design. The cost is about 6,400 flops in the small build and is recorded
-       in the architecture document.
-     - ``make storage FM_BUILD=small``
-     - recorded
+     - The small build's queue later grew to 64 samples per context (I4), so each bank is
+       6,400 bits and maps onto one macro again.
+     - ``make storage FM_BUILD=small`` (``u_ingress`` 1,792 RAM bits in flops and 12,800 in
+       macros)
+     - fixed
    * - T11
      - The loop was written two ways (τ + δ + c in the plan, δ' first in the
        specification), and φ, γ1 and γ2 named both the phase and the timing loop.
