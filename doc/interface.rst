@@ -669,23 +669,36 @@ INIT step and ends with a FINAL step.
      - none
      - reads the best survivor for the status beats and the saved state
 
+A burst starts once its context accepts samples (see Ingress flow control), every
+traceback block of the context's previous burst has started, and the first place of the
+burst is queued. From then until its FINAL step issues, or until it ends as a short burst,
+it is the context's current burst. A sample counts as queued once the place that holds it
+has been written into the context's queue, as Ingress flow control describes.
+
 A step is issued only when the queue holds the samples of the symbol and of the next
 tail_len symbols (the next max(tail_len, 1) symbols in filter modes 1 and 2, and the next
-max(tail_len, 2) symbols with the timing epoch), or the burst's last sample has arrived.
-The INIT step of a burst with the timing epoch waits in the same way for the samples of
-symbols 0 and 1 or the burst's last sample. Whether a burst has the timing epoch is decided
-by the configuration that its INIT takes, the frozen one when a commit is waiting. The type of every step is
-therefore known when it is issued. A burst with N < pre_len + tail_len + 1 is short. Once
-its TLAST is queued no further step issues, its remaining samples are dropped, and it
-sends no data beats. Because a short burst may have run some TRAIN steps before
-its end was known, its status beats carry metric 0, the phase, frequency and taps that
-its INIT step wrote (filter taps, τ_0 and δ_0 included), lock 0 and the short flag, and it does not change the saved state. A burst with an odd sample count drops its last sample and carries the odd
-flag. Neither case hangs the context.
+max(tail_len, 2) symbols with the timing epoch), or the burst's TLAST is queued. INIT
+waits for samples only with the timing epoch, and then in the same way for the samples of
+symbols 0 and 1 or the burst's TLAST. INIT in filter mode 1 or 2 reads the samples of
+symbol 0 (x_0 of Front filter), which are queued when the burst starts, and INIT in bypass
+reads none. In every mode INIT takes the samples at or beyond 2N as 0, so a burst of one
+sample starts its filter from x_0 = 0, and an INIT that issues after its burst was aborted
+takes every sample as 0. Whether a burst has the timing epoch is decided by the
+configuration that its INIT takes, the frozen one when a commit is waiting. The type of
+every step is therefore known when it is issued.
 
-INIT of a burst waits until every traceback block of the previous burst of the same
-context has started, and a frozen configuration becomes active exactly at INIT. A burst
-is therefore decoded and output entirely with the configuration that was active at its
-INIT.
+A burst with N < pre_len + tail_len + 1 is short. Once its TLAST is queued no further step
+issues, its remaining samples are removed from the queue, and it sends no data beats.
+Because a short burst may have run some TRAIN steps before its end was known, its status
+beats carry metric 0, the phase, frequency and taps that its INIT step wrote (filter taps,
+τ_0 and δ_0 included), lock 0 and the short flag, and it does not change the saved state.
+A burst with an odd sample count never uses its last sample, which is removed when the
+burst ends, and carries the odd flag. The samples removed in either case are not dropped
+samples and count in no drop counter. Neither case hangs the context.
+
+Because a burst starts only after every traceback block of the previous burst of the same
+context has started, and a frozen configuration becomes active exactly at INIT, a burst is
+decoded and output entirely with the configuration that was active at its INIT.
 
 Output
 ------
@@ -864,19 +877,140 @@ whole status records, and the order between contexts is free.
 Ingress flow control
 --------------------
 
-Each context owns a sample queue. ``s_axis_tready`` is low only in reset or when the
-skid register holds a beat whose context's queue is full. ``s_axis_room[c]`` is high
-when the queue of context c can take two more beats beyond every beat already accepted.
-A sender that starts a beat for context c only while ``s_axis_room[c]`` is high never
-sees ``s_axis_tready`` low outside reset, so one slow context never blocks the others.
-A sender that ignores ``s_axis_room`` is still served correctly but can be held.
-The longest look-ahead that the build check accepts (tail_len 16, 34 samples) fits in the
-queue below the room limit, so a sender that waits for room never keeps a step from issuing.
+Each context owns a queue of 32 places (64 samples) in both builds. A place holds two
+consecutive samples of one burst, or alone the last sample of a burst with an odd count.
+Every accepted beat first enters one input register that all contexts share. The first
+sample of a pair then waits beside the queue for its partner, and the beat that completes a
+place (the second sample of a pair, or a TLAST beat) writes the place into the queue in the
+cycle after its handshake. A sample is queued from the cycle after that write, which is the
+second cycle after the handshake of the beat that completed its place unless that beat had
+to wait in the input register for a free place. Each queue keeps its samples in arrival
+order, and the steps of the context free places as they use them.
 
-Beats for a disabled or nonexistent context are accepted, dropped and counted. When a
-context is disabled or reset in mid-burst, or enabled while its input is in mid-burst,
-its queued and arriving samples up to and including that burst's TLAST are dropped and
-counted, and every later sample is kept.
+Room and ready
+~~~~~~~~~~~~~~
+
+``s_axis_room[c]`` is high in a cycle when P + K + 2 ≤ 32. P is the number of places of
+context c in use in that cycle, and K is 1 while the input register holds a beat of context
+c, whether that beat will be kept or dropped, and 0 otherwise. A first sample that waits
+for its partner is not counted. Room is formed from registers alone, so a beat offered in a
+cycle does not change the room of that cycle. A beat counts from the cycle after its
+handshake, first in K and from the next cycle in P if it completed a place. Room therefore
+falls in the cycle after the handshake of the beat that fills it, and it can rise again for
+a cycle when a first sample moves on from the input register.
+
+``s_axis_tready`` is low only in reset and in a cycle in which the input register holds a
+beat that completes a place of a context whose 32 places are all in use. A beat that is kept
+waits there until a step of its context frees a place. A beat that is dropped (see Drops)
+leaves after that one cycle.
+
+A sender that offers a beat for context c only in cycles in which ``s_axis_room[c]`` is
+high, or was high in the cycle before (a sender that registers room), never sees
+``s_axis_tready`` low outside reset, so one slow context never blocks the others. While
+nothing leaves the queue of c, a sender that reads room in the same cycle stops with at most
+31 places in use, and a sender that registers room with at most 32. Either of them gets 62
+samples of one long burst into an empty queue before room stays low. The longest look-ahead
+that the build check accepts (tail_len 16) needs 17 places, so a sender that waits for room
+never keeps a step from issuing. A sender that ignores ``s_axis_room`` is still served
+correctly, but a beat that waits in the input register holds back the beats of every
+context behind it.
+
+Drops
+~~~~~
+
+A context accepts samples while CTRL.enable is set and it has a frozen or an active
+configuration. Every value of ``s_axis_tuser`` names a context of the build. The drop
+rules use three terms:
+
+- The current burst of a context is the burst that has started (see Bursts) and has not
+  yet issued its FINAL step or ended as a short burst. Its INIT may still be waiting.
+- The input of a context is in mid-burst from the handshake of a beat of that context
+  without TLAST to the handshake of its next beat with TLAST, whether these beats are kept
+  or dropped. The burst whose beats arrive then is the open burst. It is either the current
+  burst or a later one.
+- An aborted burst stops at the next step boundary and runs its FINAL step, and its status
+  beats carry the aborted flag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - dropped
+     - kept
+   * - a beat arrives for a context that does not accept samples
+     - the beat
+     - nothing else changes
+   * - disable: the context stops accepting samples because CTRL.enable is cleared
+     - The current burst, if there is one, is aborted, and the rest of it is dropped: its
+       samples in the queue, a first sample that waits for its partner and, when its TLAST
+       has not arrived, every beat up to and including TLAST. Once its last symbol step has
+       issued, the rest is at most the last sample of an odd count. When the input is in
+       mid-burst with a burst other than the current one, that burst is dropped whole in
+       the same way.
+     - Every complete burst queued behind the current burst. These stay queued while the
+       context is disabled and run once it accepts samples again.
+   * - reset: CTRL is written with bits 0 and 1 set
+     - The current burst, if there is one, is aborted, and the rest of it is dropped as
+       for a disable.
+     - Every other sample, the open burst included when it is not the current burst.
+       With no current burst the reset changes nothing.
+   * - enable: the context starts accepting samples, when CTRL.enable is set with a
+       configuration present or when a commit passes for an enabled context that had none
+     - When the input is in mid-burst, the rest of the open burst up to and including its
+       TLAST.
+     - The bursts that stayed queued through the disable.
+
+A CTRL write with bit 1 set and bit 0 clear is a disable, and the reset adds nothing to it.
+A reset while the context is disabled changes nothing.
+
+For example, take context 0 of the small build in bypass with pre_len = tail_len = 0 and
+``m_axis_tready`` held low, so that its steps have stopped. Its queue holds the last 20
+samples of burst A, TLAST included, and the first 40 samples of burst B. Clearing
+CTRL.enable aborts A and drops these 60 samples. The last 30 beats of B, sent while the
+context is disabled, are dropped on arrival. When enable is set again the input is no
+longer in mid-burst, so burst C that follows is decoded on its own. DROPPED grows by 90 and
+DROP_COUNT by 30. Once ``m_axis_tready`` rises, the output carries the data beats of the
+blocks of A whose traceback had started and the status beats of A with the aborted flag,
+then every beat of C, and nothing of B.
+
+Every dropped sample counts once in DROPPED of its context and sets ERR bit 6 of the
+context. A beat dropped because its context does not accept samples also counts in
+DROP_COUNT and sets GLB_ERR bit 1, which includes the later beats of a burst that a disable
+cut.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sample
+     - DROPPED, ERR bit 6
+     - DROP_COUNT, GLB_ERR bit 1
+   * - beat that arrives while its context does not accept samples
+     - yes
+     - yes
+   * - sample in the queue or first sample waiting for its partner, dropped by a disable,
+       reset or enable (the last sample of an odd count included)
+     - yes
+     - no
+   * - beat that arrives while its context accepts samples and that a disable, reset or
+       enable rule drops
+     - yes
+     - no
+   * - sample that a short burst leaves unused, or the last sample of an odd count removed
+       when its burst ends
+     - no
+     - no
+
+An aborted burst never carries the odd flag. A beat dropped on arrival is counted within
+four cycles of its handshake. The samples that one disable, reset or enable drops from the
+queue are counted one per cycle after it, in cycles in which no beat is dropped on arrival,
+and the lower context number goes first when samples of several contexts wait.
+
+A CTRL write acts in one cycle before its write response. A beat handshaked no later than
+the later of the write's address and data handshakes arrives before that cycle, a beat
+handshaked once the write response is valid arrives after it, and a beat in between can
+fall on either side. An enable by a passing commit acts when its check passes. A disable or
+reset that meets the FINAL step or the short end of the current burst either aborts the
+burst or finds it finished, and its status beats show which.
 
 Scheduling
 ----------
@@ -927,8 +1061,8 @@ effect.
    * - 0x00C
      - GLB_ERR
      - W1C
-     - 0 commit refused, 1 beat dropped, 2 burst error, 3 abort, 4 saturation, 5 frozen
-       write refused
+     - 0 commit refused, 1 beat dropped for a context that does not accept samples,
+       2 burst error, 3 abort, 4 saturation, 5 frozen write refused
    * - 0x010
      - GLB_IRQ_EN
      - RW
@@ -936,7 +1070,7 @@ effect.
    * - 0x014
      - DROP_COUNT
      - RO
-     - beats dropped for disabled or nonexistent contexts, saturating
+     - beats dropped because their context did not accept samples, saturating
 
 .. list-table:: Context registers (offset inside the context block)
    :header-rows: 1
@@ -958,7 +1092,7 @@ effect.
      - ERR
      - W1C
      - 0 commit or enable refused, 1 frozen write refused, 2 short burst, 3 odd count,
-       4 aborted, 5 saturation, 6 dropped samples
+       4 aborted, 5 saturation, 6 sample dropped (any sample that DROPPED counts)
    * - 0x010
      - TRELLIS
      - pending
@@ -1047,7 +1181,7 @@ effect.
    * - 0x208
      - DROPPED
      - RO
-     - samples dropped for this context
+     - samples dropped for this context (Ingress flow control, section Drops)
    * - 0x20C
      - SATURATION
      - RO
@@ -1115,8 +1249,9 @@ response find the context enabled. A context owns the union of its frozen range 
 active range, and both are compared on each side: the ranges of the context under check
 with every range of each other context that is frozen, enabled or still has work in
 flight. CTRL.reset aborts the
-burst in progress and drops its input up to TLAST like a disable, and keeps the enable
-bit, every configuration copy and the saved state. Every reason that applies is set in
+current burst and drops what is left of it (see Ingress flow control). Written with bit 0
+set it leaves the context enabled, and it keeps every configuration copy and the saved
+state. Every reason that applies is set in
 STATUS 16:8. A context enabled with no frozen or active
 configuration drops its samples as a disabled context does.
 
@@ -1175,14 +1310,15 @@ Errors
      - outcome
    * - configuration beyond the build
      - commit refused, ERR bit 0, GLB_ERR bit 0, active configuration unchanged
-   * - sample for a disabled or nonexistent context
+   * - beat for a context that does not accept samples
      - beat accepted and dropped, DROP_COUNT, DROPPED and ERR bit 6 of the context,
        GLB_ERR bit 1
    * - short burst or odd sample count
-     - status flag, ERR bit 2 or 3, GLB_ERR bit 2, no hang
+     - status flag, ERR bit 2 or 3, GLB_ERR bit 2, no hang, no sample counted as dropped
    * - disable or reset during a burst
      - burst aborted at the next step boundary, a FINAL step runs, status beats with the
-       aborted flag, samples dropped up to that burst's TLAST, ERR bit 4, GLB_ERR bit 3
+       aborted flag, ERR bit 4, GLB_ERR bit 3, samples dropped and counted as Ingress flow
+       control (section Drops) gives
    * - write to a frozen configuration
      - SLVERR, ERR bit 1, GLB_ERR bit 5, configuration unchanged
    * - arithmetic saturation
