@@ -278,7 +278,7 @@ module fm_burst
   end
 
   // Queue reads. Pairs at or beyond the burst's symbol count read as zero, and so do the pairs
-  // of a timing INIT after an abort, because the queue may already hold the next burst.
+  // of an INIT after an abort, because the queue may already hold the next burst.
   logic act_init;
   logic act_tim;
   logic pick_gone;
@@ -290,7 +290,7 @@ module fm_burst
   always_comb begin
     ahead_zero  = act_sym && end_here[pick_ctx] && remaining[pick_ctx] == CountW'(1);
     ahead2_zero = act_sym && end_here[pick_ctx] && remaining[pick_ctx] <= CountW'(2);
-    if (act_init && act_tim) begin
+    if (act_init) begin
       ahead_zero  = pick_gone || (end_here[pick_ctx] && remaining[pick_ctx] == '0);
       ahead2_zero = pick_gone || (end_here[pick_ctx] && remaining[pick_ctx] <= CountW'(1));
     end
@@ -300,8 +300,8 @@ module fm_burst
   assign pop_ctx = pick_ctx;
   assign pop_ahead = act_sym && (active_cfg[pick_ctx].ff_mode != FfBypass || act_tim) &&
       !ahead_zero;
-  assign peek_valid = act_init &&
-      (act_tim ? !ahead_zero : active_cfg[pick_ctx].ff_mode != FfBypass);
+  assign peek_valid = act_init && !ahead_zero &&
+      (act_tim || active_cfg[pick_ctx].ff_mode != FfBypass);
   assign pair2_valid = (act_sym || act_init) && act_tim && !ahead2_zero;
   assign skip_valid = act_short || (act_final && !consumed_q[pick_ctx]);
   assign skip_ctx = pick_ctx;

@@ -166,8 +166,7 @@ module fm_ingress
       stop = (fall || ctx_reset[c]) && head_active[c] && !skip_here;
       flush_head[c] = stop && tlasts_q[c] != '0;
       flush_all[c] = stop && tlasts_q[c] == '0;
-      flush_open[c] = mid_q[c] && !flush_all[c] &&
-          (rise || fall || (ctx_reset[c] && !(head_active[c] && !skip_here)));
+      flush_open[c] = mid_q[c] && !flush_all[c] && (rise || fall);
       discard_now[c] = discard_q[c] || flush_all[c] || flush_open[c];
     end
   end

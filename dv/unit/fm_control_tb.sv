@@ -353,6 +353,7 @@ module fm_control_tb;
   int timing_steps;
   int timing_zero_pairs;
   int timing_saved_checks;
+  int filter_zero_inits;
 
   always @(posedge clk) begin
     if (rst_n && issue.valid) begin
@@ -438,10 +439,19 @@ module fm_control_tb;
           beats_consumed[c] += current[c].samples.size();
           burst_number[c]++;
           check(issue.init == init_value(c), "INIT values");
-          if (cfg.ff_mode != FfBypass && current[c].samples.size() >= 2) begin
-            check(issue.ahead == {24'(current[c].samples[1]), 24'(current[c].samples[0])},
-                  $sformatf("ctx %0d INIT look-ahead %012h, expected the first pair", c, issue.ahead
-                  ));
+          // Filter modes read pair 0, which is zero for a burst of one sample and after an abort
+          if (cfg.ff_mode != FfBypass) begin
+            fm_pair_t pair;
+            pair = aborted_now[c] ? '0 : pair_of(current[c], 0);
+            check(issue.ahead == pair, $sformatf(
+                  "ctx %0d INIT look-ahead %012h, expected %012h", c, issue.ahead, pair));
+            if (aborted_now[c] || current[c].n == 0) filter_zero_inits++;
+          end
+          if (cfg.tim_on && aborted_now[c]) begin
+            check(
+                issue.ahead == '0 && issue.ahead2 == '0, $sformatf(
+                "ctx %0d timing INIT after an abort read %012h %012h", c, issue.ahead, issue.ahead2
+                ));
           end
           // Timing: pairs 0 and 1, or the TLAST, had arrived, and both ride on the issue bus
           if (cfg.tim_on && !aborted_now[c]) begin
@@ -1156,6 +1166,7 @@ module fm_control_tb;
     s_axis_tuser = '0;
     s_axis_tlast = 1'b0;
     finals_without_step = 0;
+    filter_zero_inits = 0;
     for (int c = 0; c < Contexts; c++) begin
       active_cfg[c] = '0;
       take_hold[c] = 1'b0;
@@ -1365,6 +1376,210 @@ module fm_control_tb;
       check(drops_disabled[7] - earlier == 9, "beats without a configuration dropped and counted");
       check(!in_burst[7], "no burst for a context without a configuration");
       ctx_enable[7] = 1'b0;
+    end
+
+    // Disable while the queue holds the end of the running burst and the start of the next
+    // one: the running burst is aborted, the open one is dropped whole, and the burst sent
+    // after the enable decodes on its own
+    phase_name = "disable with an open burst";
+    begin
+      int c;
+      int guard;
+      int steps;
+      int earlier_discard;
+      int earlier_disabled;
+      burst_t aborted_burst;
+      int aborted_id;
+      c = 5;
+      steps = int'(CFG.ring_rows);
+      configure(c, make_cfg(1, 3, 1, 1, 0, 0, 0, 8, 220));
+      ctx_enable[c] = 1'b1;
+      last_job_seen[c] = 1'b0;
+      status_log[c].delete();
+      saved_log[c].delete();
+      final_sent[c].delete();
+      jobs_seen[c].delete();
+      earlier_discard = drops_discard[c];
+      earlier_disabled = drops_disabled[c];
+      // Jobs that never finish return no ring rows, so the steps stop after a full ring
+      job_hold[c] = 1'b1;
+      send_burst(c, 2 * (steps + 10));
+      send_burst_head(c, 70, 40);
+      guard = 0;
+      while (!(running[c] && next_index[c] == steps && lane[c].size() == 0 &&
+               int'(dut.u_ingress.count_q[c]) == 30) && guard < 40000) begin
+        @(posedge clk);
+        guard++;
+      end
+      wait_cycles(100);
+      check(next_index[c] == steps && int'(dut.u_ingress.count_q[c]) == 30, $sformatf(
+            "ctx %0d stopped after %0d of %0d steps with %0d places queued, expected 30",
+            c,
+            next_index[c],
+            steps,
+            dut.u_ingress.count_q[c]
+            ));
+      aborted_burst = current[c];
+      aborted_id = burst_number[c];
+      expected[c][0].dropped = 1'b1;
+      aborted_now[c] = 1'b1;
+      ctx_enable[c] = 1'b0;
+      guard = 0;
+      while ((running[c] || !last_job_seen[c]) && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "the disabled burst ended");
+      last_job_seen[c] = 1'b0;
+      check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+      send_rest(c);
+      wait_lanes_empty();
+      wait_cycles(100);
+      check(drops_discard[c] - earlier_discard == 60, $sformatf(
+            "%0d queued samples of the two bursts dropped, expected 60",
+            drops_discard[c] - earlier_discard
+            ));
+      check(drops_disabled[c] - earlier_disabled == 30, $sformatf(
+            "%0d beats dropped while disabled, expected 30", drops_disabled[c] - earlier_disabled));
+      check(int'(dut.u_ingress.count_q[c]) == 0 && !in_burst[c], "nothing left of either burst");
+      ctx_enable[c] = 1'b1;
+      send_burst(c, 2 * 20);
+      wait_cycles(100);
+      job_hold[c] = 1'b0;
+      wait_lanes_empty();
+      wait_idle(30000);
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      check(current[c].samples.size() == 40, "the burst after the enable decoded on its own");
+      check(drops_discard[c] - earlier_discard == 60 && drops_disabled[c] - earlier_disabled == 30,
+            "the burst after the enable dropped nothing");
+    end
+
+    // A reset once the running burst has used its last sample aborts it and keeps the burst
+    // that is arriving behind it
+    phase_name = "reset after the last symbol step";
+    begin
+      int c;
+      int guard;
+      int earlier_drops;
+      burst_t aborted_burst;
+      int aborted_id;
+      c = 5;
+      earlier_drops = drops_discard[c] + drops_disabled[c];
+      last_job_seen[c] = 1'b0;
+      send_burst(c, 2 * 30);
+      send_burst_head(c, 2 * 20, 5);
+      guard = 0;
+      while (!(running[c] && current[c].samples.size() == 60 && next_index[c] == 30) &&
+             guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "the last symbol step issued");
+      aborted_burst = current[c];
+      aborted_id = burst_number[c];
+      aborted_now[c] = 1'b1;
+      ctx_reset[c] = 1'b1;
+      @(posedge clk);
+      ctx_reset[c] = 1'b0;
+      guard = 0;
+      while ((running[c] || !last_job_seen[c]) && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "the reset burst ended");
+      last_job_seen[c] = 1'b0;
+      check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+      send_rest(c);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      check(current[c].samples.size() == 40, "the burst behind the reset decoded whole");
+      check(drops_discard[c] + drops_disabled[c] == earlier_drops, $sformatf(
+            "%0d samples dropped by a reset with nothing left to drop",
+            drops_discard[c] + drops_disabled[c] - earlier_drops
+            ));
+    end
+
+    // A reset while a burst's first sample waits for its partner finds no current burst
+    phase_name = "reset before a burst starts";
+    begin
+      int c;
+      int earlier_drops;
+      c = 5;
+      earlier_drops = drops_discard[c] + drops_disabled[c];
+      send_burst_head(c, 2 * 20, 1);
+      wait_lanes_empty();
+      wait_cycles(50);
+      check(!in_burst[c], "one sample starts no burst");
+      ctx_reset[c] = 1'b1;
+      @(posedge clk);
+      ctx_reset[c] = 1'b0;
+      send_rest(c);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      check(current[c].samples.size() == 40, "the burst around the reset decoded whole");
+      check(drops_discard[c] + drops_disabled[c] == earlier_drops, $sformatf(
+            "%0d samples dropped by a reset without a current burst",
+            drops_discard[c] + drops_disabled[c] - earlier_drops
+            ));
+    end
+
+    // A filter-mode INIT after an abort and the INIT of a one-sample burst read zero pairs,
+    // while the next burst's first pair already sits at the head of the queue
+    phase_name = "filter INIT after an abort";
+    begin
+      int c;
+      int guard;
+      int earlier_drops;
+      int earlier_zero;
+      fm_ctx_cfg_t cfg;
+      burst_t aborted_burst;
+      int aborted_id;
+      c = 5;
+      cfg = make_cfg(1, 2, 1, 1, 0, 2, 0, 6, 230);
+      cfg.ff_mode = FfShared;
+      cfg.ff_len = 5'd4;
+      cfg.ff_mu = 16'd300;
+      configure(c, cfg);
+      take_hold[c] = 1'b1;
+      last_job_seen[c] = 1'b0;
+      earlier_drops = drops_discard[c] + drops_disabled[c];
+      earlier_zero = filter_zero_inits;
+      send_burst(c, 2 * 20);
+      wait_lanes_empty();
+      wait_cycles(50);
+      check(in_burst[c] && !running[c], "the burst waits for its take");
+      aborted_burst = expected[c][0];
+      aborted_id = burst_number[c] + 1;
+      aborted_now[c] = 1'b1;
+      ctx_reset[c] = 1'b1;
+      @(posedge clk);
+      ctx_reset[c] = 1'b0;
+      send_burst(c, 2 * 12);
+      send_burst(c, 1);
+      wait_lanes_empty();
+      wait_cycles(50);
+      take_hold[c] = 1'b0;
+      guard = 0;
+      while (!last_job_seen[c] && guard < 20000) begin
+        @(posedge clk);
+        guard++;
+      end
+      check(guard < 20000, "the aborted filter burst ended");
+      last_job_seen[c] = 1'b0;
+      check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+      wait_idle(30000);
+      check_burst_results(c, started_log[c][$-1], burst_number[c] - 1, 1'b0, 1'b1);
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      check(started_log[c][$-1].samples.size() == 24 && current[c].samples.size() == 1,
+            "the two bursts after the abort ran");
+      check(filter_zero_inits - earlier_zero == 2, $sformatf(
+            "%0d filter INITs with a zero pair, expected 2", filter_zero_inits - earlier_zero));
+      check(drops_discard[c] + drops_disabled[c] - earlier_drops == 40, $sformatf(
+            "dropped %0d samples of the aborted filter burst, expected 40",
+            drops_discard[c] + drops_disabled[c] - earlier_drops
+            ));
     end
 
     // Throughput: eight contexts of 64-state QPSK, then one alone
