@@ -357,7 +357,8 @@ Sample history and look-ahead
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In filter modes the queue read of a symbol step moves to the pair after the popped one,
-and INIT reads the first pair of the burst without popping it. The pair travels on the
+and INIT reads the first pair of the burst without popping it. A burst of one sample, or
+a burst aborted before its INIT, reads no pair and gets zeros. The pair travels on the
 issue bus (``ahead``) beside the bypass sample. ``fm_burst`` issues a symbol step in a
 filter mode only when the next pair is queued or the burst's TLAST is, and for the last
 symbol it reads the popped pair instead and the scheduler zeroes ``ahead``. ``fm_ffe``
@@ -1009,18 +1010,20 @@ INIT and for every symbol step in timing mode. It is split into two banks by bit
 queue slot pointer, each a ``fm_ram_1r1w`` of half the depth, so the slots p and p + 1
 always sit in different banks whatever burst they belong to. Writes go to one bank per
 pair as before. A bank is read only for a pair that the mode uses and, once the burst's
-TLAST is queued, only for a pair below its symbol count. A pair beyond that can belong to
-the next burst and be written in the same cycle, which the RAM wrapper flags as a
-collision. Both builds keep 64 samples per context, so each bank holds 16 pairs of 50 bits
-per context. In the small build a bank is 128 words (6,400 bits), above the 4,096 bits at
-which the wrapper maps onto a macro, so each bank is one ``fakeregfile_128x64``.
+TLAST is queued, only for a pair below its symbol count, and an INIT that issues after its
+burst was aborted reads neither bank. A pair beyond that can belong to the next burst and
+be written in the same cycle, which the RAM wrapper flags as a collision. Both builds keep
+64 samples per context, so each bank holds 16 pairs of 50 bits per context. In the small
+build a bank is 128 words (6,400 bits), above the 4,096 bits at which the wrapper maps
+onto a macro, so each bank is one ``fakeregfile_128x64``.
 
 With timing, a symbol step issues when the queue holds max(2, tail_len) pairs after its
 own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. INIT's wait and
 reads follow the record that INIT takes, the frozen one when a commit is waiting, because a
 context can switch from bypass to timing between bursts. The largest
 look-ahead is still the tail's. A context at tail length 16 needs 17 of the 32 pairs of
-its queue, and a sender that waits for room stops at 31 pairs, so the step always issues.
+its queue, and a sender that waits for room keeps sending until at least 31 pairs are
+queued (interface specification, section Ingress flow control), so the step always issues.
 Pairs at or beyond the burst's symbol count are zeroed by the scheduler, as the filter's
 look-ahead pair is for the last symbol.
 
@@ -1085,7 +1088,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 4 walkers × 2 blocks × 32 symbols × (4 + 20) bits
    * - sample-pair queues
      - ``fm_ingress``
-     - 2 banks by pair parity × 64 contexts × 16 pairs
+     - 2 banks by bit 0 of the slot pointer × 64 contexts × 16 pairs
    * - front-filter slots
      - ``fm_ffe``
      - 2 banks × 256 slots × (16 complex taps + z)

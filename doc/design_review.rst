@@ -815,3 +815,121 @@ the queue look-ahead of both builds and the detector scale, and found them as st
        the issue bus through the survivor buffer.
      - ``fm_control_tb``, ``fm_timing_tb``, ``top_timing_init_pause_large``
      - fixed
+
+Ingress queue depth review
+--------------------------
+
+After the small build's queue grew to 64 samples (I4), the ingress rules were reviewed from
+the requirements and the design documents alone. The review worked a disable with two bursts
+in the queue, the room rule at a nearly full queue, the counters of every kind of drop, a
+reset while an INIT waits and the INIT of each filter mode. Q1 to Q7 are its findings, and Q8
+and Q9 are statements of the architecture document that no longer held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - Q1
+     - Small build, context 0 in bypass with pre_len = tail_len = 0 and ``m_axis_tready``
+       low, so its steps stop. The queue holds the last 20 samples of burst A and the first
+       40 of burst B. Enable is cleared, the last 30 samples of B arrive, enable is set and
+       burst C follows. Read literally, the text kept B's first 40 samples and dropped its
+       later beats as beats of a disabled context, so B's start and C would have been decoded
+       as one burst with no flag.
+     - high
+     - None in the design, because a disable already drops the open burst whole, its queued
+       part at once and the rest up to TLAST on arrival. The specification now defines the current
+       and the open burst, gives the rules of disable, reset and enable in a table, and uses
+       this case as its example.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (disable with an open burst)
+     - passes
+   * - Q2
+     - With 62 samples of an open burst queued and the input register empty, the text said
+       room was high (two more beats fit in 64), while the block holds it low. It counts
+       places of two samples, the input register as one place and a margin of two places.
+     - low
+     - The specification gives room as P + K + 2 ≤ 32 in places, leaves a first sample that
+       waits for its partner out, forms room from registers and counts a beat from the cycle
+       after its handshake. A sender that reads room in the same cycle stops at 31 places and
+       one that registers room at 32 at most, and neither sees ``s_axis_tready`` low.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (a sender that registers room must never
+       see ready low, tail length 16 with room reaches 31 of 32 places)
+     - passes
+   * - Q3
+     - Samples flushed by a reset, the unused samples of a short burst and the last sample
+       of an odd count could each be read as counted or not in DROP_COUNT, DROPPED, ERR bit 6
+       and GLB_ERR bit 1.
+     - medium
+     - A table in Ingress flow control gives the counters of every kind of sample. DROPPED
+       and ERR bit 6 count every dropped sample, DROP_COUNT and GLB_ERR bit 1 only beats that
+       arrive for a context that does not accept samples, and the samples that a short or
+       odd burst leaves unused count nowhere. The delay and order of the counts are given.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (each drop phase counts the two kinds of
+       drop event apart)
+     - passes
+   * - Q4
+     - A reset while no burst runs and the next burst is fully queued with its INIT waiting:
+       the text did not say where the drop stops. Working it through the design showed a
+       fault. A reset with no current burst, or with one whose last symbol step had issued,
+       dropped the burst still arriving at the input. For example, burst A has issued its
+       last step and waits for its FINAL while 5 samples of burst B have arrived, and the
+       reset aborted A and dropped all 40 samples of B.
+     - medium
+     - A burst is current from its start until its FINAL step or short end, and a queued
+       burst whose INIT waits is current. A reset aborts the current burst and drops only
+       what is left of it, and ``fm_ingress`` no longer drops the open burst at a reset.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (reset after the last symbol step, reset
+       before a burst starts, reset while a timing INIT waits)
+     - fixed, passes
+   * - Q5
+     - A step could issue once the burst's last sample "has arrived" by one sentence and once
+       its TLAST "is queued" by another, a cycle or more apart.
+     - low
+     - One term, queued, from the second cycle after the handshake of the beat that completes
+       the place, as the design implements it.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (look-ahead checks of every step)
+     - passes
+   * - Q6
+     - It was not stated whether the INIT of filter modes 1 and 2 waits for pair 0. It need
+       not, because a burst starts only once its first place is queued. The design however
+       read the head of the queue for a filter-mode INIT after an abort, which by then holds
+       the next burst's first pair or a slot written in the same cycle (X from the RAM
+       wrapper), and the INIT of a one-sample burst read its unused sample. The start output
+       z_0 and its saturation count then came from the wrong samples.
+     - low
+     - INIT takes the samples at or beyond 2N as 0 in every mode and reads nothing after an
+       abort, as the timing INIT already did.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (filter INIT after an abort)
+     - fixed, passes
+   * - Q7
+     - "Beats for a disabled context are accepted, dropped and counted" and "arriving samples
+       up to TLAST are dropped and counted" gave the later beats of a burst cut by a disable
+       two different sets of counters.
+     - low
+     - A beat that arrives while its context does not accept samples always counts in
+       DROP_COUNT and GLB_ERR bit 1 as well, and the rest of the burst after the next enable
+       only in DROPPED and ERR bit 6.
+     - ``fm_control_tb``, ``fm_control_small_tb`` (disable with an open burst: 30 beats on
+       arrival, 60 from the queue)
+     - passes in the unit tests. The reference model still counts those beats in DROPPED
+       only
+   * - Q8
+     - The Memories table of the architecture document placed the queue banks by pair parity,
+       against the bank rule of bit 0 of the slot pointer (T12).
+     - low
+     - The table names bit 0 of the slot pointer.
+     - documentation
+     - fixed
+   * - Q9
+     - The architecture document read a queue bank only for a pair below the burst's symbol
+       count, which the filter-mode INIT of Q6 did not follow.
+     - low
+     - The change of Q6 makes the statement hold, and the text names the INIT after an abort.
+     - the RAM wrapper's ``a_no_collision`` in every test, ``fm_control_tb``
+     - fixed

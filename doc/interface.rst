@@ -896,12 +896,12 @@ c, whether that beat will be kept or dropped, and 0 otherwise. A first sample th
 for its partner is not counted. Room is formed from registers alone, so a beat offered in a
 cycle does not change the room of that cycle. A beat counts from the cycle after its
 handshake, first in K and from the next cycle in P if it completed a place. Room therefore
-falls in the cycle after the handshake of the beat that fills it, and it can rise again for
-a cycle when a first sample moves on from the input register.
+falls in the cycle after the handshake of the beat that takes P + K + 2 above 32, and it can
+rise again for a cycle when a first sample moves on from the input register.
 
 ``s_axis_tready`` is low only in reset and in a cycle in which the input register holds a
 beat that completes a place of a context whose 32 places are all in use. A beat that is kept
-waits there until a step of its context frees a place. A beat that is dropped (see Drops)
+waits there until a place of its context is freed. A beat that is dropped (see Drops)
 leaves after that one cycle.
 
 A sender that offers a beat for context c only in cycles in which ``s_axis_room[c]`` is
