@@ -166,30 +166,61 @@ LARGE = Build("large", 256, 4, 8, 16, 64, 32, 8, True, 512, 256, 64, 7, 16, 256,
 SMALL = Build("small", 16, 3, 4, 8, 8, 4, 1, False, 128, 64, 64, 3, 16, 0, 8)
 BUILDS = {"large": LARGE, "small": SMALL}
 
-# Ingress room and the skid register in front of the queues
+# Ingress queue: places of two samples, one input register shared by every context
+QUEUE_PLACES = 32
 ROOM_MARGIN = 2
-SKID_BEATS = 1
 
 
-def room_high(build: Build, held: int) -> bool:
-    """s_axis_room of a context with `held` accepted beats that no step has taken yet"""
-    return build.queue - held >= ROOM_MARGIN
+def room_high(places: int, input_beat: bool) -> bool:
+    """s_axis_room of a context with `places` in use and, if input_beat, a beat of it in the
+    input register"""
+    return places + int(input_beat) + ROOM_MARGIN <= QUEUE_PLACES
 
 
-def room_fill(build: Build) -> int:
-    """Beats that a context which takes none accepts from a sender that waits for room.
-
-    The sender starts a beat in the cycle after one with room high, so one more beat is
-    already on the bus when room falls."""
-    held = 0
-    while room_high(build, held):
-        held += 1
-    return held + 1
+@dataclass(frozen=True)
+class RoomFill:
+    limit: int
+    stopped: int
+    beyond: int
 
 
-def held_limit(build: Build) -> int:
-    """Accepted beats of a context that takes none, when s_axis_tready falls"""
-    return build.queue + SKID_BEATS
+def room_fill() -> RoomFill:
+    """One long burst into an empty queue that does not drain, one beat per cycle, cycle by
+    cycle as Ingress flow control gives it.
+
+    The sender first offers a beat only in the cycle after one with room high, until room
+    stays low, and then offers whatever room says until s_axis_tready holds a beat. limit
+    is the number of accepted beats up to which room is high, stopped the beats accepted
+    when the first sender stops and beyond the beats the second one adds."""
+    places, held = 0, 0
+    register = None
+    offer, ignore_room = True, False
+    trace = []
+    quiet = stopped = 0
+    while quiet < 8 or not ignore_room:
+        room = room_high(places, register is not None)
+        ready = not (register == "place" and places == QUEUE_PLACES)
+        if not ignore_room:
+            trace.append((held, room))
+        taken = offer and ready
+        quiet = 0 if taken else quiet + 1
+
+        # Input register and places of the next cycle
+        if register == "first":
+            register = None
+        elif register == "place" and places < QUEUE_PLACES:
+            places += 1
+            register = None
+        if taken:
+            register = "place" if held % 2 else "first"
+            held += 1
+        if not ignore_room and quiet >= 8:
+            stopped, ignore_room, quiet = held, True, 0
+        offer = ignore_room or room
+    limit = max(count for count, room in trace if room)
+    assert all(room == (count <= limit) for count, room in trace)
+    return RoomFill(limit, stopped, held - stopped)
+
 
 # Features that this release contains. The build check refuses the others with reason 15.
 FEATURE_RLS = "rls"
@@ -1322,6 +1353,10 @@ class BurstRunner:
         self.done = False
         self.status = None
 
+        # An INIT that issues after an abort reads every sample as 0
+        self.aborted = False
+        self.serial = 0
+
         # Set while output backpressure keeps the context from issuing any step
         self.held = False
 
@@ -1353,9 +1388,15 @@ class BurstRunner:
                              self.init_omega, init_p=self.init_p,
                              timing=(self.tim_start[0], self.tim_start[1], w_re, w_im))
 
+    def bound(self) -> int:
+        """Samples that a step or INIT may read; those from 2N up read 0"""
+        if self.aborted:
+            return 0
+        return 2 * self.n_symbols if self.tlast else len(self.samples)
+
     def window(self, j: int):
-        """s(2j - 1) .. s(2j + 5) of this burst as (re, im) rows; samples from 2N up read 0"""
-        bound = 2 * self.n_symbols if self.tlast else len(self.samples)
+        """s(2j - 1) .. s(2j + 5) of this burst as (re, im) rows"""
+        bound = self.bound()
         w = np.zeros((2, 1, TIM_WINDOW), dtype=np.int64)
         for i in range(TIM_WINDOW):
             m = 2 * j - 1 + i
@@ -1364,8 +1405,8 @@ class BurstRunner:
         return w[0], w[1]
 
     def regressor(self, j: int):
-        """x_j as (re, im) rows of one burst; samples past the last symbol read 0"""
-        bound = 2 * self.n_symbols if self.tlast else len(self.samples)
+        """x_j as (re, im) rows of one burst"""
+        bound = self.bound()
         x = np.zeros((2, 1, self.cfg.ff_taps), dtype=np.int64)
         for i in range(self.cfg.ff_taps):
             m = 2 * j + 1 - i
@@ -1442,7 +1483,8 @@ class BurstRunner:
 
     def finish(self, short=False, aborted=False):
         cfg, build = self.cfg, self.build
-        odd = self.tlast and len(self.samples) % 2 == 1
+        self.aborted = aborted
+        odd = self.tlast and len(self.samples) % 2 == 1 and not aborted
         if self.engine is None and self.timed:
             self.start_timing()
         elif self.engine is None:
@@ -1502,6 +1544,18 @@ class Context:
         self.runner: BurstRunner | None = None
         self.outputs: list[tuple[int, int, int]] = []
         self.held = False
+
+        # Bursts queued behind the current one, oldest first, as (samples, TLAST queued)
+        self.queue: list[tuple[list[tuple[int, int]], bool]] = []
+
+        # While the traceback is held, beats wait in order with the serial of their burst
+        self.trace_held = False
+        self.waiting: list[tuple[int, tuple[int, int, int]]] = []
+        self.serial = 0
+
+    @property
+    def accepts(self) -> bool:
+        return self.enabled and (self.frozen is not None or self.active is not None)
 
 
 def sat32(value: int) -> int:
@@ -1663,6 +1717,7 @@ class FmModel:
 
     def _ctrl(self, ctx: int, value: int):
         context = self.contexts[ctx]
+        enabled, accepted = context.enabled, context.accepts
         if value & CTRL_COMMIT:
             cfg = ContextConfig.from_words(context.pending)
             reasons = build_check(cfg, self.build, self.features)
@@ -1672,8 +1727,6 @@ class FmModel:
                 self._refuse(context, reasons)
             else:
                 context.frozen = cfg
-        if value & CTRL_RESET:
-            self._abort(ctx)
         enable = bool(value & CTRL_ENABLE)
         if enable and not context.enabled:
             cfg = context.frozen or context.active
@@ -1681,25 +1734,46 @@ class FmModel:
                 self._refuse(context, REASON_POOL)
             else:
                 context.enabled = True
-                if context.input_mid_burst:
-                    context.dropping = True
         elif not enable and context.enabled:
             context.enabled = False
+
+        # Reset of an enabled context that stays enabled, disable, enable
+        if value & CTRL_RESET and enable and enabled and accepted:
             self._abort(ctx)
+        if accepted and not context.accepts:
+            self._abort(ctx)
+            self._drop_open_burst(ctx)
+        elif context.accepts and not accepted:
+            if context.input_mid_burst:
+                context.dropping = True
+            self._start(ctx)
+
+    def _drop(self, context: Context, samples: int):
+        if samples:
+            context.dropped = sat32(context.dropped + samples)
+            context.err |= ERR_DROPPED
 
     def _abort(self, ctx: int):
+        """Abort the current burst and drop what is left of it"""
         context = self.contexts[ctx]
         runner = context.runner
         if runner is None:
-            if context.input_mid_burst:
-                context.dropping = True
             return
-        context.dropped = sat32(context.dropped + runner.queued)
-        if runner.queued:
-            context.err |= ERR_DROPPED
+        self._drop(context, runner.queued)
+        if not runner.tlast:
+            context.dropping = True
+        # Blocks whose traceback has not started send nothing
+        context.waiting = [(serial, beat) for serial, beat in context.waiting
+                           if serial != runner.serial or beat[1] == 1]
         runner.finish(aborted=True)
-        self._close_burst(ctx)
-        if context.input_mid_burst:
+        self._collect(ctx)
+
+    def _drop_open_burst(self, ctx: int):
+        """A disable drops a burst in mid-burst at the input that has not started"""
+        context = self.contexts[ctx]
+        if context.input_mid_burst and context.queue and not context.queue[-1][1]:
+            samples, _ = context.queue.pop()
+            self._drop(context, len(samples))
             context.dropping = True
 
     # Stream input
@@ -1711,25 +1785,45 @@ class FmModel:
             return
         context = self.contexts[ctx]
         context.input_mid_burst = not tlast
-        if context.dropping:
-            context.dropped = sat32(context.dropped + 1)
-            context.err |= ERR_DROPPED
+        if not context.accepts:
+            self.drop_count = sat32(self.drop_count + 1)
+            self.glb_err |= GLB_DROPPED
+            self._drop(context, 1)
             if tlast:
                 context.dropping = False
             return
-        if context.runner is None and (not context.enabled
-                                       or (context.frozen is None and context.active is None)):
-            self.drop_count = sat32(self.drop_count + 1)
-            context.dropped = sat32(context.dropped + 1)
-            context.err |= ERR_DROPPED
-            self.glb_err |= GLB_DROPPED
+        if context.dropping:
+            self._drop(context, 1)
+            context.dropping = not tlast
             return
-        if context.runner is None:
-            self._init_burst(ctx)
-        assert not context.runner.tlast, "the model queues no burst behind a held one"
         sample = (signed(tdata, 12), signed(tdata >> 12, 12))
-        context.runner.add(sample, tlast)
-        self._collect(ctx)
+        runner = context.runner
+        if runner is not None and not runner.tlast:
+            runner.add(sample, tlast)
+            self._collect(ctx)
+        else:
+            if not context.queue or context.queue[-1][1]:
+                context.queue.append(([], False))
+            samples, _ = context.queue[-1]
+            samples.append(sample)
+            context.queue[-1] = (samples, tlast)
+        self._start(ctx)
+
+    def _start(self, ctx: int):
+        """Start queued bursts while the context accepts samples, has no current burst and
+        every traceback block of the burst before has started"""
+        context = self.contexts[ctx]
+        while context.runner is None and context.queue and context.accepts:
+            if any(beat[1] == 0 for _, beat in context.waiting):
+                return
+            samples, complete = context.queue[0]
+            if len(samples) < 2 and not complete:
+                return
+            context.queue.pop(0)
+            self._init_burst(ctx)
+            for i, sample in enumerate(samples):
+                context.runner.add(sample, complete and i == len(samples) - 1)
+            self._collect(ctx)
 
     def _init_burst(self, ctx: int):
         context = self.contexts[ctx]
@@ -1748,27 +1842,29 @@ class FmModel:
         context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix, ff_start,
                                      tim_start)
         context.runner.held = context.held
+        context.runner.serial = context.serial
+        context.serial += 1
+
+    def _emit(self, context: Context, serial: int, beat: tuple[int, int, int]):
+        if context.trace_held:
+            context.waiting.append((serial, beat))
+            return
+        context.outputs.append(beat)
+        if beat[1] == 0:
+            context.symbols = sat32(context.symbols + 1)
 
     def _collect(self, ctx: int):
         context = self.contexts[ctx]
         runner = context.runner
         for beat in runner.beats:
-            context.outputs.append(beat)
-            if beat[1] == 0:
-                context.symbols = sat32(context.symbols + 1)
+            self._emit(context, runner.serial, beat)
         runner.beats = []
         if runner.done:
             self._close_burst(ctx)
 
     def _close_burst(self, ctx: int):
         context = self.contexts[ctx]
-        runner = context.runner
-        for beat in runner.beats:
-            context.outputs.append(beat)
-            if beat[1] == 0:
-                context.symbols = sat32(context.symbols + 1)
-        runner.beats = []
-        status = runner.status
+        status = context.runner.status
         context.bursts = sat32(context.bursts + 1)
         context.last_metric = status["metric"] & (MET_MOD - 1)
         context.last_flags = (status["word0"] >> 24) & 0xFF
@@ -1791,7 +1887,7 @@ class FmModel:
     def hold_steps(self, ctx: int, held: bool):
         """Keep a context from issuing any step, as output backpressure can, or let it go on.
 
-        The burst in progress and those that start meanwhile queue their samples."""
+        The current burst and those that start meanwhile queue their samples."""
         context = self.contexts[ctx]
         context.held = held
         if context.runner is not None:
@@ -1799,6 +1895,21 @@ class FmModel:
             if not held:
                 context.runner.advance()
                 self._collect(ctx)
+        self._start(ctx)
+
+    def hold_traceback(self, ctx: int, held: bool):
+        """Start no traceback block of a context, as held output can once every traceback
+        buffer is full, or let them start.
+
+        Blocks that are due and the status beats behind them wait in order. The next burst
+        does not start while a block of the burst before it waits."""
+        context = self.contexts[ctx]
+        context.trace_held = held
+        if not held:
+            waiting, context.waiting = context.waiting, []
+            for serial, beat in waiting:
+                self._emit(context, serial, beat)
+            self._start(ctx)
 
     # Convenience for scripts and tests
     def configure(self, ctx: int, cfg: ContextConfig, enable=True) -> list[tuple[int, int, int]]:

@@ -725,8 +725,11 @@ def test_commit_sets_every_reason_and_keeps_the_active_configuration():
     model = FmModel("small")
     good = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, tb_depth=8)
     model.configure(3, good)
+    # The burst starts, and INIT takes the frozen copy, once its first place is queued
+    model.beat(3, 0, 0)
     model.beat(3, 0, 0)
     active = model.contexts[3].active
+    assert active is not None
     bad = ContextConfig(m_log=3, n=4, k=3, z=3, nu=4, l=1, tb_depth=8, tail_len=17)
     for offset, value in bad.words():
         model.write(ctx_addr(3, offset), value)
@@ -737,19 +740,21 @@ def test_commit_sets_every_reason_and_keeps_the_active_configuration():
 
 
 # Ingress queue and room
-@pytest.mark.parametrize("build", [LARGE, SMALL])
-def test_room_rule_at_a_queue_of_64_samples(build):
-    from fm_model import held_limit, room_fill, room_high
-    assert build.queue == 64
-    assert room_high(build, 62) and not room_high(build, 63)
-    assert room_fill(build) == 64 and held_limit(build) == 65
+def test_room_counts_places_and_the_input_register():
+    """Room is P + K + 2 <= 32 in places. A sender that registers room gets 62 samples of
+    one long burst into an empty queue, and one that ignores room 4 more before
+    s_axis_tready holds a beat: the input register, the first sample beside the queue and
+    the pair that fills place 32."""
+    from fm_model import QUEUE_PLACES, RoomFill, room_fill, room_high
+    assert QUEUE_PLACES == 32 and LARGE.queue == SMALL.queue == 2 * QUEUE_PLACES
+    assert room_high(30, False) and not room_high(30, True) and not room_high(31, False)
+    assert room_fill() == RoomFill(limit=60, stopped=62, beyond=4)
 
 
 @pytest.mark.parametrize("build", [LARGE, SMALL])
 def test_longest_accepted_lookahead_fits_below_the_room_limit(build):
-    """A step never waits for more samples than a sender that waits for room will send"""
-    from fm_model import lookahead_symbols, room_high
-    limit = max(held for held in range(build.queue + 1) if room_high(build, held))
+    """A step never waits for more places than a sender that waits for room will fill"""
+    from fm_model import lookahead_symbols, room_fill
     modes = [dict(), dict(ff_mode=FF_SURVIVOR, ff_taps=4), dict(ff_mode=FF_SHARED, ff_taps=4),
              dict(tim_on=True)]
     longest = 0
@@ -757,8 +762,8 @@ def test_longest_accepted_lookahead_fits_below_the_room_limit(build):
         for mode in modes:
             cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=2, tb_depth=16, tail_len=tail_len, **mode)
             if build_check(cfg, build) == 0:
-                longest = max(longest, 2 * (lookahead_symbols(cfg) + 1))
-    assert longest == 34 and longest <= limit
+                longest = max(longest, lookahead_symbols(cfg) + 1)
+    assert longest == 17 and 2 * longest <= room_fill().stopped
 
 
 def test_held_context_queues_its_burst_until_released():
@@ -789,6 +794,181 @@ def test_held_context_queues_its_burst_until_released():
     status = [b[0] for b in held.take_outputs(2)]
     assert status == [1 << 27, 0, 0, 0x2000, 0x800, 0, 0]
     assert held.read(ctx_addr(2, DROPPED))[0] == 80 and held.read(ctx_addr(2, ERR))[0] == 0x50
+    assert held.read(0x014)[0] == 0 and held.read(0x00C)[0] == 0x08
+
+
+# Drops of disable, reset and enable (Ingress flow control, section Drops)
+def drop_cfg():
+    """Bypass with pre_len = tail_len = 0, as in the example of section Drops"""
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=gen_cases.mu_word(0.01),
+                        g1=gen_cases.g1_word(0.05), tb_depth=16)
+    gen_cases.set_taps(cfg, [1.0, 0.25])
+    return cfg
+
+
+def drop_bursts(cfg, lengths, seed):
+    rng = np.random.default_rng(seed)
+    out = []
+    for n in lengths:
+        _, labels = gen_cases.make_labels(cfg, n, rng)
+        out.append(gen_cases.channel_words(2, labels, [0.95, 0.25 + 0.05j], 20, rng))
+    return out
+
+
+def alone(cfg, words):
+    """Beats of one burst decoded on a fresh context"""
+    model = FmModel("small")
+    model.configure(0, cfg)
+    send(model, 0, words)
+    return model.take_outputs(0)
+
+
+def stopped_current_burst(model, cfg, words):
+    """Burst A runs 48 steps while no traceback block starts, then its steps stop, as with
+    the output held and every walker buffer full"""
+    model.configure(0, cfg)
+    model.hold_traceback(0, True)
+    send(model, 0, words[:96], last=False)
+    assert model.contexts[0].runner.steps == 48
+    model.hold_steps(0, True)
+    send(model, 0, words[96:])
+
+
+def counters(model):
+    return (model.read(ctx_addr(0, DROPPED))[0], model.read(0x014)[0],
+            model.read(ctx_addr(0, ERR))[0], model.read(0x00C)[0])
+
+
+def test_drops_example_of_the_specification():
+    """Disable with A current and B open, the rest of B while disabled, enable, C"""
+    cfg = drop_cfg()
+    burst_a, burst_b, burst_c = drop_bursts(cfg, (58, 35, 80), 71)
+    model = FmModel("small")
+    stopped_current_burst(model, cfg, burst_a)
+    send(model, 0, burst_b[:40], last=False)
+    model.write(ctx_addr(0, CTRL), 0)
+    model.hold_steps(0, False)
+    assert counters(model) == (60, 0, 0x50, 0x08)
+    send(model, 0, burst_b[40:])
+    assert counters(model) == (90, 30, 0x50, 0x0A)
+    model.write(ctx_addr(0, CTRL), 1)
+    send(model, 0, burst_c)
+    assert model.take_outputs(0) == []
+    model.hold_traceback(0, False)
+    beats = model.take_outputs(0)
+    status = beats[:7]
+    assert [b[1] for b in status] == [1] * 7 and status[0][0] >> 24 == 1 << 3
+    assert beats[7:] == alone(cfg, burst_c)
+    assert counters(model) == (90, 30, 0x50, 0x0A)
+    assert model.read(ctx_addr(0, 0x200))[0] == 2
+
+
+def test_reset_keeps_the_open_burst():
+    """A reset with A current and B open aborts A and drops its last 20 samples, and B is
+    decoded whole. A reset with no current burst changes nothing."""
+    cfg = drop_cfg()
+    burst_a, burst_b, burst_c = drop_bursts(cfg, (58, 90, 40), 72)
+    model = FmModel("small")
+    stopped_current_burst(model, cfg, burst_a)
+    send(model, 0, burst_b[:40], last=False)
+    model.write(ctx_addr(0, CTRL), 3)
+    model.hold_steps(0, False)
+    send(model, 0, burst_b[40:])
+    assert counters(model) == (20, 0, 0x50, 0x08)
+    model.hold_traceback(0, False)
+    beats = model.take_outputs(0)
+    assert beats[0][0] >> 24 == 1 << 3 and beats[7:] == alone(cfg, burst_b)
+
+    # Burst C waits for the traceback of the burst before it, so it is not current
+    model.hold_traceback(0, True)
+    send(model, 0, burst_b)
+    send(model, 0, burst_c[:50], last=False)
+    assert model.contexts[0].runner is None and len(model.contexts[0].queue) == 1
+    model.write(ctx_addr(0, CTRL), 3)
+    send(model, 0, burst_c[50:])
+    model.hold_traceback(0, False)
+    assert counters(model) == (20, 0, 0x50, 0x08)
+    assert model.take_outputs(0) == alone(cfg, burst_b) + alone(cfg, burst_c)
+
+
+def test_disable_keeps_complete_bursts_queued_until_enable():
+    """A is aborted and the open burst E dropped whole, while D stays queued and runs once
+    the context is enabled again"""
+    cfg = drop_cfg()
+    burst_a, burst_d, burst_e = drop_bursts(cfg, (58, 12, 20), 73)
+    model = FmModel("small")
+    stopped_current_burst(model, cfg, burst_a)
+    send(model, 0, burst_d)
+    send(model, 0, burst_e[:10], last=False)
+    model.write(ctx_addr(0, CTRL), 0)
+    model.hold_steps(0, False)
+    send(model, 0, burst_e[10:])
+    model.hold_traceback(0, False)
+    assert counters(model) == (60, 30, 0x50, 0x0A)
+    assert len(model.take_outputs(0)) == 7 and len(model.contexts[0].queue) == 1
+
+    # A reset while disabled changes nothing
+    model.write(ctx_addr(0, CTRL), 2)
+    assert counters(model) == (60, 30, 0x50, 0x0A) and len(model.contexts[0].queue) == 1
+    model.write(ctx_addr(0, CTRL), 1)
+    assert model.take_outputs(0) == alone(cfg, burst_d)
+
+
+def test_counters_of_each_kind_of_drop():
+    """Beats for a context that does not accept samples count in DROP_COUNT as well, the
+    rest of a burst dropped by an enable only in DROPPED, and the samples that short and odd
+    bursts leave unused nowhere"""
+    cfg = drop_cfg()
+    (words,) = drop_bursts(cfg, (30,), 74)
+    model = FmModel("small")
+
+    # Enabled with no configuration: beats are dropped on arrival
+    model.write(ctx_addr(0, CTRL), 1)
+    send(model, 0, words[:12], last=False)
+    assert counters(model) == (12, 12, 0x40, 0x02)
+
+    # The commit that passes is the enable, and the rest of that burst goes to DROPPED only
+    for offset, value in cfg.words():
+        model.write(ctx_addr(0, offset), value)
+    model.write(ctx_addr(0, CTRL), 5)
+    send(model, 0, words[12:])
+    assert counters(model) == (60, 12, 0x40, 0x02)
+    send(model, 0, words)
+    assert model.read(ctx_addr(0, 0x200))[0] == 1
+
+    # Short and odd bursts remove samples without counting them
+    model.write(ctx_addr(0, 0x008), 0x40)
+    model.write(0x00C, 0x02)
+    send(model, 0, words[:1])
+    send(model, 0, words[:21])
+    assert counters(model) == (60, 12, 0x0C, 0x04)
+
+    # An aborted burst with an odd count has no odd flag
+    model.hold_steps(0, True)
+    send(model, 0, words[:21])
+    model.write(ctx_addr(0, CTRL), 3)
+    status = [b[0] for b in model.take_outputs(0) if b[1] == 1]
+    assert status[-7] >> 24 == 1 << 3
+    assert counters(model) == (81, 12, 0x5C, 0x0C)
+
+
+def test_filter_init_after_an_abort_reads_zeros():
+    """An INIT that issues after its burst was aborted reads every sample as 0, so large
+    samples that saturate z_0 otherwise leave no saturation"""
+    cfg = ContextConfig(m_log=2, n=2, k=2, z=2, l=0, est=EST_FIXED, tb_depth=8,
+                        ff_mode=FF_SURVIVOR, ff_taps=4, ff_init=True,
+                        ff_init_taps=[(0x7FFF, 0)] * 16)
+    words = [gen_cases.sample_word(2047, 2047)] * 8
+    for abort in (False, True):
+        model = FmModel("small")
+        model.configure(0, cfg)
+        model.hold_steps(0, True)
+        send(model, 0, words, last=False)
+        model.write(ctx_addr(0, CTRL), 3 if abort else 1)
+        model.hold_steps(0, False)
+        if not abort:
+            send(model, 0, words[:2])
+        assert bool(model.read(ctx_addr(0, 0x20C))[0]) != abort
 
 
 def test_subset_window_follows_the_build_table():
@@ -827,8 +1007,10 @@ def test_registers_life_cycle():
     assert model.write(ctx_addr(2, TRELLIS), 0x12345678) == SLVERR
     assert model.read(ctx_addr(2, TRELLIS))[0] == before
     assert model.read(ctx_addr(2, ERR))[0] == 2 and model.read(0x00C)[0] == 1 << 5
-    # Taken at the first INIT
+    # Taken at the first INIT, which needs a whole place of the burst
     assert model.write(ctx_addr(2, CTRL), 1) == 0
+    model.beat(2, 0, 0)
+    assert model.read(ctx_addr(2, STATUS))[0] & 0xFF07 == 0b001
     model.beat(2, 0, 0)
     assert model.read(ctx_addr(2, STATUS))[0] & 0xFF07 == 0b110
     assert model.write(ctx_addr(2, TRELLIS), before) == 0
