@@ -236,10 +236,11 @@ class Case:
                     self.enable(ctx)
 
     # Stream
-    def send(self, ctx: int, words, last: bool = True, data_labels=None):
-        """S lines of one context; data_labels are the DATA symbols the burst carries"""
+    def send(self, ctx: int, words, last: bool = True, data_labels=None, output=True):
+        """S lines of one context; data_labels are the DATA symbols the burst carries, and
+        output is False for the end of a burst that is dropped and sends nothing"""
         words = list(words)
-        if data_labels is not None or last:
+        if output and (data_labels is not None or last):
             self.sent.setdefault(ctx, []).append(data_labels)
         for i, word in enumerate(words):
             tlast = int(last and i == len(words) - 1)
@@ -3786,6 +3787,194 @@ def case_queue_full(reset: bool) -> Case:
     return case
 
 
+# Drops of a disable or reset with a current burst and bursts behind it
+DROP_SEED = QUEUE_SEED + 20
+
+
+def drop_target_cfg() -> ContextConfig:
+    """Context 0 of the example of Ingress flow control, section Drops: bypass with
+    pre_len = tail_len = 0. Block 0 of a burst starts its traceback at step 47."""
+    return ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01),
+                         g1=g1_word(0.05), pre_len=0, tail_len=0, tb_depth=16)
+
+
+def stopped_burst(case: Case, target: int, words, others, burst_words):
+    """Fill the walkers, then run the first 48 steps of burst A, whose block 0 is due at
+    step 47 and cannot start.
+
+    The engine then issues no further step of the context. The specification does not say
+    where output backpressure stops the steps, so the model is told, and the status of the
+    aborted burst and DROPPED check the stop point."""
+    fill_walkers(case, others, burst_words, target)
+    case.send(target, words[:96], last=False)
+    case.idle(3000)
+    runner = case.model.contexts[target].runner
+    assert runner.steps == 48 and runner.queued == 0
+    case.model.hold_steps(target, True)
+
+
+def drop_counters(case: Case, target: int):
+    case.read(case.ctx_addr(target, DROPPED))
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(target, ERR))
+    case.read(REG_GLB_ERR)
+
+
+def case_drops_example_small() -> Case:
+    case = Case("drops_example_small", "small",
+                "the example of Ingress flow control, section Drops: burst A of context 0 is "
+                "current with its steps stopped by the held output, its last 20 samples and the "
+                "first 40 of burst B are queued, a disable aborts A and drops them, the last 30 "
+                "samples of B arrive while the context is disabled, and burst C follows the "
+                "enable. DROPPED grows by 90 and DROP_COUNT by 30")
+    rng = np.random.default_rng(DROP_SEED + 1)
+    target = 0
+    others, configs, paths = walker_fill_configs(case, target, rng, drop_target_cfg())
+    channel = [0.95, 0.25 + 0.05j]
+    cfg = configs[target]
+
+    def burst_words(ctx, n):
+        labels = make_labels(configs[ctx], n, rng, preamble=paths[ctx])[1]
+        return channel_words(2, labels, channel, 20, rng), data_part(configs[ctx], labels)
+
+    burst_a, _ = burst_words(target, 58)
+    burst_b, _ = burst_words(target, 35)
+    burst_c, data_c = burst_words(target, 80)
+    stopped_burst(case, target, burst_a, others, burst_words)
+    case.comment("the last 20 samples of A with TLAST and the first 40 of B are queued")
+    case.send(target, burst_a[96:])
+    case.send(target, burst_b[:40], last=False)
+    case.idle(2000)
+
+    case.comment("disable: A is aborted, and its 20 samples and the 40 of B are dropped")
+    case.enable(target, False)
+    context = case.model.contexts[target]
+    assert context.dropped == 60 and context.dropping and not context.queue
+    case.model.hold_steps(target, False)
+    case.comment("the last 30 samples of B arrive while the context is disabled")
+    case.send(target, burst_b[40:], output=False)
+    case.idle(1000)
+    drop_counters(case, target)
+
+    case.comment("enable, the input is not in mid-burst, so C is decoded on its own")
+    case.enable(target, True)
+    case.send(target, burst_c, data_labels=data_c)
+    case.idle(4000)
+    assert context.dropped == 90 and case.model.drop_count == 30
+    case.model.hold_traceback(target, False)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    drop_counters(case, target)
+    case.counters(target)
+    for ctx in others:
+        case.read(case.ctx_addr(ctx, BURSTS))
+    check_decoded(case, target, 0.02)
+    return case
+
+
+def case_reset_open_burst_small() -> Case:
+    case = Case("reset_open_burst_small", "small",
+                "CTRL.reset while burst A of context 0 is current with its steps stopped by the "
+                "held output and burst B is open behind it: A is aborted and its 20 queued "
+                "samples are dropped, B keeps its 40 queued samples and its later ones and is "
+                "decoded whole")
+    rng = np.random.default_rng(DROP_SEED + 2)
+    target = 0
+    others, configs, paths = walker_fill_configs(case, target, rng, drop_target_cfg())
+    channel = [0.95, 0.25 + 0.05j]
+
+    def burst_words(ctx, n):
+        labels = make_labels(configs[ctx], n, rng, preamble=paths[ctx])[1]
+        return channel_words(2, labels, channel, 20, rng), data_part(configs[ctx], labels)
+
+    burst_a, _ = burst_words(target, 58)
+    burst_b, data_b = burst_words(target, 90)
+    burst_c, data_c = burst_words(target, 50)
+    stopped_burst(case, target, burst_a, others, burst_words)
+    case.send(target, burst_a[96:])
+    case.send(target, burst_b[:40], last=False)
+    case.idle(2000)
+
+    case.comment("reset: A is aborted and loses its last 20 samples, B is kept")
+    case.write(case.ctx_addr(target, CTRL), CTRL_ENABLE | CTRL_RESET)
+    context = case.model.contexts[target]
+    assert context.dropped == 20 and not context.dropping and len(context.queue) == 1
+    case.model.hold_steps(target, False)
+    case.send(target, burst_b[40:], data_labels=data_b)
+    case.send(target, burst_c, data_labels=data_c)
+    case.idle(4000)
+    drop_counters(case, target)
+    case.model.hold_traceback(target, False)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    drop_counters(case, target)
+    case.read(case.ctx_addr(target, CTRL))
+    case.counters(target)
+    for ctx in others:
+        case.read(case.ctx_addr(ctx, BURSTS))
+    check_decoded(case, target, 0.02)
+    return case
+
+
+def case_disable_queued_burst_small() -> Case:
+    case = Case("disable_queued_burst_small", "small",
+                "disable while burst A of context 0 is current with its steps stopped by the "
+                "held output, complete burst D is queued behind it and burst E is open: A is "
+                "aborted, E is dropped whole, and D stays queued while the context is disabled, "
+                "also once the output is released, and runs after the enable")
+    rng = np.random.default_rng(DROP_SEED + 3)
+    target = 0
+    others, configs, paths = walker_fill_configs(case, target, rng, drop_target_cfg())
+    channel = [0.95, 0.25 + 0.05j]
+
+    def burst_words(ctx, n):
+        labels = make_labels(configs[ctx], n, rng, preamble=paths[ctx])[1]
+        return channel_words(2, labels, channel, 20, rng), data_part(configs[ctx], labels)
+
+    burst_a, _ = burst_words(target, 58)
+    burst_d, data_d = burst_words(target, 12)
+    burst_e, _ = burst_words(target, 20)
+    burst_f, data_f = burst_words(target, 60)
+    stopped_burst(case, target, burst_a, others, burst_words)
+    case.comment("the last 20 samples of A, the 24 of D and the first 10 of E are queued")
+    case.send(target, burst_a[96:])
+    case.send(target, burst_d, data_labels=data_d)
+    case.send(target, burst_e[:10], last=False)
+    case.idle(2000)
+
+    case.comment("disable: A is aborted, E dropped whole, D kept")
+    case.enable(target, False)
+    context = case.model.contexts[target]
+    assert context.dropped == 30 and context.dropping and len(context.queue) == 1
+    case.model.hold_steps(target, False)
+    case.send(target, burst_e[10:], output=False)
+    case.idle(1000)
+    drop_counters(case, target)
+
+    case.comment("the output is released while the context is disabled: A ends, D waits")
+    case.model.hold_traceback(target, False)
+    case.release()
+    case.idle(20000)
+    assert context.bursts == 1 and context.symbols == 0 and len(context.queue) == 1
+    case.read(case.ctx_addr(target, BURSTS))
+    case.read(case.ctx_addr(target, SYMBOLS))
+    case.read(case.ctx_addr(target, LAST_FLAGS))
+
+    case.comment("enable: D runs, then F")
+    case.enable(target, True)
+    case.send(target, burst_f, data_labels=data_f)
+    case.sync()
+    case.idle(SETTLE)
+    drop_counters(case, target)
+    case.counters(target)
+    for ctx in others:
+        case.read(case.ctx_addr(ctx, BURSTS))
+    check_decoded(case, target, 0.02)
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -3906,6 +4095,9 @@ CASES.update({
     "tail_refused_small": case_tail_refused_small,
     "queue_room_small": lambda: case_queue_full(reset=False),
     "queue_reset_small": lambda: case_queue_full(reset=True),
+    "drops_example_small": case_drops_example_small,
+    "reset_open_burst_small": case_reset_open_burst_small,
+    "disable_queued_burst_small": case_disable_queued_burst_small,
 })
 
 
