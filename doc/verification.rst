@@ -56,7 +56,7 @@ Case files
 
 A case is one text file in ``dv/tests/cases`` with one command per line. ``#`` starts a
 comment. Numbers are hexadecimal without ``0x``, except the cycle counts of IDLE and
-RESET, which are decimal.
+RESET and the beat counts of FILL and OVERFILL, which are decimal.
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +94,15 @@ RESET, which are decimal.
      - hold ``m_axis_tready`` low from here, and return to the random backpressure
    * - ``WAIT_OUTPUT``
      - after HOLD, wait until an output beat has waited for ``m_axis_tready``
+   * - ``FILL ctx limit count``
+     - room testbench only: the samples of ctx that follow go out alone and without gaps,
+       each in the cycle after one with ``s_axis_room[ctx]`` high, onto an empty queue
+       that does not drain. Room must be high exactly while at most limit beats are held,
+       and the sender must stop after count beats.
+   * - ``OVERFILL ctx count``
+     - room testbench only: after FILL, the rest of the samples of ctx go out whatever
+       room says, and exactly count more must be accepted before ``s_axis_tready`` holds
+       one
 
 Register accesses run in file order and wait for their response. S and O lines only
 queue their beat, so samples can still be in flight when a later register access runs.
@@ -102,6 +111,14 @@ The beats of one context keep their order, and the order between contexts is fre
 Beats that leave before a RESET are compared with the expected beats given before it.
 A SYNC between HOLD and RELEASE waits in vain and fails on the progress check, so a case
 lets time pass with IDLE while the output is held.
+
+FILL and OVERFILL run on the room testbench ``fm_room_tb``, which takes the same case files
+with the driver, sink and scoreboard of ``fm_tb``. Its source sends without gaps, so the
+limits of a FILL follow from the room rule of the interface specification (section Ingress
+flow control) cycle by cycle. ``room_fill`` in the reference model works them out: room is
+high while at most 60 beats are held, a sender that registers room stops at 62, and 4 more
+go in with room ignored (the input register, the first sample beside the queue and the pair
+that fills place 32).
 
 A sample that must start in the first cycle after a reset or a register access is put
 on the bus by the command loop itself, in the same time step as the edge at which the
@@ -405,6 +422,37 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_dropped_flag``
      - small
      - ERR bit 6 after beats for a disabled context
+   * - ``top_small_tail16``, ``top_timing_small_tail16``
+     - small
+     - tail length 16, the longest that the build check accepts, without and with the
+       timing epoch. Each step waits for 17 places of the queue, fed by a sender that waits
+       for room, over three bursts back to back.
+   * - ``top_tail_refused_small``
+     - small
+     - tail length 17 refused with reason 12 while the context runs at tail length 4, then
+       tail length 16 committed and decoded
+   * - ``top_queue_room_small``, ``top_queue_reset_small``
+     - small
+     - room testbench. With the output held, six contexts fill the traceback buffers, so a
+       burst of context 5 behind a finished one cannot start and its queue does not drain.
+       FILL and OVERFILL check room and ready (62 beats, then 4 more). Then the output is
+       released, in the second test after a CTRL.reset that finds no current burst and
+       changes nothing, and the burst is decoded whole.
+   * - ``top_drops_example_small``
+     - small
+     - the example of Ingress flow control, section Drops. A disable aborts burst A and
+       drops its last 20 samples and the first 40 of burst B, the last 30 of B arrive while
+       the context is disabled, and burst C after the enable is decoded on its own. DROPPED
+       grows by 90 and DROP_COUNT by 30, read while the output is held and again after.
+   * - ``top_reset_open_burst_small``
+     - small
+     - CTRL.reset with burst A current and burst B open behind it. A is aborted and loses
+       its last 20 samples, and B keeps its 40 queued samples and is decoded whole.
+   * - ``top_disable_queued_burst_small``
+     - small
+     - a disable with burst A current, a complete burst D and an open burst E queued. A is
+       aborted and E dropped whole, and D stays queued while the context is disabled, also
+       once the output is released, and runs after the enable.
    * - ``top_frozen_write``
      - small
      - SLVERR on writes to a frozen configuration until INIT takes it
@@ -582,6 +630,19 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - bursts of the statistical workloads, see Statistical figures
 
 The register cases expect no output at all, so any beat that comes out fails them.
+
+``top_drops_example_small``, ``top_reset_open_burst_small`` and
+``top_disable_queued_burst_small`` need a burst that is current with its steps stopped and
+samples queued behind its TLAST, as in the example of the interface specification. Contexts
+1 to 6 first fill every traceback buffer with the output held. Burst A of context 0
+(bypass, pre_len = tail_len = 0, tb_depth 16) then gets 48 symbols, and once its block 0
+is due at step 47 and cannot start, the engine issues no further step of the context. The
+interface specification does not say when output backpressure stops the steps, so this
+stop point comes from the engine, and the generator tells the model with ``hold_steps``
+and ``hold_traceback``. The status beats of the aborted burst (the best survivor after step
+47) and the reads of DROPPED check it. The three cases expect no data beat of block 0 of
+the aborted burst, because its walk has not started, and the engine sends them (see the
+known issues).
 
 The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
 in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that
@@ -874,6 +935,15 @@ Review findings
        ``fm_control_small_tb``
    * - V3 round-robin walkers with full blocks between short jobs
      - ``top_throughput_walker_mix``
+   * - I4 tail length 16 in the small build's queue
+     - ``top_small_tail16``, ``top_timing_small_tail16``, ``top_tail_refused_small``
+   * - Q1 and Q7 disable with one burst current and the next one open, and the counters
+       of its drops
+     - ``top_drops_example_small``, ``top_disable_queued_burst_small``
+   * - Q2 room counted in places
+     - ``top_queue_room_small``, ``top_queue_reset_small``
+   * - Q4 reset with no current burst, and reset with an open burst behind the current one
+     - ``top_queue_reset_small``, ``top_reset_open_burst_small``
 
 Cover points
 ------------
