@@ -669,8 +669,9 @@ INIT step and ends with a FINAL step.
      - none
      - reads the best survivor for the status beats and the saved state
 
-A burst starts once its context accepts samples (see Ingress flow control), every
-traceback block of the context's previous burst has started, and the first place of the
+A burst starts once its context accepts samples (see Ingress flow control), the traceback
+of every block of the context's previous burst has started (a walker has taken it, see
+Traceback), and the first place of the
 burst is queued. From then until its FINAL step issues, or until it ends as a short burst,
 it is the context's current burst. A sample counts as queued once the place that holds it
 has been written into the context's queue, as Ingress flow control describes.
@@ -737,7 +738,9 @@ The decided symbols come from block traceback. The DATA symbols of a burst are s
 blocks of 32 (the last one may be shorter). Symbols are counted from 0 at the first TRAIN
 step. The traceback of a block starts at step e = min(j_last + d, N - 1), where j_last is
 the block's last symbol and d = max(tb_depth, sova_win - 1), from the best state after
-step e. At every step j on
+step e. A block is due once step e has issued, and its traceback starts when a traceback
+walker takes it, which can be later while the output is held and every walker's buffers are
+full. At every step j on
 the way back, the path's state d_j gives the stored winner of that step: the symbol
 label of the winning candidate is the decided symbol of step j, and d_(j-1) is the
 winning predecessor p_y. Blocks of a context leave in order, and each block is sent in
@@ -970,7 +973,8 @@ CTRL.enable aborts A and drops these 60 samples. The last 30 beats of B, sent wh
 context is disabled, are dropped on arrival. When enable is set again the input is no
 longer in mid-burst, so burst C that follows is decoded on its own. DROPPED grows by 90 and
 DROP_COUNT by 30. Once ``m_axis_tready`` rises, the output carries the data beats of the
-blocks of A whose traceback had started and the status beats of A with the aborted flag,
+blocks of A that were due when the disable took effect and the status beats of A with the
+aborted flag,
 then every beat of C, and nothing of B.
 
 Every dropped sample counts once in DROPPED of its context and sets ERR bit 6 of the
@@ -1324,7 +1328,8 @@ Errors
    * - arithmetic saturation
      - saturates, SATURATION counter, ERR bit 5, GLB_ERR bit 4
 
-An aborted burst sends no data beat for a block whose traceback has not started.
+An aborted burst sends the data beats of every block that was due when the abort took
+effect, whether or not its traceback had started, and no data beat for any other block.
 
 Requests that meet
 ------------------

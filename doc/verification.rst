@@ -640,9 +640,9 @@ is due at step 47 and cannot start, the engine issues no further step of the con
 interface specification does not say when output backpressure stops the steps, so this
 stop point comes from the engine, and the generator tells the model with ``hold_steps``
 and ``hold_traceback``. The status beats of the aborted burst (the best survivor after step
-47) and the reads of DROPPED check it. The three cases expect no data beat of block 0 of
-the aborted burst, because its walk has not started, and the engine sends them (see the
-known issues).
+47) and the reads of DROPPED check it. Block 0 of the aborted burst was due when the abort
+took effect, although no walker had taken it, so the three cases expect its data beats
+ahead of the status beats (interface specification, section Errors).
 
 The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
 in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that

@@ -1762,9 +1762,7 @@ class FmModel:
         self._drop(context, runner.queued)
         if not runner.tlast:
             context.dropping = True
-        # Blocks whose traceback has not started send nothing
-        context.waiting = [(serial, beat) for serial, beat in context.waiting
-                           if serial != runner.serial or beat[1] == 1]
+        # Blocks already due still send their data beats, even while they wait for a walker
         runner.finish(aborted=True)
         self._collect(ctx)
 

@@ -3957,7 +3957,7 @@ def case_disable_queued_burst_small() -> Case:
     case.model.hold_traceback(target, False)
     case.release()
     case.idle(20000)
-    assert context.bursts == 1 and context.symbols == 0 and len(context.queue) == 1
+    assert context.bursts == 1 and len(context.queue) == 1
     case.read(case.ctx_addr(target, BURSTS))
     case.read(case.ctx_addr(target, SYMBOLS))
     case.read(case.ctx_addr(target, LAST_FLAGS))

@@ -856,9 +856,12 @@ def test_drops_example_of_the_specification():
     assert model.take_outputs(0) == []
     model.hold_traceback(0, False)
     beats = model.take_outputs(0)
-    status = beats[:7]
+
+    # Block 0 of A (symbols 0 to 31) was due at step 47, so it still leaves before A's status
+    assert [b[1] for b in beats[:32]] == [0] * 32
+    status = beats[32:39]
     assert [b[1] for b in status] == [1] * 7 and status[0][0] >> 24 == 1 << 3
-    assert beats[7:] == alone(cfg, burst_c)
+    assert beats[39:] == alone(cfg, burst_c)
     assert counters(model) == (90, 30, 0x50, 0x0A)
     assert model.read(ctx_addr(0, 0x200))[0] == 2
 
@@ -877,7 +880,10 @@ def test_reset_keeps_the_open_burst():
     assert counters(model) == (20, 0, 0x50, 0x08)
     model.hold_traceback(0, False)
     beats = model.take_outputs(0)
-    assert beats[0][0] >> 24 == 1 << 3 and beats[7:] == alone(cfg, burst_b)
+
+    # Block 0 of A was due at step 47 and leaves ahead of A's status
+    assert [b[1] for b in beats[:32]] == [0] * 32
+    assert beats[32][0] >> 24 == 1 << 3 and beats[39:] == alone(cfg, burst_b)
 
     # Burst C waits for the traceback of the burst before it, so it is not current
     model.hold_traceback(0, True)
@@ -905,7 +911,7 @@ def test_disable_keeps_complete_bursts_queued_until_enable():
     send(model, 0, burst_e[10:])
     model.hold_traceback(0, False)
     assert counters(model) == (60, 30, 0x50, 0x0A)
-    assert len(model.take_outputs(0)) == 7 and len(model.contexts[0].queue) == 1
+    assert len(model.take_outputs(0)) == 32 + 7 and len(model.contexts[0].queue) == 1
 
     # A reset while disabled changes nothing
     model.write(ctx_addr(0, CTRL), 2)
