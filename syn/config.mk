@@ -60,6 +60,10 @@ export HOLD_SLACK_MARGIN = 20
 # pins size its die. The command line can still set CORE_UTILIZATION for another unit.
 ifeq ($(FM_DESIGN),fm_branch)
 export CORE_UTILIZATION = 15
+else ifeq ($(FM_DESIGN),fm_acs)
+# fm_acs of the small build has 7,539 pin bits, and at 40% its first run left 134 overflows in
+# global routing, most of them beside the pins of the select and issue buses.
+export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 40
 endif
