@@ -44,7 +44,7 @@ Polydoros and Tzou).
 | trained and blind start, preamble, tail termination by branch label, saved state | in place |
 | block traceback with four walkers reading two ring steps per cycle | in place |
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
-| per-context input room signal, mid-burst drop rules, output backpressure | in place |
+| per-context queues of 64 samples in both builds, input room signal, drop rules for disable, reset and enable, output backpressure | in place |
 | SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
@@ -72,33 +72,50 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 The figures count data symbols from the first accepted input beat to the last output beat
 at a 320 MHz clock in simulation.
 
-320 MHz is shown before placement, and after placement for two units only. The whole small
-build with SOVA finished `make synth FM_BUILD=small` (1,073,442 cells, 132,076 flops, 285
-macros) and, after the buffering that OpenROAD adds ahead of placement (`make
-timing-buffered`, run by `make synth`), meets 3,125 ps at the WC corner with +342.6 ps
-(+721.7 ps register to register). That netlist predates the timing epoch. The whole large
-build does not fit through synthesis on this machine, so `make synth FM_UNIT=<unit>`
-synthesizes each unit of `fm_mlse` alone at the configuration of `FM_BUILD` with the same
-flow settings and constraints. Nine of the ten units of the first release have finished in
-the large build (`fm_est` with the RLS lanes has not, after three attempts, the longest
-2 h 7 min), and after buffering every path of them meets 3,125 ps, the tightest with +198 ps
-(`fm_branch`). Every unit of the small build has finished alone as well and meets with at
-least +405 ps, and `make boundary-check FM_BUILD=small` found every connection between those
-units within 3,125 ps (worst +654.8 ps) before the timing epoch was added. The timing unit
-`fm_timing` meets 3,125 ps after buffering in both builds (+491 ps large, 304,265 cells, and
-+848 ps small, 37,208 cells). The assembled large build has not been timed. `make pnr
-FM_BUILD=large FM_UNIT=fm_egress` placed and routed `fm_egress` alone and `make pnr-check`
-passes it: every net routed, no router DRC violation, setup +1,177.46 ps at WC and hold
-+11.02 ps at BC, after a first run missed hold by 0.74 ps and the flow's hold repair got a
-20-ps margin. That run did not time the recovery and removal of the unit's reset, which the
-constraints now do. `make pnr FM_BUILD=small FM_UNIT=fm_branch` placed and routed the small
-build's branch lanes alone, and `make pnr-check` passes them: every net routed, no router DRC
-violation, setup +220.34 ps and hold +25.56 ps. No other unit and no whole build has been
-placed. A whole build is far too large to route here (the small build's netlist has 1,073,442
-cells, and about 30,000 cells route in an hour), so layout runs unit by unit. `make storage`
-counts the flop and RAM bits of every unit without technology mapping, and `make xstart`
-starts the RTL from X in Icarus and replays a case of the small build. Synthesis and layout
-(the document in `syn/`) has the details.
+## Synthesis and layout
+
+The whole large build does not fit through synthesis on this machine, so `make synth
+FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the configuration of `FM_BUILD`
+with the same flow settings and constraints. The table gives each unit's cells and its worst
+slack at the WC corner after the buffering that OpenROAD adds ahead of placement (`make
+timing-buffered`, run by `make synth`), with ideal clocks. The large build's runs of all but
+`fm_timing` came before the timing epoch, and the small build's are on the current RTL.
+
+| unit | large build cells | large build slack | small build cells | small build slack | layout |
+|---|---|---|---|---|---|
+| `fm_acs` | 442,655 | +1,399 ps | 115,094 | +1,484 ps | small build: first run stopped in global routing (134 overflows at 40% utilization) |
+| `fm_branch` | 241,981 | +198 ps | 30,684 | +405 ps | small build: passes `make pnr-check` |
+| `fm_control` | 247,169 | +380 ps | 58,129 | +888 ps | not run |
+| `fm_egress` | 18,774 | +1,624 ps | 17,331 | +1,672 ps | large build: passes `make pnr-check` |
+| `fm_est` | no netlist | one RLS lane alone: -142.3 ps register to register | 58,111 | +598 ps | not run |
+| `fm_ffe` | 748,195 | +458 ps | 432,601 | +631 ps | not run |
+| `fm_phase` | 278,471 | +447 ps | 49,340 | +536 ps | not run |
+| `fm_regs` | 239,152 | +1,172 ps | 120,743 | +1,352 ps | not run |
+| `fm_smu` | 391,414 | +1,264 ps | 139,944 | +1,591 ps | not run |
+| `fm_sova` | 1,573,793 | +1,295 ps | 79,679 | +1,587 ps | not run |
+| `fm_timing` | 304,265 | +491 ps | 37,208 | +848 ps | not run |
+
+The RLS lanes of `fm_est` miss the clock. One lane alone (`make synth FM_BUILD=large
+FM_UNIT=fm_est_rls_lane`, 504,628 cells) misses by 142.3 ps on a register path after
+buffering, and a path from the reciprocal's register takes 3,274.9 ps inside the lane. The
+whole `fm_est` has not finished synthesis in three runs, the longest 2 h 7 min, so the large
+build's `make boundary-check` cannot run. In the small build `make boundary-check` finds every
+connection between the units within 3,125 ps, the worst at +582.6 ps (`u_phase.sel_eps` to
+`u_ffe`). The whole small build with SOVA finished `make synth FM_BUILD=small` before the
+timing epoch (1,073,442 cells, 132,076 flops, 285 macros) and met 3,125 ps after buffering with
++342.6 ps (+721.7 ps register to register).
+
+A whole build is far too large to route here (about 30,000 cells route in an hour), so layout
+runs unit by unit (`make pnr FM_BUILD=<build> FM_UNIT=<unit>`) and `make pnr-check` reads the
+result. `fm_branch` of the small build passes with setup +220.34 ps and hold +25.56 ps, every
+net routed and no router DRC violation. `fm_egress` of the large build passes with setup
++1,177.46 ps at WC and hold +11.02 ps at BC in a run that did not yet time the recovery and
+removal of the unit's reset. The first run of `fm_acs` of the small build stopped in global
+routing with overflow beside its 7,539 pins, and `syn/config.mk` now gives it a larger die for
+the next run. `make storage` counts the flop and RAM bits of every unit without technology
+mapping, and `make xstart` starts the RTL from X in Icarus and replays a case of the small
+build. Synthesis and layout (the document in `syn/`) has the details and the commands of every
+run.
 
 ## Running the checks
 
