@@ -283,12 +283,20 @@ def test_entry(root, name):
 
 
 def run_test(copy, entry, timeout):
+    """Verdict of one test in a copy, and its run time in seconds (0 when it did not run).
+
+    The build is the one that make test compiles in CI, coverage included, so the baselines
+    find their objects in the compiler cache. Its -O1 code also reaches the watchdog of a
+    hanging mutant about four times sooner than -O0."""
     env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS=os.environ.get("VL_JOBS", "2"),
-               VL_OPT="-O0", VL_COVERAGE="0")
+               VL_COVERAGE="1")
     subprocess.run(["scripts/run_test.sh", *entry], cwd=copy, env=env, check=False,
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
-    result = copy / "build" / "test" / entry[0] / "result"
-    return result.read_text().strip() if result.exists() else "fail (no result)"
+    folder = copy / "build" / "test" / entry[0]
+    result = folder / "result"
+    seconds = folder / "run_seconds"
+    return (result.read_text().strip() if result.exists() else "fail (no result)",
+            int(seconds.read_text()) if seconds.exists() else 0)
 
 
 def fresh_copy(root, copy):
@@ -411,7 +419,7 @@ def run_row_in_copy(root, row, timeout, eqy_timeout):
     entry = test_entry(root, row["test"])
     if entry is None:
         return {"result": "no test", "line": str(number)}
-    return {"result": verdict(run_test(copy, entry, timeout)), "line": str(number), "note": moved}
+    return {"result": verdict(run_test(copy, entry, timeout)[0]), "line": str(number), "note": moved}
 
 
 def run(args):
@@ -437,14 +445,16 @@ def run(args):
         entry = test_entry(root, test)
         copy = WORK / f"baseline_{test}"
         fresh_copy(root, copy)
-        passed = entry is not None and run_test(copy, entry, args.timeout) == "pass"
+        result, seconds = run_test(copy, entry, args.timeout) if entry else ("no test", 0)
         prune(copy)
-        return passed
+        return result == "pass", seconds
 
     tests = sorted({r["test"] for r in rows if not r["status"].startswith("equivalent")})
     failing_baseline = set()
+    run_seconds = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for test, passed in zip(tests, pool.map(baseline, tests)):
+        for test, (passed, seconds) in zip(tests, pool.map(baseline, tests)):
+            run_seconds[test] = seconds
             if not passed:
                 failing_baseline.add(test)
                 print(f"baseline: {test} does not pass on the unchanged RTL")
@@ -464,7 +474,9 @@ def run(args):
         return min(args.eqy_timeout, args.known_eqy_timeout) if row["id"] in known else args.eqy_timeout
 
     runnable = [r for r in rows if r["test"] not in failing_baseline or r["status"].startswith("equivalent")]
-    runnable.sort(key=lambda r: not r["status"].startswith("equivalent"))  # longest first
+    # Longest first, so that no long row starts last: the eqy proofs, then the rows of the
+    # tests that ran longest on the unchanged RTL
+    runnable.sort(key=lambda r: (not r["status"].startswith("equivalent"), -run_seconds.get(r["test"], 0)))
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = dict(zip([r["id"] for r in runnable],
                            pool.map(lambda r: run_row(root, r, args.timeout, eqy_limit(r)), runnable)))

@@ -72,8 +72,11 @@ case $kind in
       build_start=$(date +%s)
       vl_args=()
       for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
+      # Verilator would otherwise merge its C++ into as many files as it has jobs, and then a
+      # one-line RTL change alters a large merged file. Kept apart, a rebuild misses the cache
+      # only on the few files that hold the changed module.
       timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
-        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" "${coverage_args[@]}" \
+        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" --output-groups 0 "${coverage_args[@]}" \
         -MAKEFLAGS "OPT_FAST=${VL_OPT:--O1} OPT_SLOW=-O0" \
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
         rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1
