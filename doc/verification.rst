@@ -815,6 +815,27 @@ builds unless the table says otherwise.
      - the floating-point interpolator and loop, and agreement of the two models on a
        clean burst
 
+Build and run time
+~~~~~~~~~~~~~~~~~~
+
+``make test`` runs ``scripts/run_test.sh`` on every line of ``dv/tests.list``, as many at once
+as ``JOBS`` (the number of cores by default). Tests with the same top, sources and defines
+share one Verilator build, so all top-level tests of one build size share one simulator.
+Most of the CPU time goes into the C++ compiler. In a CI run pinned to 2 cores before the
+changes below, the builds took 2,907 CPU seconds and the simulations 1,118 s.
+
+The unit testbenches ``fm_branch_tb``, ``fm_egress_tb``, ``fm_est_tb``, ``fm_ffe_tb``,
+``fm_phase_tb``, ``fm_pkg_tb``, ``fm_ram_tiling_tb``, ``fm_regs_tb``, ``fm_sova_tb``,
+``fm_timing_tb`` and ``fm_trig_table_tb`` simulate for about a second, so their evaluation
+code is compiled at ``-O0``. Every other build uses ``-O1``, and the slow path (constructors
+and initial values) is never optimized. We built 15 of those 19 builds at both levels, one
+at a time with coverage, without the compiler cache and pinned to 2 cores (``taskset``).
+At ``-O0`` they took 940 CPU seconds to build and 31 s to run, against 1,424 and 10 s at
+``-O1``. The other unit builds lose at ``-O0``, because the RLS twin test then runs for 99 s
+instead of 9 s and the SOVA window test for 32 s instead of 5 s. A higher level does not
+pay for the top-level tests either. At ``-O2`` the large build took 1,852 CPU seconds against
+634 s at ``-O1``, and four long tests ran only about 5 % faster.
+
 Review findings
 ---------------
 
@@ -1741,8 +1762,8 @@ a test that could not run is never a catch. Before the rows run, every test name
 table must pass on the unchanged tree. The runner works on half the cores by default
 (``MUTANT_JOBS`` sets another count), each row in its own copy, and compiles through
 ``ccache`` when it is installed. A row builds its test exactly as ``make test`` does in CI,
-with coverage and ``-O1``, so after ``make test`` the baselines find all their objects in
-the cache. A row then recompiles only the few C++ files that hold the module it changed,
+with coverage and at the same optimization level, so after ``make test`` the baselines find
+all their objects in the cache. A row then recompiles only the few C++ files that hold the module it changed,
 because ``scripts/run_test.sh`` keeps Verilator from merging its output into a few large
 files. The rows start longest first: the eqy proofs, then the rows of the tests whose
 baselines ran longest.

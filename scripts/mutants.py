@@ -285,9 +285,8 @@ def test_entry(root, name):
 def run_test(copy, entry, timeout):
     """Verdict of one test in a copy, and its run time in seconds (0 when it did not run).
 
-    The build is the one that make test compiles in CI, coverage included, so the baselines
-    find their objects in the compiler cache. Its -O1 code also reaches the watchdog of a
-    hanging mutant about four times sooner than -O0."""
+    The build is the one that make test compiles in CI, coverage and optimization level
+    included, so the baselines find their objects in the compiler cache."""
     env = dict(os.environ, TEST_TIMEOUT=str(timeout), VL_JOBS=os.environ.get("VL_JOBS", "2"),
                VL_COVERAGE="1")
     subprocess.run(["scripts/run_test.sh", *entry], cwd=copy, env=env, check=False,

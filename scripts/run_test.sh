@@ -62,6 +62,15 @@ fi
 
 case $kind in
   verilator)
+    # These unit testbenches simulate for about a second, and -O0 compiles them in up to half
+    # the time for a few seconds more of simulation. The others, the top-level testbench above
+    # all, simulate long enough that -O1 pays for itself.
+    case $top in
+      fm_branch_tb | fm_egress_tb | fm_est_tb | fm_ffe_tb | fm_phase_tb | fm_pkg_tb | \
+        fm_ram_tiling_tb | fm_regs_tb | fm_sova_tb | fm_timing_tb | fm_trig_table_tb) opt=-O0 ;;
+      *) opt=-O1 ;;
+    esac
+
     # Tests with the same top and sources share one build, made by whichever runs first
     key=$(printf '%s %s %s' "$top" "$sources" "${VL_OPT:-}$variant" | cksum | cut -d' ' -f1)
     bindir=$root/_sim/$top-$key
@@ -75,9 +84,13 @@ case $kind in
       # Verilator would otherwise merge its C++ into as many files as it has jobs, and then a
       # one-line RTL change alters a large merged file. Kept apart, a rebuild misses the cache
       # only on the few files that hold the changed module.
+      # The slow path keeps Verilator's default of no -O flag, which is unoptimized. With -O0
+      # on both paths, the two precompiled headers of an -O0 build would share one compile
+      # command, run side by side and differ byte for byte, and the cache would keep a header
+      # that the cached objects were not compiled against.
       timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
         --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" --output-groups 0 "${coverage_args[@]}" \
-        -MAKEFLAGS "OPT_FAST=${VL_OPT:--O1} OPT_SLOW=-O0" \
+        -MAKEFLAGS "OPT_FAST=${VL_OPT:-$opt}" \
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
         rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1
       build_rc=$?
