@@ -122,13 +122,14 @@ boundary-check:
 	  $(if $(BOUNDARY_UNITS),--units $(BOUNDARY_UNITS))
 
 # Release checks after the flow, not run in CI. xstart starts the RTL from X in Icarus, gatesim
-# does the same and replays one case on the flow's netlist (GATE_NETLIST to name another), and
+# does the same and replays one case on the flow's netlist, or with FM_UNIT runs the unit's own
+# testbench and a start from X on its routed netlist (GATE_NETLIST to name another netlist), and
 # pnr-check reads the reports of a finished make pnr.
 xstart:
 	@syn/gate_sim.sh rtl $(FM_BUILD)
 
 gatesim:
-	@syn/gate_sim.sh netlist $(FM_BUILD) $(GATE_NETLIST)
+	@syn/gate_sim.sh netlist $(FM_BUILD) "$(FM_UNIT)" "$(GATE_NETLIST)"
 
 pnr-check:
 	@python3 syn/pnr_check.py --build $(FM_BUILD) --work $(ORFS_WORK) --design $(FM_DESIGN) \
