@@ -109,8 +109,8 @@ A whole build is far too large to route here (about 30,000 cells route in an hou
 runs unit by unit (`make pnr FM_BUILD=<build> FM_UNIT=<unit>`) and `make pnr-check` reads the
 result. `fm_branch` of the small build passes with setup +220.34 ps and hold +25.56 ps, every
 net routed and no router DRC violation. `fm_egress` of the large build passes with setup
-+1,177.46 ps at WC and hold +11.02 ps at BC in a run that did not yet time the recovery and
-removal of the unit's reset. The first run of `fm_acs` of the small build stopped in global
++955.42 ps at WC, hold +26.54 ps at BC and the recovery and removal of the unit's reset timed
+(+2,716.46 ps and +26.59 ps). The first run of `fm_acs` of the small build stopped in global
 routing with overflow beside its 7,539 pins, and `syn/config.mk` now gives it a larger die for
 the next run. `make storage` counts the flop and RAM bits of every unit without technology
 mapping, and `make xstart` starts the RTL from X in Icarus and replays a case of the small
