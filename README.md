@@ -79,14 +79,15 @@ FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the configuration of
 with the same flow settings and constraints. The table gives each unit's cells and its worst
 slack at the WC corner after the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`, run by `make synth`), with ideal clocks. The large build's runs of all but
-`fm_timing` came before the timing epoch, and the small build's are on the current RTL.
+`fm_timing` and `fm_egress` came before the timing epoch, and the small build's are on the
+current RTL.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout |
 |---|---|---|---|---|---|
 | `fm_acs` | 442,655 | +1,399 ps | 115,094 | +1,484 ps | small build: first run stopped in global routing (134 overflows at 40% utilization) |
 | `fm_branch` | 241,981 | +198 ps | 30,684 | +405 ps | small build: passes `make pnr-check` |
 | `fm_control` | 247,169 | +380 ps | 58,129 | +888 ps | not run |
-| `fm_egress` | 18,774 | +1,624 ps | 17,331 | +1,672 ps | large build: passes `make pnr-check` |
+| `fm_egress` | 19,058 | +1,646 ps | 17,331 | +1,672 ps | large build: passes `make pnr-check` |
 | `fm_est` | no netlist | one RLS lane alone: -142.3 ps register to register | 58,111 | +598 ps | not run |
 | `fm_ffe` | 748,195 | +458 ps | 432,601 | +631 ps | not run |
 | `fm_phase` | 278,471 | +447 ps | 49,340 | +536 ps | not run |
