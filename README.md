@@ -135,7 +135,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make memories` | memories that Yosys infers in one build (`FM_BUILD`) outside the macros, checked by the flow's `mem_dump.py` against its 4,096-bit limit | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
 | `make boundary-check` | setup timing across the unit boundaries of one build (`FM_BUILD`) from the port reports of its unit runs, each connection's driver and receiver paths plus 100 ps within 3,125 ps | no |
-| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist (with one top-level case), and the sign-off figures of a finished `make pnr`, which runs the last two itself (*Synthesis and layout*, section Checks after synthesis and layout) | no |
+| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist of a build (with one top-level case); with `FM_UNIT`, `make gatesim` runs a unit's own testbench on its routed netlist in Verilator and starts that netlist from X in Icarus (`fm_egress` of the large build passes both, `fm_branch` of the small build fails the start from X, see `dv/known_issues.list`); `make pnr-check` reads the sign-off figures of a finished `make pnr` (*Synthesis and layout*, sections Checks after synthesis and layout and Gate-level simulation of a unit) | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
 
