@@ -79,7 +79,7 @@ FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the configuration of
 with the same flow settings and constraints. The table gives each unit's cells and its worst
 slack at the WC corner after the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`, run by `make synth`), with ideal clocks. The large build's runs of all but
-`fm_timing` and `fm_egress` came before the timing epoch, and the small build's are on the
+`fm_timing`, `fm_egress`, `fm_regs` and `fm_smu` came before the timing epoch, and the small build's are on the
 current RTL.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout |
@@ -91,8 +91,8 @@ current RTL.
 | `fm_est` | no netlist | one RLS lane alone: -142.3 ps register to register | 58,111 | +598 ps | not run |
 | `fm_ffe` | 748,195 | +458 ps | 432,601 | +631 ps | not run |
 | `fm_phase` | 278,471 | +447 ps | 49,340 | +536 ps | not run |
-| `fm_regs` | 239,152 | +1,172 ps | 120,743 | +1,352 ps | not run |
-| `fm_smu` | 391,414 | +1,264 ps | 139,944 | +1,591 ps | not run |
+| `fm_regs` | 250,393 | +1,218 ps | 120,743 | +1,352 ps | not run |
+| `fm_smu` | 389,316 | +1,237 ps | 139,944 | +1,591 ps | not run |
 | `fm_sova` | 1,573,793 | +1,295 ps | 79,679 | +1,587 ps | not run |
 | `fm_timing` | 304,265 | +491 ps | 37,208 | +848 ps | not run |
 
