@@ -824,17 +824,35 @@ share one Verilator build, so all top-level tests of one build size share one si
 Most of the CPU time goes into the C++ compiler. In a CI run pinned to 2 cores before the
 changes below, the builds took 2,907 CPU seconds and the simulations 1,118 s.
 
-The unit testbenches ``fm_branch_tb``, ``fm_egress_tb``, ``fm_est_tb``, ``fm_ffe_tb``,
-``fm_phase_tb``, ``fm_pkg_tb``, ``fm_ram_tiling_tb``, ``fm_regs_tb``, ``fm_sova_tb``,
-``fm_timing_tb`` and ``fm_trig_table_tb`` simulate for about a second, so their evaluation
-code is compiled at ``-O0``. Every other build uses ``-O1``, and the slow path (constructors
-and initial values) is never optimized. We built 15 of those 19 builds at both levels, one
-at a time with coverage, without the compiler cache and pinned to 2 cores (``taskset``).
-At ``-O0`` they took 940 CPU seconds to build and 31 s to run, against 1,424 and 10 s at
-``-O1``. The other unit builds lose at ``-O0``, because the RLS twin test then runs for 99 s
-instead of 9 s and the SOVA window test for 32 s instead of 5 s. A higher level does not
-pay for the top-level tests either. At ``-O2`` the large build took 1,852 CPU seconds against
-634 s at ``-O1``, and four long tests ran only about 5 % faster.
+The two top-level builds serve well over a hundred tests, and their evaluation code is
+compiled at ``-O1``. Every unit testbench is compiled at ``-Og``, which costs about as much
+compile time as ``-O0`` and runs nearly as fast as ``-O1``. The slow path (constructors and
+initial values) is never optimized. We built ``fm_control_tb`` and 12 other unit tests at
+all three levels, one at a time with coverage, without the compiler cache and pinned to 2
+cores (``taskset``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - 12 unit tests, build and run (CPU s)
+     - ``fm_control_tb``, build and run (CPU s)
+   * - ``-O1``
+     - 1,575 and 37
+     - 228 and 25
+   * - ``-O0``
+     - 1,048 and 208
+     - 127 and 93
+   * - ``-Og``
+     - 1,156 and 44
+     - 147 and 26
+
+Single builds on the shared machine scatter by up to a fifth, so only the totals mean
+much. At ``-O0`` some tests run far longer (the RLS twin test 99 s instead of 9 s, the SOVA
+window test 32 s instead of 5 s). For the large top-level build ``-Og`` is the wrong trade,
+because four long tests ran 1.4 to 1.7 times as long as at ``-O1``. ``-O2`` does not pay
+either. It took 1,852 CPU seconds to build against 634 s at ``-O1``, and the same four tests
+ran only about 5 % faster.
 
 Review findings
 ---------------

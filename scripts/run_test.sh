@@ -62,14 +62,10 @@ fi
 
 case $kind in
   verilator)
-    # These unit testbenches simulate for about a second, and -O0 compiles them in up to half
-    # the time for a few seconds more of simulation. The others, the top-level testbench above
-    # all, simulate long enough that -O1 pays for itself.
-    case $top in
-      fm_branch_tb | fm_egress_tb | fm_est_tb | fm_ffe_tb | fm_phase_tb | fm_pkg_tb | \
-        fm_ram_tiling_tb | fm_regs_tb | fm_sova_tb | fm_timing_tb | fm_trig_table_tb) opt=-O0 ;;
-      *) opt=-O1 ;;
-    esac
+    # The top-level tests share two builds and simulate for long, so they get -O1. A unit
+    # testbench compiles at -Og in about the time of -O0 and runs nearly as fast as at -O1.
+    opt=-Og
+    [[ $top == fm_tb ]] && opt=-O1
 
     # Tests with the same top and sources share one build, made by whichever runs first
     key=$(printf '%s %s %s' "$top" "$sources" "${VL_OPT:-}$variant" | cksum | cut -d' ' -f1)
