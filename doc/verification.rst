@@ -1777,24 +1777,29 @@ its unit (``dv/mutant_tests.map`` gives the test of each unit, and of a file whe
 unit's test does not fit). A row counts as caught when its test fails on a check, an
 assertion or the cycle watchdog of the testbench. A build error, a wall-clock time-out or
 a test that could not run is never a catch. Before the rows run, every test named in the
-table must pass on the unchanged tree. The runner works on half the cores by default
-(``MUTANT_JOBS`` sets another count), each row in its own copy, and compiles through
-``ccache`` when it is installed. A row builds its test exactly as ``make test`` does in CI,
-with coverage and at the same optimization level, so after ``make test`` the baselines find
-all their objects in the cache. A row then recompiles only the few C++ files that hold the module it changed,
-because ``scripts/run_test.sh`` keeps Verilator from merging its output into a few large
-files. The rows start longest first: the eqy proofs, then the rows of the tests whose
-baselines ran longest.
+table must pass on the unchanged tree. When the last ``make test`` ran with coverage on this
+same tree (its stamp in ``build/test/coverage.stamp`` matches, as for ``make coverage``), its
+verdicts stand for these baselines and no test runs twice. The runner works on half the
+cores by default (``MUTANT_JOBS`` sets another count), each row in its own copy, and
+compiles through ``ccache`` when it is installed. A row builds its test exactly as ``make
+test`` does in CI, with coverage and at the same optimization level, so the objects of the
+unchanged tree are in the cache already and a row recompiles only the few C++ files that
+hold the module it changed. That works because ``scripts/run_test.sh`` keeps Verilator from
+merging its output into a few large files. The rows start longest first: the eqy proofs,
+then the rows of the tests that ran longest on the unchanged tree.
 
 We measured this on 16 rows of six tests (M001, M003, M017 to M023, M025, M031, M039,
-M043, M047, M052 and M054) with ``scripts/mutants.py run --ids`` and 2 jobs pinned to 2 cores
-with ``taskset``. After the coverage builds of the six tests, as ``make test`` leaves them,
-the rows took 518 s and 1,020 CPU seconds. The earlier runner, which built every test at
-``-O0`` without coverage and so started from an empty cache, took 1,256 s and 2,385 CPU
-seconds on the same cores. Most of the gain is in ``fm_control_tb``. M018 and M023 hang
-it until the cycle watchdog ends the test, which took 474 and 556 s at ``-O0`` and takes
-113 and 121 s now. The coverage builds themselves cost the same with and without merged
-output files (982 and 990 CPU seconds for the six tests).
+M043, M047, M052 and M054) with ``scripts/mutants.py run --ids`` and 2 jobs pinned to 2
+cores with ``taskset``, after ``scripts/run_tests.sh`` with ``VL_COVERAGE=1`` had run the six
+tests. The rows took 464 s and 903 CPU seconds, and the baselines took none. The earlier
+runner, which built every test at ``-O0`` without coverage and so started from an empty
+cache, took 1,256 s and 2,385 CPU seconds on the same cores, 280 s of it for the baselines.
+Most of the gain is in ``fm_control_tb``. M018 and M023 hang it until the cycle watchdog
+ends the test, which took 474 and 556 s of simulation at ``-O0`` and takes 175 and 160 s
+at ``-Og``. A row that changes which signals the model keeps, such as the loop bound of
+M021, changes the class header that every C++ file includes through the precompiled
+header, so the whole model recompiles (130 s). Unmerged output costs ``make test`` nothing
+(982 against 990 CPU seconds for the coverage builds of the six tests).
 
 When an edit elsewhere moves a line, the runner finds the row again by its exact old text,
 provided exactly one line of the file holds it, and prints the row as moved with its new

@@ -298,6 +298,25 @@ def run_test(copy, entry, timeout):
             int(seconds.read_text()) if seconds.exists() else 0)
 
 
+def make_test_results(root):
+    """Verdict and run seconds of every test of the last make test with VL_COVERAGE=1, which
+    builds as run_test above does, when its stamp matches the tree. Empty otherwise."""
+    folder = root / "build" / "test"
+    stamp = folder / "coverage.stamp"
+    if not stamp.exists():
+        return {}
+    digest = subprocess.run(["scripts/tree_digest.sh", "dv/tests.list"], cwd=root, check=True,
+                            capture_output=True, text=True).stdout.strip()
+    if stamp.read_text().strip() != digest:
+        return {}
+    results = {}
+    for result in folder.glob("*/result"):
+        seconds = result.parent / "run_seconds"
+        results[result.parent.name] = (result.read_text().strip(),
+                                       int(seconds.read_text()) if seconds.exists() else 0)
+    return results
+
+
 def fresh_copy(root, copy):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
@@ -439,8 +458,13 @@ def run(args):
     started = time.time()
 
     # Every catching test must pass on the unchanged RTL first. This also fills the compiler
-    # cache, so the rows that follow recompile only the C++ of their mutated module.
+    # cache, so the rows that follow recompile only the C++ of their mutated module. A make
+    # test with coverage on this very tree has done both already, so its verdicts stand.
+    earlier = make_test_results(root)
+
     def baseline(test):
+        if earlier.get(test, ("", 0))[0] == "pass":
+            return True, earlier[test][1]
         entry = test_entry(root, test)
         copy = WORK / f"baseline_{test}"
         fresh_copy(root, copy)
@@ -457,7 +481,9 @@ def run(args):
             if not passed:
                 failing_baseline.add(test)
                 print(f"baseline: {test} does not pass on the unchanged RTL")
-    print(f"baselines of {len(tests)} tests: {time.time() - started:.0f} s")
+    reused = sum(1 for test in tests if earlier.get(test, ("", 0))[0] == "pass")
+    print(f"baselines of {len(tests)} tests: {time.time() - started:.0f} s"
+          + (f", {reused} of them passed in make test on this tree" if reused else ""))
 
     # A row listed as mutant:<id> in the known issues is reported as known instead of failing
     known = {}
