@@ -1785,7 +1785,10 @@ compiles through ``ccache`` when it is installed. A row builds its test exactly 
 test`` does in CI, with coverage and at the same optimization level, so the objects of the
 unchanged tree are in the cache already and a row recompiles only the few C++ files that
 hold the module it changed. That works because ``scripts/run_test.sh`` keeps Verilator from
-merging its output into a few large files. The rows start longest first: the eqy proofs,
+merging the output of a unit testbench into a few large files. The top-level model, which
+no row builds, stays merged, because that saves about a tenth of its compile time (509 and
+525 CPU seconds against 590 and 556 s in two builds each of the large one, with coverage
+and without the cache on 2 cores). The rows start longest first: the eqy proofs,
 then the rows of the tests that ran longest on the unchanged tree.
 
 We measured this on 16 rows of six tests (M001, M003, M017 to M023, M025, M031, M039,

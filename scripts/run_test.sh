@@ -64,8 +64,17 @@ case $kind in
   verilator)
     # The top-level tests share two builds and simulate for long, so they get -O1. A unit
     # testbench compiles at -Og in about the time of -O0 and runs nearly as fast as at -O1.
-    opt=-Og
-    [[ $top == fm_tb ]] && opt=-O1
+    # Mutants rebuild unit testbenches only, so only those keep Verilator from merging its
+    # C++ into as many files as it has jobs. Then a one-line RTL change misses the cache on
+    # just the few files that hold the changed module. Merged, the large top-level model
+    # compiles in about a tenth less CPU time.
+    if [[ $top == fm_tb ]]; then
+      opt=-O1
+      split=()
+    else
+      opt=-Og
+      split=(--output-groups 0)
+    fi
 
     # Tests with the same top and sources share one build, made by whichever runs first
     key=$(printf '%s %s %s' "$top" "$sources" "${VL_OPT:-}$variant" | cksum | cut -d' ' -f1)
@@ -77,15 +86,12 @@ case $kind in
       build_start=$(date +%s)
       vl_args=()
       for list in "${filelists[@]}"; do vl_args+=(-f "$list"); done
-      # Verilator would otherwise merge its C++ into as many files as it has jobs, and then a
-      # one-line RTL change alters a large merged file. Kept apart, a rebuild misses the cache
-      # only on the few files that hold the changed module.
       # The slow path keeps Verilator's default of no -O flag, which is unoptimized. With -O0
       # on both paths, the two precompiled headers of an -O0 build would share one compile
       # command, run side by side and differ byte for byte, and the cache would keep a header
       # that the cached objects were not compiled against.
       timeout "$build_timeout" verilator --binary --timing --assert -Wno-fatal \
-        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" --output-groups 0 "${coverage_args[@]}" \
+        --x-assign unique --x-initial unique -j "${VL_JOBS:-$(nproc)}" "${split[@]}" "${coverage_args[@]}" \
         -MAKEFLAGS "OPT_FAST=${VL_OPT:-$opt}" \
         --top-module "$top" --Mdir "$bindir/obj" -o sim "${defines[@]}" \
         rtl/fm_lint.vlt "${vl_args[@]}" "${files[@]}" >"$bindir/build.log" 2>&1
