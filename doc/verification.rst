@@ -885,17 +885,35 @@ share one Verilator build, so all top-level tests of one build size share one si
 Most of the CPU time goes into the C++ compiler. In a CI run pinned to 2 cores before the
 changes below, the builds took 2,907 CPU seconds and the simulations 1,118 s.
 
-The unit testbenches ``fm_branch_tb``, ``fm_egress_tb``, ``fm_est_tb``, ``fm_ffe_tb``,
-``fm_phase_tb``, ``fm_pkg_tb``, ``fm_ram_tiling_tb``, ``fm_regs_tb``, ``fm_sova_tb``,
-``fm_timing_tb`` and ``fm_trig_table_tb`` simulate for about a second, so their evaluation
-code is compiled at ``-O0``. Every other build uses ``-O1``, and the slow path (constructors
-and initial values) is never optimized. We built 15 of those 19 builds at both levels, one
-at a time with coverage, without the compiler cache and pinned to 2 cores (``taskset``).
-At ``-O0`` they took 940 CPU seconds to build and 31 s to run, against 1,424 and 10 s at
-``-O1``. The other unit builds lose at ``-O0``, because the RLS twin test then runs for 99 s
-instead of 9 s and the SOVA window test for 32 s instead of 5 s. A higher level does not
-pay for the top-level tests either. At ``-O2`` the large build took 1,852 CPU seconds against
-634 s at ``-O1``, and four long tests ran only about 5 % faster.
+The two top-level builds serve well over a hundred tests, and their evaluation code is
+compiled at ``-O1``. Every unit testbench is compiled at ``-Og``, which costs about as much
+compile time as ``-O0`` and runs nearly as fast as ``-O1``. The slow path (constructors and
+initial values) is never optimized. We built ``fm_control_tb`` and 12 other unit tests at
+all three levels, one at a time with coverage, without the compiler cache and pinned to 2
+cores (``taskset``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - level
+     - 12 unit tests, build and run (CPU s)
+     - ``fm_control_tb``, build and run (CPU s)
+   * - ``-O1``
+     - 1,575 and 37
+     - 228 and 25
+   * - ``-O0``
+     - 1,048 and 208
+     - 127 and 93
+   * - ``-Og``
+     - 1,156 and 44
+     - 147 and 26
+
+Single builds on the shared machine scatter by up to a fifth, so only the totals mean
+much. At ``-O0`` some tests run far longer (the RLS twin test 99 s instead of 9 s, the SOVA
+window test 32 s instead of 5 s). For the large top-level build ``-Og`` is the wrong trade,
+because four long tests ran 1.4 to 1.7 times as long as at ``-O1``. ``-O2`` does not pay
+either. It took 1,852 CPU seconds to build against 634 s at ``-O1``, and the same four tests
+ran only about 5 % faster.
 
 Review findings
 ---------------
@@ -1829,24 +1847,32 @@ its unit (``dv/mutant_tests.map`` gives the test of each unit, and of a file whe
 unit's test does not fit). A row counts as caught when its test fails on a check, an
 assertion or the cycle watchdog of the testbench. A build error, a wall-clock time-out or
 a test that could not run is never a catch. Before the rows run, every test named in the
-table must pass on the unchanged tree. The runner works on half the cores by default
-(``MUTANT_JOBS`` sets another count), each row in its own copy, and compiles through
-``ccache`` when it is installed. A row builds its test exactly as ``make test`` does in CI,
-with coverage and at the same optimization level, so after ``make test`` the baselines find
-all their objects in the cache. A row then recompiles only the few C++ files that hold the module it changed,
-because ``scripts/run_test.sh`` keeps Verilator from merging its output into a few large
-files. The rows start longest first: the eqy proofs, then the rows of the tests whose
-baselines ran longest.
+table must pass on the unchanged tree. When the last ``make test`` ran with coverage on this
+same tree (its stamp in ``build/test/coverage.stamp`` matches, as for ``make coverage``), its
+verdicts stand for these baselines and no test runs twice. The runner works on half the
+cores by default (``MUTANT_JOBS`` sets another count), each row in its own copy, and
+compiles through ``ccache`` when it is installed. A row builds its test exactly as ``make
+test`` does in CI, with coverage and at the same optimization level, so the objects of the
+unchanged tree are in the cache already and a row recompiles only the few C++ files that
+hold the module it changed. That works because ``scripts/run_test.sh`` keeps Verilator from
+merging the output of a unit testbench into a few large files. The top-level model, which
+no row builds, stays merged, because that saves about a tenth of its compile time (509 and
+525 CPU seconds against 590 and 556 s in two builds each of the large one, with coverage
+and without the cache on 2 cores). The rows start longest first: the eqy proofs,
+then the rows of the tests that ran longest on the unchanged tree.
 
 We measured this on 16 rows of six tests (M001, M003, M017 to M023, M025, M031, M039,
-M043, M047, M052 and M054) with ``scripts/mutants.py run --ids`` and 2 jobs pinned to 2 cores
-with ``taskset``. After the coverage builds of the six tests, as ``make test`` leaves them,
-the rows took 518 s and 1,020 CPU seconds. The earlier runner, which built every test at
-``-O0`` without coverage and so started from an empty cache, took 1,256 s and 2,385 CPU
-seconds on the same cores. Most of the gain is in ``fm_control_tb``. M018 and M023 hang
-it until the cycle watchdog ends the test, which took 474 and 556 s at ``-O0`` and takes
-113 and 121 s now. The coverage builds themselves cost the same with and without merged
-output files (982 and 990 CPU seconds for the six tests).
+M043, M047, M052 and M054) with ``scripts/mutants.py run --ids`` and 2 jobs pinned to 2
+cores with ``taskset``, after ``scripts/run_tests.sh`` with ``VL_COVERAGE=1`` had run the six
+tests. The rows took 464 s and 903 CPU seconds, and the baselines took none. The earlier
+runner, which built every test at ``-O0`` without coverage and so started from an empty
+cache, took 1,256 s and 2,385 CPU seconds on the same cores, 280 s of it for the baselines.
+Most of the gain is in ``fm_control_tb``. M018 and M023 hang it until the cycle watchdog
+ends the test, which took 474 and 556 s of simulation at ``-O0`` and takes 175 and 160 s
+at ``-Og``. A row that changes which signals the model keeps, such as the loop bound of
+M021, changes the class header that every C++ file includes through the precompiled
+header, so the whole model recompiles (130 s). Unmerged output costs ``make test`` nothing
+(982 against 990 CPU seconds for the coverage builds of the six tests).
 
 When an edit elsewhere moves a line, the runner finds the row again by its exact old text,
 provided exactly one line of the file holds it, and prints the row as moved with its new
