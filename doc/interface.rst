@@ -693,6 +693,9 @@ issues, its remaining samples are removed from the queue, and it sends no data b
 Because a short burst may have run some TRAIN steps before its end was known, its status
 beats carry metric 0, the phase, frequency and taps that its INIT step wrote (filter taps,
 τ_0 and δ_0 included), lock 0 and the short flag, and it does not change the saved state.
+Its saturation flag (bit 28) is 0 as well, because the saturation events of its last TRAIN
+steps can still be on their way when its end is known. Those events still count in
+SATURATION and set ERR bit 5.
 A burst with an odd sample count never uses its last sample, which is removed when the
 burst ends, and carries the odd flag. The samples removed in either case are not dropped
 samples and count in no drop counter. Neither case hangs the context.

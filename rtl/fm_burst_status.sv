@@ -152,7 +152,6 @@ module fm_burst_status
     end else begin
       status_d.short_burst = 1'b1;
       status_d.odd = odd[hold_ctx_q];
-      status_d.saturated = saturated[hold_ctx_q];
       status_d.phase = hold_init_q.phase;
       status_d.freq = hold_init_q.freq;
       status_d.taps = hold_init_q.taps;
