@@ -219,8 +219,8 @@ the select bus.
 
 A context's next step may issue StWrite + 2^out cycles after the last issue cycle of
 its previous step (``out`` is ``geom.out_log``), so the read of the new bank always
-follows the last write. For 64-state QPSK that gives 8 + 20 = 28 cycles per step alone,
-or 11.4 Msym/s at 320 MHz.
+follows the last write. For 64-state QPSK the next step's first issue cycle then comes
+7 + 20 = 27 cycles after the previous step's first, or 11.85 Msym/s at 320 MHz alone.
 
 INIT steps use the same issue pattern as an ordinary step, and every unit writes its
 initial value for each destination on the select bus. A FINAL step is one issue cycle
@@ -335,8 +335,9 @@ Geometry and rate
 A mode-1 context carries one survivor per issue cycle (``fm_geometry`` gives g = 0 for
 it in both builds), so one filter datapath of N_f complex taps serves every issue cycle.
 A step of a 16-state QPSK context then takes 16 issue cycles, and its slot-pool range is
-slot_base .. slot_base + S - 1. Alone, such a context runs one step every 16 + 19 + 1 + 4
-cycles, 8 Msym/s at 320 MHz. ``make test`` measured 7.50 Msym/s for one 16-state
+slot_base .. slot_base + S - 1. Alone, such a context starts a step every 15 + 19 + 4 + 1
+cycles (the last issue cycle, StWrite, 2^out = 4 and the later filter write), 8.2 Msym/s at
+320 MHz. ``make test`` measured 7.50 Msym/s for one 16-state
 QPSK context with a 16-tap filter in the large build (``top_ff_throughput_large_1ctx``,
 which counts the preamble and the pipeline fill).
 
