@@ -1505,7 +1505,10 @@ class BurstRunner:
                 timing = self.engine.survivor_timing(0, best)
             diff = signed(metric - self.pre_tail_metric, MET_BITS)
             lock = not aborted and cfg.tail_len > 0 and diff <= cfg.lock_thr * cfg.tail_len
-        saturated = int(self.engine.saturation[0]) > 0
+        # A short burst clears bit 28, because events of its last TRAIN steps can still be on
+        # their way when its end is known. They still count and set ERR bit 5.
+        events = int(self.engine.saturation[0])
+        saturated = events > 0 and not short
         word0 = (metric & (MET_MOD - 1)) | int(lock) << 24 | int(short) << 25 | int(odd) << 26 \
             | int(aborted) << 27 | int(saturated) << 28
         status = [word0, theta & 0xFFFFFF, omega & 0xFFFFFFFF]
@@ -1517,7 +1520,7 @@ class BurstRunner:
         for i, word in enumerate(status):
             self.beats.append((word, 1, int(i == len(status) - 1)))
         self.status = dict(metric=metric, lock=lock, short=short, odd=odd, aborted=aborted,
-                           saturated=saturated, saturation_events=int(self.engine.saturation[0]),
+                           saturated=saturated, saturation_events=events,
                            taps=list(taps), theta=theta, omega=omega, word0=word0, p=p_matrix,
                            ff=list(ff_taps) if self.filtered else None, timing=timing)
         self.done = True
@@ -1877,7 +1880,7 @@ class FmModel:
         if status["aborted"]:
             context.err |= ERR_ABORTED
             self.glb_err |= GLB_ABORT
-        if status["saturated"]:
+        if status["saturation_events"]:
             context.err |= ERR_SATURATION
             self.glb_err |= GLB_SATURATION
         context.runner = None

@@ -2262,7 +2262,8 @@ def test_timing_init_waits_for_two_pairs_or_tlast():
 def test_timing_short_burst_counts_the_steps_that_ran(tail_len, odd):
     """Every step predicts past the top of the range in every source, valid or not, so the
     SATURATION counter gives S events per step. A short burst runs the TRAIN steps that its
-    queue allowed before TLAST, max(tail_len, 2) symbols behind the queue."""
+    queue allowed before TLAST, max(tail_len, 2) symbols behind the queue. Its events set
+    ERR bit 5 but not status bit 28."""
     model = FmModel("large")
     top = (1 << 23) - 1
     cfg = timing_cfg(m_log=2, n=4, k=2, z=2, l=1, tim_g1=0, tim_g2=0, init_epoch=top, init_drift=top,
@@ -2276,9 +2277,10 @@ def test_timing_short_burst_counts_the_steps_that_ran(tail_len, odd):
     assert model.contexts[0].runner.steps == ran
     send(model, 0, timing_words(half[-1:]))
     status = timing_status(model, model.take_outputs(0))
-    assert status[0] == 1 << 25 | int(odd) << 26 | 1 << 28
+    assert status[0] == 1 << 25 | int(odd) << 26
     assert status[-2:] == [top, top]
     assert model.read(ctx_addr(0, 0x20C))[0] == 16 * ran
+    assert model.read(ctx_addr(0, ERR))[0] >> 5 & 1 and model.read(0x00C)[0] >> 4 & 1
 
 
 def test_timing_aborted_burst_reports_the_last_step():
