@@ -4101,6 +4101,173 @@ CASES.update({
 })
 
 
+# Short bursts whose last TRAIN steps saturate, and RLS contexts with different forgetting
+# factors side by side
+from fm_model import (ERR_SATURATION, ERR_SHORT, GLB_BURST, GLB_SATURATION, point,  # noqa: E402
+                      run_burst)
+
+# The TLAST pair of a short burst goes out this many cycles after the pair that lets its last
+# TRAIN step issue. The step issues before the end is known, and its saturation events come
+# well after that, since even its select stage is 14 cycles behind the issue.
+SHORT_END_GAP = 16
+# Long enough for every earlier step of a context that runs alone
+STEPS_DONE = 1500
+LOUD_SAMPLE = 2000
+
+
+def loud_words(cfg: ContextConfig, labels, words, symbols) -> list[int]:
+    """The samples of the given symbols pushed near full scale, opposite to the known point"""
+    out = list(words)
+    for j in symbols:
+        re, im = point(cfg.m_log, labels[j])
+        scale = LOUD_SAMPLE // max(abs(re), abs(im))
+        out[2 * j] = sample_word(-re * scale, -im * scale)
+    return out
+
+
+def short_saturating_burst(case: Case, ctx: int, cfg: ContextConfig, words) -> tuple[int, int]:
+    """Send a short burst whose last TRAIN step issues just before its TLAST is queued.
+
+    Returns the context's saturation count in the model before and after that step."""
+    n_symbols = len(words) // 2
+    last = n_symbols - 2 - cfg.tail_len
+    assert n_symbols < cfg.pre_len + cfg.tail_len + 1 and 0 < last < cfg.pre_len
+
+    # Every step but the last runs and finishes
+    case.send(ctx, words[: 2 * (n_symbols - 2)], last=False)
+    runner = case.model.contexts[ctx].runner
+    assert runner.steps == last
+    before = int(runner.engine.saturation[0])
+    case.idle(STEPS_DONE)
+
+    # The last TRAIN step, then TLAST while its update is on its way
+    case.send(ctx, words[2 * (n_symbols - 2): 2 * (n_symbols - 1)], last=False)
+    assert runner.steps == last + 1
+    after = int(runner.engine.saturation[0])
+    case.idle(SHORT_END_GAP)
+    case.send(ctx, words[2 * (n_symbols - 1):])
+    return before, after
+
+
+def case_short_saturation() -> Case:
+    case = Case("short_saturation", "large",
+                "short bursts whose last TRAIN steps saturate, each ended right after its last "
+                "step issues: status bit 28 clear while SATURATION and ERR bit 5 count, and a "
+                "normal burst sent at once after it reports no saturation. An RLS context, "
+                "then an LMS context alone")
+    rng = np.random.default_rng(ch.SEED_CASES + 300)
+    rls = rls_qpsk64(slot_base=0, rls_base=0, forget=0xF000, sova_win=16, llr_shift=5)
+    lms = dfse_qpsk64(slot_base=16)
+    lms.mu, lms.sova_win, lms.llr_shift = mu_word(0.04), 16, 5
+    set_taps(lms, MULTIPATH5)
+    n_short = 12
+    for ctx, cfg, channel in ((3, rls, RLS_CHANNEL), (7, lms, MULTIPATH5)):
+        path, labels = make_labels(cfg, 220, rng)
+        last = n_short - 2 - cfg.tail_len
+        case.configure({ctx: cfg})
+
+        # Only the last step saturates, and the burst ends alone
+        case.comment(f"context {ctx}: short burst of {n_short} symbols, TRAIN steps 0 .. {last} "
+                     f"run and step {last} saturates")
+        words = channel_words(2, labels[:n_short], channel, 20, rng)
+        before, after = short_saturating_burst(case, ctx, cfg, loud_words(cfg, labels, words, [last]))
+        assert before == 0 < after, (before, after)
+        case.sync()
+        case.idle(SETTLE)
+        assert case.model.contexts[ctx].saturation == after
+        case.read(case.ctx_addr(ctx, ERR), ERR_SHORT | ERR_SATURATION)
+        case.read(case.ctx_addr(ctx, SATURATION))
+        case.read(case.ctx_addr(ctx, LAST_FLAGS))
+        case.read(REG_GLB_ERR, GLB_BURST | GLB_SATURATION)
+        case.write(case.ctx_addr(ctx, ERR), ERR_SHORT | ERR_SATURATION)
+        case.write(REG_GLB_ERR, GLB_BURST | GLB_SATURATION)
+
+        # The last two steps saturate, and a normal burst follows at once
+        case.comment(f"context {ctx}: steps {last - 1} and {last} saturate, then a normal burst")
+        _, normal = make_labels(cfg, 220, rng, preamble=path)
+        words = channel_words(2, labels[:n_short], channel, 20, rng)
+        start = case.model.contexts[ctx].saturation
+        before, after = short_saturating_burst(case, ctx, cfg,
+                                               loud_words(cfg, labels, words, [last - 1, last]))
+        assert 0 < before < after, (before, after)
+        phase = ch.frequency_offset(len(normal), 0.0004, 0.2)
+        case.send(ctx, channel_words(2, normal, channel, 20, rng, phase=phase),
+                  data_labels=data_part(cfg, normal))
+        case.sync()
+        case.idle(SETTLE)
+        assert case.model.contexts[ctx].saturation == start + after
+        assert not case.model.contexts[ctx].last_flags & 0x10
+        case.read(case.ctx_addr(ctx, ERR), ERR_SHORT | ERR_SATURATION)
+        case.read(REG_GLB_ERR, GLB_BURST | GLB_SATURATION)
+        case.counters(ctx)
+        check_decoded(case, ctx, 0.01)
+    return case
+
+
+def case_rls_forget_mix() -> Case:
+    case = Case("rls_forget_mix", "large",
+                "four RLS contexts with forgetting factors from 0xE000 to 0xFFC0 whose steps "
+                "interleave: two 64-state QPSK contexts (16 issue cycles a step), a 16-state "
+                "QPSK and a 4-state TCM 8-PSK context with shorter steps, two bursts each")
+    rng = np.random.default_rng(ch.SEED_CASES + 301)
+    qpsk16 = ContextConfig(m_log=2, n=4, k=2, z=2, l=3, est=EST_RLS, bm_shift=4, mu=RLS_DELTA,
+                           forget=0xF000, g1=g1_word(0.05), g2=g2_word(0.0005), pre_len=12,
+                           tail_len=2, tb_depth=16, lock_thr=40, slot_base=32, rls_base=32,
+                           sova_win=12, llr_shift=5)
+    set_taps(qpsk16, [1.0, 0.0, 0.0, 0.0])
+    tcm = tcm4_cfg(est=EST_RLS, l=1, mu=RLS_DELTA, forget=0xF800, slot_base=36, rls_base=36,
+                   sova_win=8, llr_shift=4)
+    set_taps(tcm, [1.0, 0.0])
+    runs = {
+        2: (rls_qpsk64(slot_base=0, rls_base=0, forget=0xE000, sova_win=16, llr_shift=5),
+            RLS_CHANNEL),
+        5: (rls_qpsk64(slot_base=16, rls_base=16, forget=0xFFC0, sova_win=16, llr_shift=5),
+            RLS_CHANNEL),
+        9: (qpsk16, RLS_CHANNEL),
+        13: (tcm, [0.9, 0.35j]),
+    }
+    bursts = {}
+    for ctx, (cfg, channel) in runs.items():
+        path, first = make_labels(cfg, 240, rng)
+        _, second = make_labels(cfg, 200, rng, preamble=path)
+        bursts[ctx] = []
+        for labels, phase0 in ((first, 0.2), (second, -0.3)):
+            phase = ch.frequency_offset(len(labels), 0.0003, phase0)
+            words = channel_words(cfg.m_log, labels, channel, 20, rng, phase=phase)
+            bursts[ctx].append((words, data_part(cfg, labels)))
+
+    # Another context's forgetting factor must change what a burst reports
+    for ctx, (cfg, _) in runs.items():
+        words = bursts[ctx][0][0]
+        samples = [(signed(w, 12), signed(w >> 12, 12)) for w in words]
+        own = run_burst("large", cfg, samples)[2]
+        for other, (other_cfg, _) in runs.items():
+            if other != ctx:
+                swapped = cfg.copy()
+                swapped.forget = other_cfg.forget
+                assert run_burst("large", swapped, samples)[2] != own, (ctx, other)
+
+    for cfg, _ in runs.values():
+        case.comment(f"forgetting factor 0x{cfg.forget:04X}, soft output window {cfg.sova_win}")
+    case.configure({ctx: cfg for ctx, (cfg, _) in runs.items()})
+    for index in range(2):
+        for ctx in runs:
+            words, data = bursts[ctx][index]
+            case.send(ctx, words, data_labels=data)
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in runs:
+        case.counters(ctx)
+        check_decoded(case, ctx, 0.01)
+    return case
+
+
+CASES.update({
+    "short_saturation": case_short_saturation,
+    "rls_forget_mix": case_rls_forget_mix,
+})
+
+
 # Cases with FILL and OVERFILL, which only the room testbench runs
 ROOM_CASES = {"queue_room_small", "queue_reset_small"}
 
