@@ -493,6 +493,17 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - large
      - RLS range overlap refused at commit and at enable, the end of the RLS pool, the
        forgetting factor limits, and an LMS context that owns no RLS rows
+   * - ``top_rls_forget_mix``
+     - large
+     - four RLS contexts with forgetting factors 0xE000, 0xFFC0, 0xF000 and 0xF800 (64-state
+       and 16-state QPSK, 4-state TCM 8-PSK) whose steps interleave, two bursts each, so a
+       context scaled by another's 1/w would show in its symbols and taps
+   * - ``top_short_saturation``
+     - large
+     - short bursts of an RLS and an LMS context that saturate in their last TRAIN steps,
+       with TLAST right behind the last step's samples. The status carries bit 28 clear and
+       the short flag, SATURATION and ERR bit 5 count the events, and a normal burst right
+       after a short one reports no saturation
 
    * - ``top_ff_survivor_large``, ``top_ff_survivor_small``
      - both
