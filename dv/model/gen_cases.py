@@ -3975,6 +3975,83 @@ def case_disable_queued_burst_small() -> Case:
     return case
 
 
+# Queue drops that wait behind lower contexts while beats are dropped on arrival
+OWED_ROUNDS = 16
+OWED_SEND = 35
+
+
+def case_owed_drops_large() -> Case:
+    case = Case("owed_drops_large", "large",
+                "queue drops wait while beats are dropped on arrival. Every context runs a burst "
+                "with tail_len 16 that has sent 35 samples without TLAST, so step 0 has issued "
+                "and 33 samples wait for their look-ahead. Disables of contexts 0 to 62 drop "
+                "them, a sender then keeps sending to disabled context 0, and context 63 is "
+                "disabled, enabled and refilled 16 times. Context 63 owes 528 samples at the "
+                "end, and DROPPED must count every one")
+    rng = np.random.default_rng(DROP_SEED + 4)
+    contexts = BUILDS["large"].contexts
+    cfg = ContextConfig(m_log=1, n=2, k=1, z=1, l=1, est=EST_LMS, mu=mu_word(0.01),
+                        pre_len=0, tail_len=16, tb_depth=16)
+    configs = {ctx: cfg.copy() for ctx in range(contexts)}
+    assign_rows(configs.values(), "large")
+    case.configure(configs)
+    kept = OWED_SEND - 2 * (OWED_SEND // 2 - cfg.tail_len)
+
+    def open_burst(ctx):
+        case.send(ctx, [int(w) for w in rng.integers(0, 1 << 24, OWED_SEND)], last=False)
+
+    def tlast_beat(ctx):
+        case.send(ctx, [int(rng.integers(0, 1 << 24))], output=False)
+
+    case.comment(f"every context queues {OWED_SEND} samples, and step 0 leaves {kept} queued")
+    for ctx in range(contexts):
+        open_burst(ctx)
+    case.idle(6000)
+    for ctx in range(contexts):
+        context = case.model.contexts[ctx]
+        assert context.runner is not None and context.runner.queued == kept
+
+    # Every cycle without a beat dropped on arrival reports one owed sample, so context 0's
+    # sender keeps the input busy from its disable until well after the last round
+    dropper = 0
+    dropper_beats = 12000
+    top = contexts - 1
+    case.comment(f"disables of contexts 0 to {top - 1}, and {dropper_beats} beats to context "
+                 f"{dropper} while it is disabled")
+    for ctx in range(top):
+        case.enable(ctx, False)
+        if ctx == dropper:
+            case.send(ctx, [int(w) for w in rng.integers(0, 1 << 24, dropper_beats)], last=False,
+                      output=False)
+    case.enable(top, False)
+    for round_index in range(1, OWED_ROUNDS):
+        case.comment(f"context {top}, round {round_index}: TLAST while disabled, enable, "
+                     f"{OWED_SEND} samples, disable")
+        tlast_beat(top)
+        case.idle(40)
+        case.enable(top, True)
+        open_burst(top)
+        case.idle(300)
+        case.enable(top, False)
+    tlast_beat(top)
+    owed = kept * (top + OWED_ROUNDS)
+    assert case.model.contexts[top].dropped == OWED_ROUNDS * (kept + 1)
+
+    case.comment(f"the sender finishes, and the {owed} samples dropped from the queues are "
+                 "counted")
+    case.idle(dropper_beats)
+    case.sync()
+    case.idle(owed + 500)
+    for ctx in range(contexts):
+        case.read(case.ctx_addr(ctx, DROPPED))
+    for ctx in (0, 1, top):
+        case.read(case.ctx_addr(ctx, ERR))
+        case.read(case.ctx_addr(ctx, BURSTS))
+    case.read(REG_DROP_COUNT)
+    case.read(REG_GLB_ERR)
+    return case
+
+
 CASES = {
     "one_ctx_qpsk64_lms_phase": case_one_ctx_qpsk64_lms_phase,
     "small_qpsk16": case_small_qpsk16,
@@ -4098,6 +4175,7 @@ CASES.update({
     "drops_example_small": case_drops_example_small,
     "reset_open_burst_small": case_reset_open_burst_small,
     "disable_queued_burst_small": case_disable_queued_burst_small,
+    "owed_drops_large": case_owed_drops_large,
 })
 
 
