@@ -1041,6 +1041,29 @@ grant, because the egress FIFO holds one marker per record and its beats come fr
 status memory, whose room (``status_room``) is counted in records of any length. ``fm_regs`` chooses τ_0 and δ_0 for the INIT values, from the saved
 state only when its timing-valid flag is set.
 
+Ingress drops
+-------------
+
+``fm_ingress`` pairs the samples of each context beside its queue and keeps the pointers,
+counts and burst lengths in flops, so a disable, reset or enable drops whole bursts in one
+cycle by moving a pointer. The statistics see dropped samples one at a time on
+``drop_ev``. A beat dropped on arrival is reported at once. The samples that a disable,
+reset or enable takes from a queue are added to an owed count of their context, and one owed
+sample is reported in every cycle without an arrival drop, from the lowest context that owes
+any. A sender that keeps sending to a disabled context holds the owed counts back for as
+long as it sends, while other contexts' queues can fill and be dropped again.
+
+The owed counts still have a bound. Take every owed sample together with the samples held
+in the queues and first halves of all contexts. A kept beat adds a held sample, but its
+cycle has no arrival drop, so it also reports an owed sample whenever one is owed. A drop
+moves samples from held to owed, and steps only remove held samples. The sum therefore grows
+only in a cycle in which nothing is owed, and then it is at most what the queues and first
+halves can hold, contexts × (queue depth + 1) samples. That is 4,160 in the large build and
+520 in the small build, and each owed counter is sized for it (13 and 10 bits).
+``a_owed_bounded`` checks the sum in every test. One context can owe nearly all of it,
+because the lowest context is served first. In ``top_owed_drops_large`` context 63 comes to
+owe 528 samples while lower contexts still owe theirs.
+
 Memories
 --------
 

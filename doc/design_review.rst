@@ -401,6 +401,20 @@ one changed the design.
      - ``top_ff_bypass``, ``top_small_ring_release``, ``top_small_tcm_tables``,
        ``top_tcm_tables_large``
      - passes
+   * - I8
+     - Large build. Every context runs a burst with tail_len 16 that has sent 35 samples
+       without TLAST, so 33 wait for their look-ahead. Contexts 0 to 62 are disabled, a
+       sender keeps sending to disabled context 0, and context 63 is enabled, refilled and
+       disabled 16 times. Queue drops are counted only in cycles without an arrival drop,
+       lower context first, so context 63 owed 528 samples. Its 8-bit owed counter stopped
+       at 255, and DROPPED read 271 instead of 544.
+     - medium
+     - Owed and held samples together never exceed contexts × (queue depth + 1), so each
+       owed counter is sized for that (13 bits large, 10 small) and no longer saturates.
+       The counting seen at the registers is unchanged.
+     - ``top_owed_drops_large``, ``a_owed_bounded`` and ``a_owed_no_overflow`` in
+       ``fm_ingress``
+     - fixed, passes
 
 Decision ring and SOVA review
 -----------------------------

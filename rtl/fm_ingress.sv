@@ -51,10 +51,10 @@ module fm_ingress
 
   localparam int unsigned AddrW = CtxIdW + PtrW;
   localparam int unsigned BankAddrW = AddrW - 1;
-  localparam int unsigned OwedW = 8;
   localparam int unsigned SampleCountW = CountW + 2;
+  localparam int unsigned OwedBound = Contexts * (int'(CFG.queue_depth) + 1);
+  localparam int unsigned OwedW = $clog2(OwedBound + 1);
   localparam logic [CountW-1:0] FullCount = CountW'(Pairs);
-  localparam logic [OwedW-1:0] OwedMax = '1;
 
   typedef struct packed {
     fm_sample_t sample1;
@@ -195,6 +195,9 @@ module fm_ingress
     end
   end
 
+  // Samples that a disable, reset or enable takes from each queue
+  logic [Contexts-1:0][SampleCountW-1:0] queue_drop;
+
   // Queue and burst-length RAM writes
   always_comb begin
     q_wr_en = beat_write;
@@ -226,7 +229,6 @@ module fm_ingress
       logic [CountW-1:0] removed;
       logic [CountW-1:0] flushed_pairs;
       logic [SampleCountW-1:0] dropped;
-      logic [OwedW:0] owed_sum;
 
       flushed_pairs = '0;
       rd_ptr_d[c] = rd_ptr_q[c];
@@ -325,12 +327,12 @@ module fm_ingress
         head_odd_d[c] = len_rd_data.odd;
       end
 
-      // Drop bookkeeping, saturating
-      owed_sum = (OwedW + 1)'(owed_q[c]) + (OwedW + 1)'(dropped);
+      // Drop bookkeeping
+      queue_drop[c] = dropped;
+      owed_d[c] = owed_q[c] + OwedW'(dropped);
       if (owed_report && owed_pick == CtxIdW'(c)) begin
-        owed_sum = owed_sum - 1'b1;
+        owed_d[c] = owed_d[c] - OwedW'(1);
       end
-      owed_d[c] = (owed_sum > (OwedW + 1)'(OwedMax)) ? OwedMax : OwedW'(owed_sum);
     end
   end
 
@@ -678,6 +680,60 @@ module fm_ingress
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       order_expect_q |-> (order_second_q ? pop_pair2.even : pop_sample) == order_sample_q);
+
+  // Owed bound. A cycle that keeps a beat also reports an owed sample, and a drop only moves
+  // samples from a queue to its owed count, so owed and held samples together never exceed
+  // what the queues and first halves can hold. That bound sizes OwedW.
+  localparam int unsigned HeldW = SampleCountW + CtxIdW + 2;
+  localparam int unsigned OwedTotalW = OwedW + CtxIdW + 1;
+  logic [Contexts-1:0][SampleCountW-1:0] held_q;
+  logic [HeldW-1:0] held_total;
+  logic [OwedTotalW-1:0] owed_total;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int c = 0; c < Contexts; c++) begin
+        logic [SampleCountW-1:0] used;
+        used = '0;
+        if (skip_valid && skip_ctx == CtxIdW'(c)) begin
+          used = SampleCountW'({head_len_q[c], 1'b0}) - SampleCountW'(head_odd_q[c]);
+        end else if (pop_valid && pop_ctx == CtxIdW'(c)) begin
+          used = SampleCountW'(2);
+        end
+        held_q[c] <= held_q[c] + SampleCountW'(skid_done && !beat_dropped &&
+            skid_ctx_q == CtxIdW'(c)) - used - queue_drop[c];
+      end
+    end
+  end
+
+  always_comb begin
+    held_total = '0;
+    owed_total = '0;
+    for (int c = 0; c < Contexts; c++) begin
+      held_total += HeldW'(held_q[c]);
+      owed_total += OwedTotalW'(owed_q[c]);
+    end
+  end
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_owed
+    a_held_matches_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (SampleCountW + 1)'(held_q[c]) <=
+        (SampleCountW + 1)'({count_q[c], 1'b0}) + (SampleCountW + 1)'(half_valid_q[c]) &&
+        (SampleCountW + 1)'(held_q[c]) + (SampleCountW + 1)'(tlasts_q[c]) >=
+        (SampleCountW + 1)'({count_q[c], 1'b0}) + (SampleCountW + 1)'(half_valid_q[c]));
+
+    a_owed_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (OwedW + 1)'(owed_q[c]) + (OwedW + 1)'(queue_drop[c]) <= (OwedW + 1)'(OwedBound));
+  end
+
+  a_owed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (OwedTotalW + 1)'(owed_total) + (OwedTotalW + 1)'(held_total) <=
+      (OwedTotalW + 1)'(OwedBound));
 `endif
 
 endmodule
