@@ -76,7 +76,6 @@ module fm_branch
   } lane_t;
 
   typedef struct packed {
-    logic              allowed;
     logic [LabelW-1:0] p;
     logic [LabelW-1:0] label;
     fm_cy_t            e;
@@ -88,7 +87,17 @@ module fm_branch
     logic [SquareW-1:0] im_square;
   } square_t;
 
+  typedef struct packed {
+    logic [BmW-1:0] bm;
+    error_t         error;
+  } leaf_t;
+
   typedef fm_bm_t node_t;
+
+  typedef struct packed {
+    logic       allowed;
+    logic [2:0] flip_valid;
+  } flags_t;
 
   function automatic factor_t point_factor(input logic signed [PointW-1:0] component);
     case (component)
@@ -119,6 +128,14 @@ module fm_branch
     if (shifted > SumW'(ErrorMax)) return ErrorMax;
     if (shifted < SumW'(ErrorMin)) return ErrorMin;
     return YW'(shifted);
+  endfunction
+
+  function automatic node_t with_flags(input node_t node, input flags_t flags);
+    node_t result;
+    result = node;
+    result.allowed = flags.allowed;
+    result.flip_valid = flags.flip_valid;
+    return result;
   endfunction
 
   // Order (allowed first, bm, p) with the lower p on the left
@@ -247,10 +264,18 @@ module fm_branch
     end
   end
 
-  always_ff @(posedge clk) begin
-    control_q[0] <= control_in;
-    for (int unsigned stage = 1; stage < ControlDelay; stage++) begin
-      control_q[stage] <= control_q[stage-1];
+  // The control fields are reset with the valids because they select the subset-minimum
+  // level, and gates give X for an unknown select even where every candidate is 0.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < ControlDelay; stage++) begin
+        control_q[stage] <= '0;
+      end
+    end else begin
+      control_q[0] <= control_in;
+      for (int unsigned stage = 1; stage < ControlDelay; stage++) begin
+        control_q[stage] <= control_q[stage-1];
+      end
     end
   end
 
@@ -300,11 +325,39 @@ module fm_branch
     end
   end
 
-  always_ff @(posedge clk) begin
-    lane_q <= lane_d;
-    late_q[0] <= '{bm_shift: control.bm_shift, p_log: control.p_log};
-    for (int unsigned stage = 1; stage < 5; stage++) begin
-      late_q[stage] <= late_q[stage-1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        lane_q[lane] <= '0;
+      end
+      for (int unsigned stage = 0; stage < 5; stage++) begin
+        late_q[stage] <= '0;
+      end
+    end else begin
+      lane_q <= lane_d;
+      late_q[0] <= '{bm_shift: control.bm_shift, p_log: control.p_log};
+      for (int unsigned stage = 1; stage < 5; stage++) begin
+        late_q[stage] <= late_q[stage-1];
+      end
+    end
+  end
+
+  // Lane flags up to the leaves
+  logic [Lanes-1:0] error_allowed_q;
+  logic [Lanes-1:0] square_allowed_q;
+  logic [Lanes-1:0] leaf_allowed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_allowed_q  <= '0;
+      square_allowed_q <= '0;
+      leaf_allowed_q   <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        error_allowed_q[lane] <= lane_q[lane].allowed;
+      end
+      square_allowed_q <= error_allowed_q;
+      leaf_allowed_q   <= square_allowed_q;
     end
   end
 
@@ -325,7 +378,6 @@ module fm_branch
       im_sum = SumW'($signed({source.y_rot.im, 1'b1, (ErrorShift - 1)'(0)})) -
           SumW'(source.isi.im) - scaled(source.f0.re, lane_q[lane].im_factor) -
           scaled(source.f0.im, lane_q[lane].re_factor);
-      error_q[lane].allowed <= lane_q[lane].allowed;
       error_q[lane].p <= lane_q[lane].p;
       error_q[lane].label <= lane_q[lane].label;
       error_q[lane].e.re <= saturate(re_sum);
@@ -345,33 +397,42 @@ module fm_branch
   end
 
   // Branch metric
-  node_t leaf_q[Lanes];
+  leaf_t leaf_q[Lanes];
+  node_t leaf  [Lanes];
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic [SquareW-1:0] distance;
       distance = (square_q[lane].re_square + square_q[lane].im_square) >> late_q[2].bm_shift;
-      leaf_q[lane].allowed <= square_q[lane].error.allowed;
       leaf_q[lane].bm <= (|distance[SquareW-1:BmW]) ? BmMax : distance[BmW-1:0];
-      leaf_q[lane].flip_valid <= '0;
-      leaf_q[lane].flip_bm <= '0;
-      leaf_q[lane].flip_label <= '0;
-      leaf_q[lane].p <= square_q[lane].error.p;
-      leaf_q[lane].label <= square_q[lane].error.label;
-      leaf_q[lane].e <= square_q[lane].error.e;
+      leaf_q[lane].error <= square_q[lane].error;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      leaf[lane] = '0;
+      leaf[lane].allowed = leaf_allowed_q[lane];
+      leaf[lane].bm = leaf_q[lane].bm;
+      leaf[lane].p = leaf_q[lane].error.p;
+      leaf[lane].label = leaf_q[lane].error.label;
+      leaf[lane].e = leaf_q[lane].error.e;
     end
   end
 
   // Subset minimum, first levels
+  // Only the flags of a node register are reset, and with_flags joins them to the data again.
   node_t early_level[EarlyLevels+1][Lanes];
   node_t early_q[Lanes];
+  flags_t early_flags_q[Lanes];
+  node_t early[Lanes];
   logic [EarlyW-1:0] early_select;
 
   assign early_select = (late_q[3].p_log > 3'(EarlyLevels)) ? EarlyW'(EarlyLevels) :
       EarlyW'(late_q[3].p_log);
 
   always_comb begin
-    early_level[0] = leaf_q;
+    early_level[0] = leaf;
     for (int unsigned level = 1; level <= EarlyLevels; level++) begin
       for (int unsigned index = 0; index < Lanes; index++) begin
         if (index < (Lanes >> level)) begin
@@ -390,16 +451,35 @@ module fm_branch
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        early_flags_q[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        early_flags_q[index].allowed <= early_level[early_select][index].allowed;
+        early_flags_q[index].flip_valid <= early_level[early_select][index].flip_valid;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      early[index] = with_flags(early_q[index], early_flags_q[index]);
+    end
+  end
+
   // Subset minimum, last levels and result
   node_t result[Lanes];
 
   if (LateLevels == 0) begin : g_no_late
-    assign result = early_q;
+    assign result = early;
   end else begin : g_late
     node_t late_level[LateLevels+1][Lanes];
 
     always_comb begin
-      late_level[0] = early_q;
+      late_level[0] = early;
       for (int unsigned level = 1; level <= LateLevels; level++) begin
         for (int unsigned index = 0; index < Lanes; index++) begin
           if (index < (Lanes >> (EarlyLevels + level))) begin
@@ -414,15 +494,36 @@ module fm_branch
         if (late_q[4].p_log > 3'(EarlyLevels)) begin
           result[index] = late_level[LateW'(late_q[4].p_log-3'(EarlyLevels))][index];
         end else begin
-          result[index] = early_q[index];
+          result[index] = early[index];
         end
       end
     end
   end
 
+  fm_bm_t [LanesAll-1:0] bm_q;
+  flags_t [   Lanes-1:0] bm_flags_q;
+
   always_ff @(posedge clk) begin
     for (int unsigned index = 0; index < LanesAll; index++) begin
-      bm[index] <= (index < Lanes) ? result[index] : '0;
+      bm_q[index] <= (index < Lanes) ? result[index] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bm_flags_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Lanes; index++) begin
+        bm_flags_q[index].allowed <= result[index].allowed;
+        bm_flags_q[index].flip_valid <= result[index].flip_valid;
+      end
+    end
+  end
+
+  always_comb begin
+    bm = bm_q;
+    for (int unsigned index = 0; index < Lanes; index++) begin
+      bm[index] = with_flags(bm_q[index], bm_flags_q[index]);
     end
   end
 
