@@ -10,6 +10,7 @@ top=fm_mlse_$build
 out=build/gate/$build${unit:+_$unit}
 run_timeout=${GATE_TIMEOUT:-7200}
 memory_limit=${GATE_MEMORY_MB:-6144}
+xstart_only=${GATE_XSTART_ONLY:-0}
 label="$mode $build${unit:+ $unit}"
 mkdir -p "$out"
 
@@ -23,6 +24,8 @@ case $build in
   *) fail "unknown build $build" ;;
 esac
 [[ $mode == netlist || -z $unit ]] || fail "a unit runs on its netlist only"
+[[ $xstart_only == 0 || $xstart_only == 1 ]] || fail "GATE_XSTART_ONLY must be 0 or 1"
+[[ $xstart_only == 0 || -n $unit ]] || fail "GATE_XSTART_ONLY applies to a unit only"
 
 command -v iverilog >/dev/null || fail "iverilog not found"
 
@@ -197,9 +200,10 @@ unit_run() {
   local failures=0
 
   command -v verilator >/dev/null || fail "verilator not found"
-  [[ -f $wrapper ]] || fail "no wrapper $wrapper"
 
-  # Unit testbench of each unit, by build
+  # Unit testbench of each unit, by build. fm_control_tb and fm_est_tb read signals inside their
+  # unit, so a netlist of fm_control or fm_est runs the start from X alone (GATE_XSTART_ONLY=1).
+  test=
   case $build/$unit in
     large/fm_branch) test=fm_branch_tb ;;
     small/fm_branch) test=fm_branch_small_tb ;;
@@ -207,8 +211,15 @@ unit_run() {
     small/fm_acs) test=fm_acs_small_tb ;;
     large/fm_egress) test=fm_egress_tb ;;
     small/fm_egress) test=fm_egress_small_tb ;;
-    *) fail "no unit testbench is named for $unit in the $build build" ;;
+    large/fm_sova) test=fm_sova_win_tb ;;
+    small/fm_sova) test=fm_sova_win_small_tb ;;
+    large/fm_timing) test=fm_timing_tb ;;
+    small/fm_timing) test=fm_timing_small_tb ;;
   esac
+  if ((!xstart_only)); then
+    [[ -n $test ]] || fail "no unit testbench runs on a netlist of $unit in the $build build"
+    [[ -f $wrapper ]] || fail "no wrapper $wrapper"
+  fi
 
   # Routed netlist of the unit's layout unless another is named
   if [[ -z $netlist ]]; then
@@ -322,29 +333,35 @@ unit_run() {
   output_width=$(awk '$1 == "output" { sum += $3 } END { print sum + 0 }' "$out/port_roles.txt")
 
   # Unit testbench on the netlist: the registry entry with the build's file list replaced by the
-  # package, the models, the netlist and the wrapper
-  entry=$(awk -v name="$test" '$1 == name' dv/tests.list)
-  [[ -n $entry ]] || fail "no $test in dv/tests.list"
-  read -r _ kind tb_top sources rest <<<"$entry"
-  [[ $kind == verilator ]] || fail "$test is not a Verilator test"
-  [[ ,$sources, == *,rtl/fm_$build.f,* ]] || fail "$test does not read rtl/fm_$build.f"
-  [[ -z $rest || $rest == - ]] || read -ra plusargs <<<"$rest"
-  gate_sources=rtl/fm_pkg.sv,+define+FM_GATE_CFG=FM_CFG_${build^^},$cells/verilator.f
-  sources=${sources/rtl\/fm_$build.f/$gate_sources,$renamed,$wrapper}
-  rm -rf "$out/test"
-  if run_step "$out/unit.log" env TEST_ROOT="$out/test" VL_JOBS="${VL_JOBS:-2}" \
-    BUILD_TIMEOUT="$run_timeout" TEST_TIMEOUT="$run_timeout" \
-    scripts/run_test.sh "$test" verilator "$tb_top" "$sources" "${plusargs[@]}"; then
-    verdict=$(cat "$out/test/$test/result" 2>/dev/null || echo "fail (no result)")
+  # package, the models, the netlist and the wrapper. GATE_XSTART_ONLY=1 leaves it out.
+  local checks=2
+  if ((xstart_only)); then
+    checks=1
+    echo "${test:-unit testbench} on the netlist: not run (GATE_XSTART_ONLY=1)"
   else
-    verdict="fail ($step_error)"
+    entry=$(awk -v name="$test" '$1 == name' dv/tests.list)
+    [[ -n $entry ]] || fail "no $test in dv/tests.list"
+    read -r _ kind tb_top sources rest <<<"$entry"
+    [[ $kind == verilator ]] || fail "$test is not a Verilator test"
+    [[ ,$sources, == *,rtl/fm_$build.f,* ]] || fail "$test does not read rtl/fm_$build.f"
+    [[ -z $rest || $rest == - ]] || read -ra plusargs <<<"$rest"
+    gate_sources=rtl/fm_pkg.sv,+define+FM_GATE_CFG=FM_CFG_${build^^},$cells/verilator.f
+    sources=${sources/rtl\/fm_$build.f/$gate_sources,$renamed,$wrapper}
+    rm -rf "$out/test"
+    if run_step "$out/unit.log" env TEST_ROOT="$out/test" VL_JOBS="${VL_JOBS:-2}" \
+      BUILD_TIMEOUT="$run_timeout" TEST_TIMEOUT="$run_timeout" \
+      scripts/run_test.sh "$test" verilator "$tb_top" "$sources" "${plusargs[@]}"; then
+      verdict=$(cat "$out/test/$test/result" 2>/dev/null || echo "fail (no result)")
+    else
+      verdict="fail ($step_error)"
+    fi
+    local build_seconds
+    build_seconds=$(cat "$out"/test/_sim/*/build_seconds 2>/dev/null || echo "?")
+    grep -E '^FAIL' "$out/test/$test/run.log" 2>/dev/null | head -10 || true
+    echo "$test on the netlist: $verdict ($step_seconds s with a build of $build_seconds s," \
+      "peak $step_peak MB)"
+    [[ $verdict == pass ]] || failures=$((failures + 1))
   fi
-  local build_seconds
-  build_seconds=$(cat "$out"/test/_sim/*/build_seconds 2>/dev/null || echo "?")
-  grep -E '^FAIL' "$out/test/$test/run.log" 2>/dev/null | head -10 || true
-  echo "$test on the netlist: $verdict ($step_seconds s with a build of $build_seconds s," \
-    "peak $step_peak MB)"
-  [[ $verdict == pass ]] || failures=$((failures + 1))
 
   # Start from X in Icarus
   local compile_seconds
@@ -374,7 +391,7 @@ unit_run() {
   fi
   [[ $verdict == pass ]] || failures=$((failures + 1))
 
-  ((failures == 0)) || fail "$failures of 2 checks failed"
+  ((failures == 0)) || fail "$failures of $checks checks failed"
   echo "$label: passed"
 }
 
