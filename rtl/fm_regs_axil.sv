@@ -195,14 +195,27 @@ module fm_regs_axil
   assign pick_block = pick_addr[AddrW-1:CtxShift];
   assign pick_ctx = pick_block - FirstBlock;
 
+  // The access fields are reset too, because the register core decodes them into its
+  // next state while no access is valid, and gates would carry their X into it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_valid_q   <= 1'b0;
       prefer_read_q <= 1'b0;
+      acc_write_q   <= 1'b0;
+      acc_global_q  <= 1'b0;
+      acc_bad_q     <= 1'b0;
+      acc_ctx_q     <= '0;
+      acc_word_q    <= '0;
     end else begin
       if (start) begin
-        acc_valid_q   <= 1'b1;
+        acc_valid_q <= 1'b1;
         prefer_read_q <= pick_write;
+        acc_write_q <= pick_write;
+        acc_global_q <= pick_block < FirstBlock;
+        acc_bad_q <= pick_block >= FirstBlock && pick_ctx >= Contexts;
+        acc_ctx_q <= CW'(pick_ctx);
+        acc_word_q    <= (pick_block < FirstBlock) ? pick_addr[CtxShift+1:2]
+            : {2'b00, pick_addr[CtxShift-1:2]};
       end else if (acc_done) begin
         acc_valid_q <= 1'b0;
       end
@@ -211,12 +224,6 @@ module fm_regs_axil
 
   always_ff @(posedge clk) begin
     if (start) begin
-      acc_write_q <= pick_write;
-      acc_global_q <= pick_block < FirstBlock;
-      acc_bad_q <= pick_block >= FirstBlock && pick_ctx >= Contexts;
-      acc_ctx_q <= CW'(pick_ctx);
-      acc_word_q <= (pick_block < FirstBlock) ? pick_addr[CtxShift+1:2]
-          : {2'b00, pick_addr[CtxShift-1:2]};
       acc_wdata_q <= w_beat_q[0].data;
       acc_wstrb_q <= pick_write ? w_beat_q[0].strb : 4'h0;
     end
