@@ -3,7 +3,7 @@
 // An RLS context keeps each survivor's taps and P matrix together in the RLS memory. The
 // source entries read at issue travel with their tails through a butterfly buffer of their
 // own, and each destination on the select bus takes its winner's entry, runs it through an
-// update lane and writes it to the other bank 24 cycles after its select cycle. The
+// update lane and writes it to the other bank 26 cycles after its select cycle. The
 // terminal survivor's P is kept per context as part of the saved state.
 module fm_est_rls
   import fm_pkg::*;
@@ -30,7 +30,7 @@ module fm_est_rls
   localparam int unsigned AddrW = $clog2(2 * Rows);
   localparam int unsigned RowAW = AddrW - 1;
   localparam int unsigned TailStage = 2;
-  localparam int unsigned Last = 24;  // write cycle after the select cycle
+  localparam int unsigned Last = 26;  // write cycle after the select cycle
   localparam int unsigned WInvStart = 12;  // 1/w enters its reciprocal here
   localparam int unsigned SavedStage = StFinal + 3;  // fm_burst writes the saved state
   localparam logic [PW-1:0] DeltaScale = PW'(1) << 15;
@@ -206,7 +206,7 @@ module fm_est_rls
     end
   end
 
-  // 1/w of the select cycle, ready for stage 22
+  // 1/w of the select cycle, taken by the lanes 22 cycles after it
   logic [25:0] w_inv;
   logic [ 5:0] w_exp;
 
@@ -242,7 +242,7 @@ module fm_est_rls
         .win_entry(win_survivor[c].entry),
         .win_tail(win_survivor[c].tail),
         .init_entry(init_entry),
-        .w_term(48'(meta_q[6].forget) << 20),
+        .w_term(48'(meta_q[7].forget) << 20),
         .w_inv(w_inv),
         .wr_en(wr_en[c]),
         .wr_addr(wr_addr[c]),
@@ -332,7 +332,7 @@ module fm_est_rls
 
   // Assertions
 `ifndef SYNTHESIS
-  // The lanes write exactly the destinations named on the select bus, 24 cycles later.
+  // The lanes write exactly the destinations named on the select bus, 26 cycles later.
   logic [Last:1] expect_valid_q[RlsLanes];
   logic [AddrW-1:0] expect_addr_q[RlsLanes][Last:1];
 

@@ -27,29 +27,34 @@ module fm_est_rls_lane
     input  fm_tail_t                   win_tail,
     input  fm_rls_entry_t              init_entry,
     input  logic          [      47:0] w_term,
-    // 1/w, 21 cycles after the select cycle
+    // 1/w, 22 cycles after the select cycle
     input  logic          [      25:0] w_inv,
-    // Write, 24 cycles after the select cycle
+    // Write, 26 cycles after the select cycle
     output logic                       wr_en,
     output logic          [ RowsW-1:0] wr_addr,
     output fm_rls_entry_t              wr_entry,
     output logic                       wr_sat
 );
 
-  localparam int unsigned Last = 24;  // cycle of the write, counted from the select cycle
-  localparam int unsigned LineDelay = 19;  // delay line, write at 1 and data at 21
+  localparam int unsigned Last = 26;  // cycle of the write, counted from the select cycle
+  localparam int unsigned LineDelay = 20;  // delay line, write at 1 and data at 22
   localparam int unsigned LineDepth = 32;
   localparam int unsigned TermW = PW + PointW;  // p times a component
   localparam int unsigned UW = TermW + 2 + 1;  // u, four complex terms
   localparam int unsigned STermW = UW + PointW;
   localparam int unsigned SW = 48;  // aᴴPa and d
   localparam int unsigned RecipW = 26;
+  localparam int unsigned HalfW = RecipW / 2;  // halves of y and of 1/w
   localparam int unsigned ExpW = 6;
   localparam int unsigned KProdW = PW + RecipW + 1;
+  localparam int unsigned KPartW = PW + HalfW + 1;
   localparam int unsigned RankW = 2 * PW;
+  localparam int unsigned UHalfW = PW / 2;  // halves of û
+  localparam int unsigned RankPartW = PW + UHalfW + 1;
   localparam int unsigned TW = RankW + 1 - 20;
   localparam int unsigned MW = TW + 1;
   localparam int unsigned MvW = MW + RecipW + 1;
+  localparam int unsigned MvPartW = MW + HalfW + 1;
   localparam int unsigned EkW = YW + PW;
   localparam int unsigned GradW = EkW + 1 - 17;
   localparam int unsigned FW = GradW + 1;
@@ -62,10 +67,13 @@ module fm_est_rls_lane
   typedef logic signed [STermW-1:0] sterm_t;
   typedef logic signed [SW-1:0] s_t;
   typedef logic signed [KProdW-1:0] kprod_t;
-  typedef logic signed [RankW-1:0] rank_t;
+  typedef logic signed [KPartW-1:0] kpart_t;
+  typedef logic signed [RankW:0] rank_sum_t;
+  typedef logic signed [RankPartW-1:0] rank_part_t;
   typedef logic signed [TW-1:0] t_t;
   typedef logic signed [MW-1:0] m_t;
   typedef logic signed [MvW-1:0] mv_t;
+  typedef logic signed [MvPartW-1:0] mv_part_t;
   typedef logic signed [EkW-1:0] ek_t;
   typedef logic signed [GradW-1:0] grad_t;
   typedef logic signed [FW-1:0] f_t;
@@ -118,7 +126,7 @@ module fm_est_rls_lane
   // Regressor: winning symbol, then the winner's tail
   fm_point_t                   point0_q;
   logic          [        2:0] m_log_q;
-  fm_cy_t                      e_q        [19:1];
+  fm_cy_t                      e_q        [20:1];
   fm_point_t     [RlsTaps-1:0] regressor;
   fm_point_t     [RlsTaps-1:0] regressor_q[ 4:2];
   fm_rls_entry_t               entry;
@@ -127,7 +135,7 @@ module fm_est_rls_lane
     point0_q <= fm_point(sel_m_log, sel_label);
     m_log_q  <= sel_m_log;
     e_q[1]   <= sel_e;
-    for (int s = 2; s <= 19; s++) begin
+    for (int s = 2; s <= 20; s++) begin
       e_q[s] <= e_q[s-1];
     end
   end
@@ -206,7 +214,7 @@ module fm_est_rls_lane
   // Stage 4: û = rnd(u, 8) and the terms of aᴴPa
   localparam int unsigned UShift = PFrac - GainFrac;
 
-  fm_pcx_t [19:5][RlsTaps-1:0] u_round_q;
+  fm_pcx_t [20:5][RlsTaps-1:0] u_round_q;
   sterm_t                      s_term_q  [2*RlsTaps];
 
   always_ff @(posedge clk) begin
@@ -216,29 +224,30 @@ module fm_est_rls_lane
       s_term_q[2*i] <= times_point(sterm_t'(u_re_q[i]), regressor_q[4][i].re);
       s_term_q[2*i+1] <= times_point(sterm_t'(u_im_q[i]), regressor_q[4][i].im);
     end
-    for (int s = 6; s <= 19; s++) begin
+    for (int s = 6; s <= 20; s++) begin
       u_round_q[s] <= u_round_q[s-1];
     end
   end
 
-  // Stages 5 and 6: d = w + max(aᴴPa, 0)
-  s_t s_half_q[2];
-  s_t s_sum;
+  // Stages 5 to 7: aᴴPa by pairs, then whole, then d = w + max(aᴴPa, 0). The sums wrap at
+  // 48 bits in any order, so the grouping does not change s.
+  s_t s_pair_q[RlsTaps];
+  s_t s_q;
   logic [SW-1:0] d_q;
 
   always_ff @(posedge clk) begin
-    s_half_q[0] <= s_t'(s_term_q[0]) + s_t'(s_term_q[1]) + s_t'(s_term_q[2]) + s_t'(s_term_q[3]);
-    s_half_q[1] <= s_t'(s_term_q[4]) + s_t'(s_term_q[5]) + s_t'(s_term_q[6]) + s_t'(s_term_q[7]);
+    for (int i = 0; i < RlsTaps; i++) begin
+      s_pair_q[i] <= s_t'(s_term_q[2*i]) + s_t'(s_term_q[2*i+1]);
+    end
+    s_q <= (s_pair_q[0] + s_pair_q[1]) + (s_pair_q[2] + s_pair_q[3]);
   end
-
-  assign s_sum = s_half_q[0] + s_half_q[1];
 
   // A negative aᴴPa comes only from a P that lost positive definiteness, and it counts as 0.
   always_ff @(posedge clk) begin
-    d_q <= w_term + (s_sum[SW-1] ? '0 : SW'(s_sum));
+    d_q <= w_term + (s_q[SW-1] ? '0 : SW'(s_q));
   end
 
-  // Stages 7 to 16: reciprocal
+  // Stages 8 to 17: reciprocal
   logic [RecipW-1:0] recip_y;
   logic [  ExpW-1:0] recip_t;
 
@@ -251,25 +260,33 @@ module fm_est_rls_lane
       .t  (recip_t)
   );
 
-  // Stages 17 and 18: gain k = rnd(û·y, t - 12)
-  kprod_t                kprod_re_q[RlsTaps];
-  kprod_t                kprod_im_q[RlsTaps];
+  // Stages 18 and 19: gain k = rnd(û·y, t - 12). Stage 18 multiplies by the two halves of y,
+  // and stage 19 adds them inside the rounding.
+  kpart_t                kpart_q   [RlsTaps] [2] [2];
   logic    [   ExpW-1:0] kshift_q;
   fm_pcx_t [RlsTaps-1:0] gain_q;
   kprod_t                kround    [RlsTaps] [2];
+  kpart_t                recip_half[      2];
+
+  assign recip_half[0] = kpart_t'({1'b0, recip_y[HalfW-1:0]});
+  assign recip_half[1] = kpart_t'({1'b0, recip_y[RecipW-1:HalfW]});
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RlsTaps; i++) begin
-      kprod_re_q[i] <= kprod_t'(u_round_q[17][i].re) * kprod_t'($signed({1'b0, recip_y}));
-      kprod_im_q[i] <= kprod_t'(u_round_q[17][i].im) * kprod_t'($signed({1'b0, recip_y}));
+      for (int h = 0; h < 2; h++) begin
+        kpart_q[i][0][h] <= kpart_t'(u_round_q[18][i].re) * recip_half[h];
+        kpart_q[i][1][h] <= kpart_t'(u_round_q[18][i].im) * recip_half[h];
+      end
     end
     kshift_q <= recip_t - ExpW'(12);
   end
 
   always_comb begin
     for (int i = 0; i < RlsTaps; i++) begin
-      kround[i][0] = (kprod_re_q[i] + (kprod_t'(1) <<< (kshift_q - 1'b1))) >>> kshift_q;
-      kround[i][1] = (kprod_im_q[i] + (kprod_t'(1) <<< (kshift_q - 1'b1))) >>> kshift_q;
+      for (int c = 0; c < 2; c++) begin
+        kround[i][c] = (kprod_t'(kpart_q[i][c][0]) + (kprod_t'(kpart_q[i][c][1]) <<< HalfW) +
+                        (kprod_t'(1) <<< (kshift_q - 1'b1))) >>> kshift_q;
+      end
     end
   end
 
@@ -280,64 +297,84 @@ module fm_est_rls_lane
     end
   end
 
-  // Stage 19: rank-one products k·conj(û) and tap products e·conj(k)
-  rank_t diag_a_q[RlsTaps];
-  rank_t diag_b_q[RlsTaps];
-  rank_t off_rr_q[ RlsOff];
-  rank_t off_ii_q[ RlsOff];
-  rank_t off_ir_q[ RlsOff];
-  rank_t off_ri_q[ RlsOff];
-  ek_t   ek_rr_q [RlsTaps];
-  ek_t   ek_ii_q [RlsTaps];
-  ek_t   ek_ir_q [RlsTaps];
-  ek_t   ek_ri_q [RlsTaps];
+  // Stage 20: rank-one products k·conj(û) by halves of û, and tap products e·conj(k)
+  function automatic rank_part_t [1:0] times_halves(input logic signed [PW-1:0] k,
+                                                    input logic signed [PW-1:0] u);
+    rank_part_t [1:0] parts;
+    parts[0] = rank_part_t'(k) * rank_part_t'($signed({1'b0, u[UHalfW-1:0]}));
+    parts[1] = rank_part_t'(k) * rank_part_t'($signed(u[PW-1:UHalfW]));
+    return parts;
+  endfunction
+
+  rank_part_t [1:0] diag_a_q[RlsTaps];
+  rank_part_t [1:0] diag_b_q[RlsTaps];
+  rank_part_t [1:0] off_rr_q[ RlsOff];
+  rank_part_t [1:0] off_ii_q[ RlsOff];
+  rank_part_t [1:0] off_ir_q[ RlsOff];
+  rank_part_t [1:0] off_ri_q[ RlsOff];
+  ek_t              ek_rr_q [RlsTaps];
+  ek_t              ek_ii_q [RlsTaps];
+  ek_t              ek_ir_q [RlsTaps];
+  ek_t              ek_ri_q [RlsTaps];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RlsTaps; i++) begin
-      diag_a_q[i] <= rank_t'(gain_q[i].re) * rank_t'(u_round_q[19][i].re);
-      diag_b_q[i] <= rank_t'(gain_q[i].im) * rank_t'(u_round_q[19][i].im);
-      ek_rr_q[i]  <= ek_t'(e_q[19].re) * ek_t'(gain_q[i].re);
-      ek_ii_q[i]  <= ek_t'(e_q[19].im) * ek_t'(gain_q[i].im);
-      ek_ir_q[i]  <= ek_t'(e_q[19].im) * ek_t'(gain_q[i].re);
-      ek_ri_q[i]  <= ek_t'(e_q[19].re) * ek_t'(gain_q[i].im);
+      diag_a_q[i] <= times_halves(gain_q[i].re, u_round_q[20][i].re);
+      diag_b_q[i] <= times_halves(gain_q[i].im, u_round_q[20][i].im);
+      ek_rr_q[i]  <= ek_t'(e_q[20].re) * ek_t'(gain_q[i].re);
+      ek_ii_q[i]  <= ek_t'(e_q[20].im) * ek_t'(gain_q[i].im);
+      ek_ir_q[i]  <= ek_t'(e_q[20].im) * ek_t'(gain_q[i].re);
+      ek_ri_q[i]  <= ek_t'(e_q[20].re) * ek_t'(gain_q[i].im);
     end
     for (int i = 0; i < RlsTaps; i++) begin
       for (int j = i + 1; j < RlsTaps; j++) begin
-        off_rr_q[fm_rls_off(i, j)] <= rank_t'(gain_q[i].re) * rank_t'(u_round_q[19][j].re);
-        off_ii_q[fm_rls_off(i, j)] <= rank_t'(gain_q[i].im) * rank_t'(u_round_q[19][j].im);
-        off_ir_q[fm_rls_off(i, j)] <= rank_t'(gain_q[i].im) * rank_t'(u_round_q[19][j].re);
-        off_ri_q[fm_rls_off(i, j)] <= rank_t'(gain_q[i].re) * rank_t'(u_round_q[19][j].im);
+        off_rr_q[fm_rls_off(i, j)] <= times_halves(gain_q[i].re, u_round_q[20][j].re);
+        off_ii_q[fm_rls_off(i, j)] <= times_halves(gain_q[i].im, u_round_q[20][j].im);
+        off_ir_q[fm_rls_off(i, j)] <= times_halves(gain_q[i].im, u_round_q[20][j].re);
+        off_ri_q[fm_rls_off(i, j)] <= times_halves(gain_q[i].re, u_round_q[20][j].im);
       end
     end
   end
 
-  // Stage 20: rounded rank-one terms and gradients
-  localparam rank_t RankHalf = rank_t'(1) <<< (RankShift - 1);
+  // Stage 21: rounded rank-one terms and gradients
+  localparam rank_sum_t RankHalf = rank_sum_t'(1) <<< (RankShift - 1);
   localparam ek_t GradHalf = ek_t'(1) <<< (GradShift - 1);
 
-  t_t    diag_t_q [RlsTaps];
-  t_t    off_t_q  [RlsOff][2];
-  grad_t grad_q   [RlsTaps][2];
+  function automatic rank_sum_t join_halves(input rank_part_t [1:0] parts);
+    return rank_sum_t'(parts[0]) + (rank_sum_t'(parts[1]) <<< UHalfW);
+  endfunction
+
+  rank_sum_t diag_sum[RlsTaps];
+  rank_sum_t off_sum [ RlsOff] [2];
+  t_t        diag_t_q[RlsTaps];
+  t_t        off_t_q [ RlsOff] [2];
+  grad_t     grad_q  [RlsTaps] [2];
+
+  always_comb begin
+    for (int i = 0; i < RlsTaps; i++) begin
+      diag_sum[i] = join_halves(diag_a_q[i]) + join_halves(diag_b_q[i]) + RankHalf;
+    end
+    for (int o = 0; o < RlsOff; o++) begin
+      off_sum[o][0] = join_halves(off_rr_q[o]) + join_halves(off_ii_q[o]) + RankHalf;
+      off_sum[o][1] = join_halves(off_ir_q[o]) - join_halves(off_ri_q[o]) + RankHalf;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RlsTaps; i++) begin
-      diag_t_q[i] <= t_t'((
-          (RankW + 1)'(diag_a_q[i]) + (RankW + 1)'(diag_b_q[i]) + (RankW + 1)'(RankHalf)) >>>
-          RankShift);
+      diag_t_q[i] <= t_t'(diag_sum[i] >>> RankShift);
       grad_q[i][0] <= grad_t'(((EkW + 1)'(ek_rr_q[i]) + (EkW + 1)'(ek_ii_q[i]) +
                                (EkW + 1)'(GradHalf)) >>> GradShift);
       grad_q[i][1] <= grad_t'(((EkW + 1)'(ek_ir_q[i]) - (EkW + 1)'(ek_ri_q[i]) +
                                (EkW + 1)'(GradHalf)) >>> GradShift);
     end
     for (int o = 0; o < RlsOff; o++) begin
-      off_t_q[o][0] <= t_t'(((RankW + 1)'(off_rr_q[o]) + (RankW + 1)'(off_ii_q[o]) +
-                             (RankW + 1)'(RankHalf)) >>> RankShift);
-      off_t_q[o][1] <= t_t'(((RankW + 1)'(off_ir_q[o]) - (RankW + 1)'(off_ri_q[o]) +
-                             (RankW + 1)'(RankHalf)) >>> RankShift);
+      off_t_q[o][0] <= t_t'(off_sum[o][0] >>> RankShift);
+      off_t_q[o][1] <= t_t'(off_sum[o][1] >>> RankShift);
     end
   end
 
-  // Entry delay line, written in stage 1 and read back for stage 21
+  // Entry delay line, written in stage 1 and read back for stage 22
   localparam int unsigned PtrW = $clog2(LineDepth);
 
   logic          [PtrW-1:0] line_ptr_q;
@@ -356,7 +393,7 @@ module fm_est_rls_lane
       .data_t(fm_rls_entry_t)
   ) u_line (
       .clk    (clk),
-      .rd_en  (valid_q[20]),
+      .rd_en  (valid_q[21]),
       .rd_addr(line_ptr_q - PtrW'(LineDelay)),
       .rd_data(line_out),
       .wr_en  (valid_q[1]),
@@ -364,13 +401,13 @@ module fm_est_rls_lane
       .wr_data(entry)
   );
 
-  // Stage 21: P - rounded rank-one term, and the new taps
-  m_t                          diag_m_q  [RlsTaps];
-  m_t                          off_m_q   [ RlsOff] [2];
-  fm_tap_t       [RlsTaps-1:0] taps_q;
-  logic          [RlsTaps-1:0] tap_sat_q;
-  fm_rls_entry_t               old_q     [  23:22];
-  f_t                          tap_sum   [RlsTaps] [2];
+  // Stage 22: P - rounded rank-one term, and the new taps
+  m_t                          diag_m_q [RlsTaps];
+  m_t                          off_m_q  [ RlsOff] [2];
+  fm_tap_t       [RlsTaps-1:0] taps_q   [  25:23];
+  logic          [RlsTaps-1:0] tap_sat_q[  25:23];
+  fm_rls_entry_t               old_q    [  25:23];
+  f_t                          tap_sum  [RlsTaps] [2];
   fm_tap_t       [RlsTaps-1:0] tap_new;
   logic          [RlsTaps-1:0] tap_sat;
 
@@ -408,34 +445,58 @@ module fm_est_rls_lane
       off_m_q[o][0] <= m_t'(line_out.p.off[o].re) - m_t'(off_t_q[o][0]);
       off_m_q[o][1] <= m_t'(line_out.p.off[o].im) - m_t'(off_t_q[o][1]);
     end
-    taps_q <= tap_new;
-    tap_sat_q <= tap_sat;
-    old_q[22] <= line_out;
-    old_q[23] <= old_q[22];
+    taps_q[23] <= tap_new;
+    tap_sat_q[23] <= tap_sat;
+    old_q[23] <= line_out;
+    for (int s = 24; s <= 25; s++) begin
+      taps_q[s] <= taps_q[s-1];
+      tap_sat_q[s] <= tap_sat_q[s-1];
+      old_q[s] <= old_q[s-1];
+    end
   end
 
-  // Stage 22: scale by 1/w
+  // Stages 23 and 24: scale by 1/w, one product per half of 1/w, then their sum with the
+  // rounding half. The lane takes 1/w into a register of its own, so that only this register
+  // drives the products.
+  localparam mv_t ScaleHalf = mv_t'(1) <<< (ScaleShift - 1);
+
+  logic     [RecipW-1:0] w_inv_q;
+  mv_part_t              w_inv_half [      2];
+  mv_part_t              diag_part_q[RlsTaps] [2];
+  mv_part_t              off_part_q [ RlsOff] [2] [2];
   mv_t                   diag_mv_q  [RlsTaps];
   mv_t                   off_mv_q   [ RlsOff] [2];
-  fm_tap_t [RlsTaps-1:0] taps2_q;
-  logic    [RlsTaps-1:0] tap_sat2_q;
+
+  assign w_inv_half[0] = mv_part_t'({1'b0, w_inv_q[HalfW-1:0]});
+  assign w_inv_half[1] = mv_part_t'({1'b0, w_inv_q[RecipW-1:HalfW]});
+
+  always_ff @(posedge clk) begin
+    w_inv_q <= w_inv;
+    for (int h = 0; h < 2; h++) begin
+      for (int i = 0; i < RlsTaps; i++) begin
+        diag_part_q[i][h] <= mv_part_t'(diag_m_q[i]) * w_inv_half[h];
+      end
+      for (int o = 0; o < RlsOff; o++) begin
+        for (int c = 0; c < 2; c++) begin
+          off_part_q[o][c][h] <= mv_part_t'(off_m_q[o][c]) * w_inv_half[h];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RlsTaps; i++) begin
-      diag_mv_q[i] <= mv_t'(diag_m_q[i]) * mv_t'($signed({1'b0, w_inv}));
+      diag_mv_q[i] <= mv_t'(diag_part_q[i][0]) + (mv_t'(diag_part_q[i][1]) <<< HalfW) + ScaleHalf;
     end
     for (int o = 0; o < RlsOff; o++) begin
       for (int c = 0; c < 2; c++) begin
-        off_mv_q[o][c] <= mv_t'(off_m_q[o][c]) * mv_t'($signed({1'b0, w_inv}));
+        off_mv_q[o][c] <= mv_t'(off_part_q[o][c][0]) + (mv_t'(off_part_q[o][c][1]) <<< HalfW) +
+            ScaleHalf;
       end
     end
-    taps2_q    <= taps_q;
-    tap_sat2_q <= tap_sat_q;
   end
 
-  // Stage 23: round, clamp and pick updated or copied entries
-  localparam mv_t ScaleHalf = mv_t'(1) <<< (ScaleShift - 1);
-
+  // Stage 25: round, clamp and pick updated or copied entries
   mv_t                         diag_new    [RlsTaps];
   mv_t                         off_new     [ RlsOff] [2];
   logic signed   [     PW-1:0] diag_clamp  [RlsTaps];
@@ -448,7 +509,7 @@ module fm_est_rls_lane
 
   always_comb begin
     for (int i = 0; i < RlsTaps; i++) begin
-      diag_new[i] = (diag_mv_q[i] + ScaleHalf) >>> ScaleShift;
+      diag_new[i] = diag_mv_q[i] >>> ScaleShift;
       diag_hit[i] = 1'b1;
       if (diag_new[i] < 0) begin
         diag_clamp[i] = '0;
@@ -458,14 +519,14 @@ module fm_est_rls_lane
         diag_clamp[i] = PW'(diag_new[i]);
         diag_hit[i]   = 1'b0;
       end
-      diag_update[i] = update_q[23] && active_q[23][i];
+      diag_update[i] = update_q[25] && active_q[25][i];
     end
     for (int i = 0; i < RlsTaps; i++) begin
       for (int j = i + 1; j < RlsTaps; j++) begin
         off_hit[fm_rls_off(i, j)] = 1'b0;
-        off_update[fm_rls_off(i, j)] = update_q[23] && active_q[23][i] && active_q[23][j];
+        off_update[fm_rls_off(i, j)] = update_q[25] && active_q[25][i] && active_q[25][j];
         for (int c = 0; c < 2; c++) begin
-          off_new[fm_rls_off(i, j)][c] = (off_mv_q[fm_rls_off(i, j)][c] + ScaleHalf) >>> ScaleShift;
+          off_new[fm_rls_off(i, j)][c] = off_mv_q[fm_rls_off(i, j)][c] >>> ScaleShift;
           if (off_new[fm_rls_off(i, j)][c] > mv_t'(PMax)) begin
             off_clamp[fm_rls_off(i, j)][c] = PMax;
             off_hit[fm_rls_off(i, j)] = 1'b1;
@@ -481,10 +542,10 @@ module fm_est_rls_lane
   end
 
   always_comb begin
-    result = old_q[23];
+    result = old_q[25];
     for (int i = 0; i < RlsTaps; i++) begin
       if (diag_update[i]) begin
-        result.taps[i]   = taps2_q[i];
+        result.taps[i]   = taps_q[25][i];
         result.p.diag[i] = diag_clamp[i];
       end
     end
@@ -499,14 +560,14 @@ module fm_est_rls_lane
   always_ff @(posedge clk) begin
     wr_entry <= result;
     wr_sat   <= (diag_hit & diag_update) != '0 || (off_hit & off_update) != '0 ||
-        (tap_sat2_q & diag_update) != '0;
+        (tap_sat_q[25] & diag_update) != '0;
   end
 
   assign wr_en   = valid_q[Last];
   assign wr_addr = addr_q[Last];
 
   logic unused_inputs;
-  assign unused_inputs = ^{win_tail[TailW-1:LabelW*(RlsTaps-1)], u_round_q[18], e_q[1]};
+  assign unused_inputs = ^{win_tail[TailW-1:LabelW*(RlsTaps-1)], u_round_q[19], e_q[1]};
 
   // Assertions
 `ifndef SYNTHESIS
@@ -524,13 +585,13 @@ module fm_est_rls_lane
 
     a_gain_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        valid_q[18] |-> kround[i][0] == kprod_t'(PW'(kround[i][0])) &&
+        valid_q[19] |-> kround[i][0] == kprod_t'(PW'(kround[i][0])) &&
         kround[i][1] == kprod_t'(PW'(kround[i][1])));
   end
 
   // d is at least w, so the exponent is at least 35 and the gain shift at least 23.
   a_denominator_floor :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q[7] |-> d_q >= (SW'(1) << 35));
+  assert property (@(posedge clk) disable iff (!rst_n) valid_q[8] |-> d_q >= (SW'(1) << 35));
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(

@@ -445,7 +445,7 @@ package fm_pkg;
   localparam int unsigned StBm = 11;
   localparam int unsigned StSel = 14;
   localparam int unsigned StWrite = 19;
-  localparam int unsigned StWriteRls = StWrite + 21;
+  localparam int unsigned StWriteRls = StWrite + 23;
   localparam int unsigned StFinal = StFwd;
   localparam int unsigned StRotIn = 3;  // rotator input, sample or filter output
   localparam int unsigned StEps = StSel + 3;  // filter-frame error from fm_phase

@@ -1,5 +1,5 @@
 # fm_est_rls entry memories: every write lies in the RLS range and bank of the context that
-# owns its select cycle, 24 cycles earlier. Two contexts, a 16-row slot pool and a 64-slot RLS
+# owns its select cycle, 26 cycles earlier. Two contexts, a 16-row slot pool and a 64-slot RLS
 # pool (16 rows per lane), in a small build with RLS enabled for the proof only.
 [tasks]
 owner

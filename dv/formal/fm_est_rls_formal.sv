@@ -36,7 +36,7 @@ module fm_est_rls_formal
   };
   localparam int unsigned RlsRows = RlsSlots / RlsLanes;
   localparam int unsigned RowBits = $clog2(RlsRows);
-  localparam int unsigned WriteLag = 24;
+  localparam int unsigned WriteLag = 26;
 
   typedef struct packed {
     logic                              start;

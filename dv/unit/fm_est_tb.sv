@@ -23,7 +23,7 @@ module fm_est_tb;
   localparam int WriteDeadline = StWrite - StSel - 1;
   localparam int SatDelay = 4;
   localparam int RlsWriteDeadline = StWriteRls - StSel - 1;
-  localparam int RlsSatDelay = 25;
+  localparam int RlsSatDelay = SatDelay + StWriteRls - StWrite;
   localparam int SavedDelay = StFinal + 3;
 
   // Clock and reset
