@@ -247,9 +247,11 @@ for the slot memories. A survivor's RLS row is rls_base + (state >> g), which th
 forms as rls_base + row - slot_base from the select bus. 64-state QPSK RLS therefore takes
 16 issue cycles per step instead of 8.
 
-The update writes 24 cycles after the select cycle, against 3 for LMS, because the gain
-needs the reciprocal of w + aᴴPa. Each stage holds one multiply or two adds. The table
-counts cycles after the select cycle.
+The update writes 26 cycles after the select cycle, against 3 for LMS, because the gain
+needs the reciprocal of w + aᴴPa. Each stage holds one multiply or two adds. The wide
+products û·y, k·ûᴴ and m·v are each formed as two products with one half of y, û or v, and
+the next stage adds the two with its rounding constant. The sums are exact, so the written
+entry is the same as with whole products. The table counts cycles after the select cycle.
 
 .. list-table::
    :header-rows: 1
@@ -258,24 +260,42 @@ counts cycles after the select cycle.
      - work
    * - 1 .. 3
      - winner entry from the butterfly buffer, regressor, P·a by shift-and-add (b-by-m)
-   * - 4 .. 6
-     - aᴴPa, rounding of P·a, d = w + max(aᴴPa, 0)
-   * - 7 .. 16
+   * - 4
+     - rounding of P·a to û, terms of aᴴPa
+   * - 5 .. 6
+     - aᴴPa, first in pairs of terms, then whole
+   * - 7
+     - d = w + max(aᴴPa, 0)
+   * - 8 .. 17
      - leading one and normalization, table seed, two Newton steps of two multiplies each
-   * - 17 .. 18
-     - gain k, product and variable rounding shift
-   * - 19 .. 23
-     - rank-one products k·ûᴴ and tap products e·kᴴ (b-by-b), subtraction, scaling by 1/w,
-       rounding and clamps
-   * - 24
+   * - 18 .. 19
+     - gain k, products with the halves of y, then their sum and the variable rounding shift
+   * - 20 .. 21
+     - rank-one products k·ûᴴ with the halves of û and tap products e·kᴴ (b-by-b), then the
+       rounded sums
+   * - 22
+     - subtraction from P, new taps and their saturation
+   * - 23 .. 24
+     - scaling by 1/w, products with the halves of v, then their sum
+   * - 25
+     - rounding and clamps, choice of updated or copied entries
+   * - 26
      - write to the other bank
 
 1/w is formed once per select cycle by a fifth reciprocal pipeline from the record's
-forgetting factor. The scheduler keeps a per-context flag for RLS taken from the active
-record at take time and adds ``StWriteRls - StWrite`` = 21 cycles to the context's step
-timer, so the next step of an RLS context reads only after its last write. Other contexts
-issue in between as usual. Because the RLS memory is written only by this pipeline, its
-late writes never meet the tap memory's writes.
+forgetting factor, and it leaves that pipeline 22 cycles after the select cycle. Each lane
+takes it into a register of its own, so the shared reciprocal drives four registers and each
+lane's register drives that lane's scaling products. The scheduler keeps a per-context flag
+for RLS taken from the active record at take time and adds ``StWriteRls - StWrite`` = 23
+cycles to the context's step timer, so the next step of an RLS context reads only after its
+last write. Other contexts issue in between as usual. Because the RLS memory is written only
+by this pipeline, its late writes never meet the tap memory's writes.
+
+Everything that waits for the last RLS write of a step waits for this timer. A FINAL step
+issues after it, so it reads the written entry of the best survivor for the saved P, and
+the last saturation event of the burst (one cycle after the write) reaches ``fm_burst``
+before the FINAL step's status record takes the saturated flag. The bank of each write is
+taken at its select cycle and travels with it.
 
 The pools are kept apart by the build check. A commit or enable of an RLS context checks
 its RLS range against the end of the 256-row pool and against the RLS ranges of every

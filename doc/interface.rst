@@ -1029,7 +1029,7 @@ survivors per issue cycle (g ≤ 2), and a context in filter mode 1 has one (g =
 context's next step issues after its previous step's last survivor write. The last write
 lands 19 + 2^out cycles after the step's last issue cycle, where 2^out is the number of
 select cycles of a butterfly group (U/G when G is below U, otherwise 1). The RLS update
-takes 21 cycles longer, so an RLS context waits 21 cycles more between steps. The filter
+takes 23 cycles longer, so an RLS context waits 23 cycles more between steps. The filter
 writes of a mode-1 context land one cycle after the other units' writes, so its next step
 issues one cycle later. For example, 16-state 16-QAM in filter mode 1 has G = 1 and
 2^out = 16, so its next step can issue 36 cycles after its last issue cycle.

@@ -1051,7 +1051,7 @@ issues steps as the pipeline contract of the architecture allows: INIT first, th
 DATA, TAIL and FINAL steps in any order (TRAIN only before the first DATA or TAIL step
 when a task asks for it) and INIT again after FINAL, sources from ``fm_source``, ``fm_column`` and
 ``fm_row``, banks alternating per step, a context's next step no earlier than StWrite plus
-its select cycles after its last issue cycle (21 cycles later for an RLS context and one
+its select cycles after its last issue cycle (23 cycles later for an RLS context and one
 cycle later for a per-survivor filter, as ``fm_sched`` spaces them), and a step's first group ending no earlier
 than the last select cycle already claimed. The sample and the known symbol are fixed for
 a step. Reset may come back at any cycle, and a new configuration is taken then. With
