@@ -284,12 +284,15 @@ entry is the same as with whole products. The table counts cycles after the sele
 
 1/w is formed once per select cycle by a fifth reciprocal pipeline from the record's
 forgetting factor, and it leaves that pipeline 22 cycles after the select cycle. Each lane
-takes it into a register of its own, so the shared reciprocal drives four registers and each
-lane's register drives that lane's scaling products. The scheduler keeps a per-context flag
-for RLS taken from the active record at take time and adds ``StWriteRls - StWrite`` = 23
-cycles to the context's step timer, so the next step of an RLS context reads only after its
-last write. Other contexts issue in between as usual. Because the RLS memory is written only
-by this pipeline, its late writes never meet the tap memory's writes.
+takes it into 16 registers, one per scaling product, so that a bit of 1/w drives one
+multiplier rather than the 16 of the lane. These registers carry the ``keep`` attribute,
+because synthesis would otherwise merge registers that load the same value.
+
+The scheduler keeps a per-context flag for RLS taken from the active record at take time
+and adds ``StWriteRls - StWrite`` = 23 cycles to the context's step timer, so the next step
+of an RLS context reads only after its last write. Other contexts issue in between as
+usual. Because the RLS memory is written only by this pipeline, its late writes never meet
+the tap memory's writes.
 
 Everything that waits for the last RLS write of a step waits for this timer. A FINAL step
 issues after it, so it reads the written entry of the best survivor for the saved P, and

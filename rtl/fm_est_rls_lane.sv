@@ -456,29 +456,39 @@ module fm_est_rls_lane
   end
 
   // Stages 23 and 24: scale by 1/w, one product per half of 1/w, then their sum with the
-  // rounding half. The lane takes 1/w into a register of its own, so that only this register
-  // drives the products.
+  // rounding half
   localparam mv_t ScaleHalf = mv_t'(1) <<< (ScaleShift - 1);
+  localparam int unsigned ScaleProducts = RlsTaps + 2 * RlsOff;
 
-  logic     [RecipW-1:0] w_inv_q;
-  mv_part_t              w_inv_half [      2];
-  mv_part_t              diag_part_q[RlsTaps] [2];
-  mv_part_t              off_part_q [ RlsOff] [2] [2];
-  mv_t                   diag_mv_q  [RlsTaps];
-  mv_t                   off_mv_q   [ RlsOff] [2];
+  mv_part_t w_inv_half [ScaleProducts] [2];
+  mv_part_t diag_part_q[      RlsTaps] [2];
+  mv_part_t off_part_q [       RlsOff] [2] [2];
+  mv_t      diag_mv_q  [      RlsTaps];
+  mv_t      off_mv_q   [       RlsOff] [2];
 
-  assign w_inv_half[0] = mv_part_t'({1'b0, w_inv_q[HalfW-1:0]});
-  assign w_inv_half[1] = mv_part_t'({1'b0, w_inv_q[RecipW-1:HalfW]});
+  // Each product takes 1/w from a register of its own, so that a bit of 1/w drives one
+  // multiplier and not all 16 of the lane. The registers all load the same value, and keep
+  // stops synthesis from merging them back into one.
+  for (genvar p = 0; p < ScaleProducts; p++) begin : g_w_inv
+    logic [RecipW-1:0] copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      copy_q <= w_inv;
+    end
+
+    assign w_inv_half[p][0] = mv_part_t'({1'b0, copy_q[HalfW-1:0]});
+    assign w_inv_half[p][1] = mv_part_t'({1'b0, copy_q[RecipW-1:HalfW]});
+  end
 
   always_ff @(posedge clk) begin
-    w_inv_q <= w_inv;
     for (int h = 0; h < 2; h++) begin
       for (int i = 0; i < RlsTaps; i++) begin
-        diag_part_q[i][h] <= mv_part_t'(diag_m_q[i]) * w_inv_half[h];
+        diag_part_q[i][h] <= mv_part_t'(diag_m_q[i]) * w_inv_half[i][h];
       end
       for (int o = 0; o < RlsOff; o++) begin
         for (int c = 0; c < 2; c++) begin
-          off_part_q[o][c][h] <= mv_part_t'(off_m_q[o][c]) * w_inv_half[h];
+          off_part_q[o][c][h] <= mv_part_t'(off_m_q[o][c]) * w_inv_half[RlsTaps+2*o+c][h];
         end
       end
     end
