@@ -129,6 +129,106 @@ module fm_tb;
     else if (high_edges != 2'd3) high_edges <= high_edges + 2'd1;
   end
 
+  // Step spacing of a context alone (+step_cycles)
+  //
+  // With no input gaps or output stalls the queue of the only context stays at its room
+  // limit, so two samples are accepted per step and one data beat leaves per step. The case
+  // file gives the figure, the tolerance and both windows in a comment line
+  // "# step_cycles <cycles> <tolerance> <first sample> <last sample> <first beat> <last beat>".
+  bit step_check;
+  bit step_done;
+  real step_expected;
+  real step_tolerance;
+  longint unsigned sample_first;
+  longint unsigned sample_last;
+  longint unsigned beat_first;
+  longint unsigned beat_last;
+  longint unsigned cycle;
+  longint unsigned samples_seen;
+  longint unsigned beats_seen;
+  longint unsigned sample_first_cycle;
+  longint unsigned sample_last_cycle;
+  longint unsigned beat_first_cycle;
+
+  initial begin
+    string case_path;
+    string text;
+    int fd;
+    int fields;
+    step_check = $test$plusargs("step_cycles");
+    if (step_check) begin
+      fields = 0;
+      case_path = "";
+      void'($value$plusargs("case=%s", case_path));
+      fd = $fopen(case_path, "r");
+      while (fd != 0 && !$feof(
+          fd
+      ) && fields != 6) begin
+        text = "";
+        if ($fgets(text, fd) == 0) break;
+        if (text.len() > 14 && text.substr(0, 13) == "# step_cycles ")
+          fields = $sscanf(
+              text,
+              "# step_cycles %f %f %d %d %d %d",
+              step_expected,
+              step_tolerance,
+              sample_first,
+              sample_last,
+              beat_first,
+              beat_last
+          );
+      end
+      if (fd != 0) $fclose(fd);
+      if (fields != 6 || sample_last <= sample_first || beat_last <= beat_first)
+        fm_log::fail($sformatf("+step_cycles: no valid step_cycles line in '%s'", case_path));
+    end
+  end
+
+  function automatic void check_step(string what, real measured);
+    $display("STEP_CYCLES %s %0.3f cycles per step, specified %0.3f within %0.3f", what, measured,
+             step_expected, step_tolerance);
+    if (measured < step_expected - step_tolerance || measured > step_expected + step_tolerance)
+      fm_log::fail($sformatf(
+                   "%s step spacing %0.3f cycles, specified %0.3f within %0.3f",
+                   what,
+                   measured,
+                   step_expected,
+                   step_tolerance
+                   ));
+    else fm_log::pass();
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (step_check && bus.rst_n) begin
+      if (bus.s_axis_tvalid && bus.s_axis_tready) begin
+        if (samples_seen == sample_first) sample_first_cycle = cycle;
+        if (samples_seen == sample_last) sample_last_cycle = cycle;
+        samples_seen++;
+      end
+      if (bus.m_axis_tvalid && bus.m_axis_tready && !bus.m_axis_tuser) begin
+        if (beats_seen == beat_first) beat_first_cycle = cycle;
+        if (beats_seen == beat_last && !step_done) begin
+          step_done = 1'b1;
+          if (samples_seen <= sample_last)
+            fm_log::fail($sformatf(
+                         "input step spacing: sample %0d not accepted by data beat %0d",
+                         sample_last,
+                         beat_last
+                         ));
+          else
+            check_step("input",
+                       real'(sample_last_cycle - sample_first_cycle) * 2.0 /
+                                    real'(sample_last - sample_first));
+          check_step("output", real'(cycle - beat_first_cycle) / real'(beat_last - beat_first));
+        end
+        beats_seen++;
+      end
+    end
+  end
+
+  final if (step_check && !step_done) $display("FAIL step spacing was never measured");
+
   // Cover points
   c_sample_first_cycle :
   cover property (@(posedge clk) bus.rst_n && high_edges == 2'd0 && bus.s_axis_tvalid);
