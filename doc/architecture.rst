@@ -290,8 +290,10 @@ because synthesis would otherwise merge registers that load the same value.
 
 The scheduler keeps a per-context flag for RLS taken from the active record at take time
 and adds ``StWriteRls - StWrite`` = 23 cycles to the context's step timer, so the next step
-of an RLS context reads only after its last write. Other contexts issue in between as
-usual. Because the RLS memory is written only by this pipeline, its late writes never meet
+of an RLS context reads only after its last write. The select cycle is StSel, so the last
+write of a step with one select cycle per group lands 40 cycles after the step's last issue
+cycle and the next step issues 43 cycles after it, which leaves two cycles of margin. Other
+contexts issue in between as usual. Because the RLS memory is written only by this pipeline, its late writes never meet
 the tap memory's writes.
 
 Everything that waits for the last RLS write of a step waits for this timer. A FINAL step

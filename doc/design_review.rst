@@ -939,3 +939,63 @@ and Q9 are statements of the architecture document that no longer held.
      - The change of Q6 makes the statement hold, and the text names the INIT after an abort.
      - the RAM wrapper's ``a_no_collision`` in every test, ``fm_control_tb``
      - fixed
+
+RLS latency review
+------------------
+
+The RLS update lane gained two stages for timing, so its write moved from 24 to 26 cycles
+after the select cycle and an RLS context waits 23 cycles more between steps instead of 21.
+The change was reviewed from the requirements and the design documents alone. The review
+worked an RLS context at its fastest rate alone and among LMS, filter-mode and other RLS
+contexts, the last step and the FINAL read of the terminal P, the next INIT from the saved
+state, saturation at a normal, aborted and short burst end, a disable, reset or
+reconfiguration with writes in flight and the reuse of the freed rows, and a switch between
+RLS and LMS. It found no fault in these beyond the three rows below, and no target of the
+requirements involves RLS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - D1
+     - 64-state QPSK with RLS alone (G = 4, 16 issue cycles, 2^out = 1). With the write
+       at 24 cycles after the select cycle the gap of 21 already left the next step two
+       cycles after the write, and with the write at 26 a gap of 21 would suffice. The text
+       did not say which cycles are margin. At 23 a step takes 58 cycles instead of 56.
+     - low
+     - The gap stays at 23, which keeps the two cycles of margin between the last RLS write
+       and the next step's read, and the specification gives the figure once (section
+       Scheduling).
+     - ``top_rls_step_spacing`` (58 cycles per step within 1 cycle, measured at the input
+       and at the output)
+     - passes
+   * - D2
+     - An RLS burst with pre_len 12 and tail_len 3 ends short after its TRAIN steps, and its
+       last TRAIN step saturates. The short burst's status record waits only for a free
+       cycle, not for the step timer, so the saturation events of that step could reach
+       the per-burst flag after the record took it. The flag of a short burst was not
+       specified.
+     - low
+     - A short burst's status carries the saturation flag as 0, and its events still count
+       in SATURATION and set ERR bit 5. The next burst clears the flag at its INIT, which
+       issues after the step timer.
+     - ``top_short_saturation`` (RLS and LMS, last one or two TRAIN steps saturating, a
+       normal burst right after)
+     - fixed, passes
+   * - D3
+     - 1/w is formed once per select cycle from that cycle's forgetting factor. Two RLS
+       contexts with 0xE000 and 0xFFC0 in neighbouring select cycles would scale each
+       other's P if 1/w did not move with the extra stage.
+     - check
+     - 1/w leaves its reciprocal 22 cycles after the select cycle and each lane takes it
+       into its own registers, one per scaling product (architecture, section on the RLS
+       estimator).
+     - ``top_rls_forget_mix`` (four RLS contexts with four forgetting factors, steps
+       interleaved), ``fm_est_tb``
+     - passes
