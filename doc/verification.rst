@@ -448,6 +448,19 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - small
      - CTRL.reset with burst A current and burst B open behind it. A is aborted and loses
        its last 20 samples, and B keeps its 40 queued samples and is decoded whole.
+   * - ``top_drops_heavy_large``, ``top_drops_heavy_small``
+     - both
+     - a sender floods a context that never accepts samples while every other context but
+       two is filled with 33 samples, made current by a SYNC and then dropped by a disable,
+       a disable and enable that drops its TLAST, or a context reset, round after round (6
+       rounds large, 30 small), followed by a burst per context that must decode. DROPPED,
+       ERR bit 6, DROP_COUNT and GLB_ERR bit 1 must match the model exactly
+   * - ``top_owed_drops_large``
+     - large
+     - 33 queued samples in every context, contexts 0 to 62 disabled and a sender that keeps
+       sending to context 0, so queue drops can be counted only after it stops, while
+       context 63 is refilled and disabled 16 times. DROPPED of context 63 must read 544,
+       more than an 8-bit backlog could hold
    * - ``top_disable_queued_burst_small``
      - small
      - a disable with burst A current, a complete burst D and an open burst E queued. A is
@@ -498,6 +511,12 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - four RLS contexts with forgetting factors 0xE000, 0xFFC0, 0xF000 and 0xF800 (64-state
        and 16-state QPSK, 4-state TCM 8-PSK) whose steps interleave, two bursts each, so a
        context scaled by another's 1/w would show in its symbols and taps
+   * - ``top_rls_step_spacing``
+     - large
+     - one 64-state QPSK RLS context alone over 1,600 symbols. With no input gaps and no
+       output stall, the testbench (``+step_cycles``) times 1,344 steps by the accepted
+       samples and 1,408 by the data beats, and each must give the 58 cycles per step of the
+       Scheduling section (15 + 19 + 1 + 23) within one cycle, so a gap two cycles off fails
    * - ``top_short_saturation``
      - large
      - short bursts of an RLS and an LMS context that saturate in their last TRAIN steps,
@@ -1848,7 +1867,11 @@ own tests first passed: 30 rows over the first units, then four each for ``fm_ff
 below, 61 in all, and four rows for the timing epoch unit, 65 in all. Six rows are marked
 removed because their lines are gone (M024, M026, M027, M028 and M030 when the register
 slave and the register block were rewritten, and M045 when
-``win_label`` of ``fm_sova`` changed its type), which leaves 59 rows that run. The unit name
+``win_label`` of ``fm_sova`` changed its type), which left 59 rows that run. When the RLS
+lane gained its two stages, the rank-one products of M041 and M042 were split into halves
+and their lines went, so they were marked removed and a third draw added two rows on the
+new lane (``--seed-name third_draw_rls_lane_stages --files rtl/fm_est_rls_lane.sv:2``,
+M066 and M067, both caught by ``fm_est_tb``), 59 rows again. The unit name
 ``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of
 ``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that
 file, ``--seed-name fm_sova_win`` and ``--tests fm_sova=fm_sova_win_tb``.

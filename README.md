@@ -61,7 +61,7 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 | small build, 16 states, M = 4 | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_throughput_small_16state`) |
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate | above the one-step traceback limit of 107 Msym/s | 132.99 Msym/s | `make test` (`top_throughput_large_tcm4`) |
 | large build, 12 contexts of 4-state TCM 8-PSK with one-symbol bursts of 4 more between their traceback blocks | above the one-step traceback limit of 107 Msym/s | 118.85 Msym/s | `make test` (`top_throughput_walker_mix`) |
-| large build, 64 states, M = 4, 4 taps with RLS, one and 8 contexts | none set | 5.37 and 18.74 Msym/s | `make test` (`top_throughput_rls_1ctx`, `top_throughput_rls_8ctx`) |
+| large build, 64 states, M = 4, 4 taps with RLS, one and 8 contexts | none set | 5.18 and 18.74 Msym/s | `make test` (`top_throughput_rls_1ctx`, `top_throughput_rls_8ctx`) |
 | large build, 16-state QPSK with a 16-tap per-survivor filter, one context | none set | 7.50 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
 | large build, 64 states, M = 4, 5 taps, 8 contexts, SOVA window 32 | at least 36 Msym/s | 36.55 Msym/s | `make test` (`top_sova_throughput_large_8ctx`) |
 | large build, same configuration, one context, SOVA window 32 | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_sova_throughput_large_1ctx`) |
