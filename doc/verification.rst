@@ -1864,7 +1864,8 @@ to a copy of the tree under ``build/mutants`` and runs that test there. The prod
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
 ``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, then the second draw
-below, 61 in all, and four rows for the timing epoch unit, 65 in all. Six rows are marked
+below, 61 in all, four rows for the timing epoch unit, 65 in all, and the third draw
+below, 67 in all. Six rows are marked
 removed because their lines are gone (M024, M026, M027, M028 and M030 when the register
 slave and the register block were rewritten, and M045 when
 ``win_label`` of ``fm_sova`` changed its type), which left 59 rows that run. When the RLS
