@@ -994,8 +994,8 @@ requirements involves RLS.
        other's P if 1/w did not move with the extra stage.
      - check
      - 1/w leaves its reciprocal 22 cycles after the select cycle and each lane takes it
-       into its own registers, one per scaling product (architecture, section on the RLS
-       estimator).
+       into its own registers, one per scaling product (*Fennimore-MLSE architecture*,
+       section RLS estimator).
      - ``top_rls_forget_mix`` (four RLS contexts with four forgetting factors, steps
        interleaved), ``fm_est_tb``
      - passes
