@@ -84,7 +84,7 @@ current RTL.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout |
 |---|---|---|---|---|---|
-| `fm_acs` | 442,655 | +1,399 ps | 115,094 | +1,484 ps | small build: first run stopped in global routing (134 overflows at 40% utilization) |
+| `fm_acs` | 442,655 | +1,399 ps | 115,094 | +1,484 ps | small build: not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%) |
 | `fm_branch` | 241,981 | +198 ps | 30,684 | +405 ps | small build: passes `make pnr-check` |
 | `fm_control` | 247,169 | +380 ps | 58,129 | +888 ps | not run |
 | `fm_egress` | 19,058 | +1,646 ps | 17,331 | +1,672 ps | large build: passes `make pnr-check` |
@@ -111,9 +111,9 @@ runs unit by unit (`make pnr FM_BUILD=<build> FM_UNIT=<unit>`) and `make pnr-che
 result. `fm_branch` of the small build passes with setup +220.34 ps and hold +25.56 ps, every
 net routed and no router DRC violation. `fm_egress` of the large build passes with setup
 +955.42 ps at WC, hold +26.54 ps at BC and the recovery and removal of the unit's reset timed
-(+2,716.46 ps and +26.59 ps). The first run of `fm_acs` of the small build stopped in global
-routing with overflow beside its 7,539 pins, and `syn/config.mk` now gives it a larger die for
-the next run. `make storage` counts the flop and RAM bits of every unit without technology
+(+2,716.46 ps and +26.59 ps). `fm_acs` of the small build is not laid out: its first run
+stopped in global routing with 134 overflows beside its 7,539 pins at 40% utilization, and its
+second, at 25%, with 48 overflows, most of them at the edges of its memory macros. `make storage` counts the flop and RAM bits of every unit without technology
 mapping, and `make xstart` starts the RTL from X in Icarus and replays a case of the small
 build. Synthesis and layout (the document in `syn/`) has the details and the commands of every
 run.
