@@ -201,8 +201,8 @@ unit_run() {
 
   command -v verilator >/dev/null || fail "verilator not found"
 
-  # Unit testbench of each unit, by build. fm_control_tb and fm_est_tb read signals inside their
-  # unit, so a netlist of fm_control or fm_est runs the start from X alone (GATE_XSTART_ONLY=1).
+  # Unit testbench of each unit, by build. The testbench runs with FM_GATE_CFG defined, which
+  # leaves out its checks of signals inside the unit.
   test=
   case $build/$unit in
     large/fm_branch) test=fm_branch_tb ;;
@@ -215,6 +215,12 @@ unit_run() {
     small/fm_sova) test=fm_sova_win_small_tb ;;
     large/fm_timing) test=fm_timing_tb ;;
     small/fm_timing) test=fm_timing_small_tb ;;
+    large/fm_control) test=fm_control_tb ;;
+    small/fm_control) test=fm_control_small_tb ;;
+    large/fm_est) test=fm_est_tb ;;
+    small/fm_est) test=fm_est_small_tb ;;
+    large/fm_phase) test=fm_phase_tb ;;
+    small/fm_phase) test=fm_phase_small_tb ;;
   esac
   if ((!xstart_only)); then
     [[ -n $test ]] || fail "no unit testbench runs on a netlist of $unit in the $build build"
@@ -332,9 +338,15 @@ unit_run() {
   input_width=$(awk '$1 == "input" { sum += $3 } END { print sum + 0 }' "$out/port_roles.txt")
   output_width=$(awk '$1 == "output" { sum += $3 } END { print sum + 0 }' "$out/port_roles.txt")
 
+  # A unit without a valid, ready or interrupt output (fm_phase) has no start from X
+  local xstart=1
+  awk '$1 == "output" && ($4 $5) ~ /[1-9a-f]/ { found = 1 } END { exit !found }' \
+    "$out/port_roles.txt" || xstart=0
+  ((xstart || !xstart_only)) || fail "$unit has no output that the start from X checks"
+
   # Unit testbench on the netlist: the registry entry with the build's file list replaced by the
   # package, the models, the netlist and the wrapper. GATE_XSTART_ONLY=1 leaves it out.
-  local checks=2
+  local checks=$((1 + xstart))
   if ((xstart_only)); then
     checks=1
     echo "${test:-unit testbench} on the netlist: not run (GATE_XSTART_ONLY=1)"
@@ -366,7 +378,9 @@ unit_run() {
   # Start from X in Icarus
   local compile_seconds
   local compile_peak
-  if run_step "$out/xstart.build.log" iverilog -g2012 -gno-specify -DSYNTHESIS \
+  if ((!xstart)); then
+    echo "start from X: not run, $unit has no valid, ready or interrupt output"
+  elif run_step "$out/xstart.build.log" iverilog -g2012 -gno-specify -DSYNTHESIS \
     -s fm_unit_xstart_tb -o "$out/xstart.vvp" -I "$out" -DFM_XSTART_INPUTS="$input_width" \
     -DFM_XSTART_OUTPUTS="$output_width" dv/gate/fm_unit_xstart_tb.sv "$renamed" \
     -c "$cells/models.f"; then
@@ -389,7 +403,7 @@ unit_run() {
     echo "start from X: fail (iverilog: $step_error)"
     verdict=fail
   fi
-  [[ $verdict == pass ]] || failures=$((failures + 1))
+  ((!xstart)) || [[ $verdict == pass ]] || failures=$((failures + 1))
 
   ((failures == 0)) || fail "$failures of $checks checks failed"
   echo "$label: passed"

@@ -217,6 +217,26 @@ module fm_gate_ports;
     port("output", "rls_sat_count", CountW, '0);
   endtask
 
+  // Phase: no valid, ready or interrupt output, so nothing is checked and only the ports are
+  // compared with the netlist's
+  task automatic phase_ports();
+    fm_issue_t issue_held;
+    fm_sel_t   sel_held;
+    issue_held = '0;
+    issue_held.valid = 1'b1;
+    sel_held = '0;
+    sel_held.valid = 1'b1;
+    port("input", "issue", $bits(issue_held), mask_t'(issue_held));
+    port("input", "rot_in", $bits(fm_sample_t) * GMaxAll, '0);
+    port("input", "tim_rot_valid", GMaxAll, {GMaxAll{1'b1}});
+    port("input", "tim_rot", $bits(fm_sample_t) * GMaxAll, '0);
+    port("input", "sel", $bits(sel_held), mask_t'(sel_held));
+    port("output", "fwd_y", $bits(fm_cy_t) * GMaxAll, '0);
+    port("output", "sel_eps", $bits(fm_cy_t) * GMaxAll, '0);
+    port("output", "final_phase", PhaseW, '0);
+    port("output", "final_freq", FreqW, '0);
+  endtask
+
   // Soft output: the reliability and final record valids
   task automatic sova_ports();
     fm_issue_t issue_held;
@@ -369,6 +389,7 @@ module fm_gate_ports;
       "fm_egress": egress_ports();
       "fm_control": control_ports();
       "fm_est": est_ports();
+      "fm_phase": phase_ports();
       "fm_sova": sova_ports();
       "fm_timing": timing_ports();
       "fm_smu": smu_ports();

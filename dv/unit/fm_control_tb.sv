@@ -1260,6 +1260,7 @@ module fm_control_tb;
     begin
       int earlier[Contexts];
       bit room_fell;
+      int room_low;
       burst_t stalled[$];
       configure(6, make_cfg(2, 4, 2, 2, 0, 2, 2, 8, 40));
       take_hold[6]  = 1'b1;
@@ -1274,12 +1275,20 @@ module fm_control_tb;
         send_burst(c, 2 * 60);
       end
       room_fell = 1'b0;
+      room_low  = 0;
       repeat (3000) begin
         @(posedge clk);
         if (!s_axis_room[6]) room_fell = 1'b1;
+        room_low = s_axis_room[6] ? 0 : room_low + 1;
       end
       check(room_fell, "room of the stalled context fell");
+`ifndef FM_GATE_CFG
       check(int'(dut.u_ingress.count_q[6]) >= Pairs - 1, "stalled context's queue filled");
+`else
+      // After three cycles without room the sender has no beat of ctx 6 left in the input
+      // register, so room stays low only with Pairs - 1 places or more in use.
+      check(room_low >= 3, "stalled context's queue filled");
+`endif
       for (int c = 1; c < 3; c++) begin
         check(
             symbol_steps[c] >= earlier[c] + 60, $sformatf(
@@ -1406,12 +1415,20 @@ module fm_control_tb;
       send_burst(c, 2 * (steps + 10));
       send_burst_head(c, 70, 40);
       guard = 0;
+`ifndef FM_GATE_CFG
       while (!(running[c] && next_index[c] == steps && lane[c].size() == 0 &&
                int'(dut.u_ingress.count_q[c]) == 30) && guard < 40000) begin
         @(posedge clk);
         guard++;
       end
+`else
+      while (!(running[c] && next_index[c] == steps && lane[c].size() == 0) && guard < 40000) begin
+        @(posedge clk);
+        guard++;
+      end
+`endif
       wait_cycles(100);
+`ifndef FM_GATE_CFG
       check(next_index[c] == steps && int'(dut.u_ingress.count_q[c]) == 30, $sformatf(
             "ctx %0d stopped after %0d of %0d steps with %0d places queued, expected 30",
             c,
@@ -1419,6 +1436,16 @@ module fm_control_tb;
             steps,
             dut.u_ingress.count_q[c]
             ));
+`else
+      // Room shows at most 30 places in use, and the 60 samples dropped below show 30.
+      check(next_index[c] == steps && s_axis_room[c], $sformatf(
+            "ctx %0d stopped after %0d of %0d steps with room %0b, expected 1",
+            c,
+            next_index[c],
+            steps,
+            s_axis_room[c]
+            ));
+`endif
       aborted_burst = current[c];
       aborted_id = burst_number[c];
       expected[c][0].dropped = 1'b1;
@@ -1441,7 +1468,11 @@ module fm_control_tb;
             ));
       check(drops_disabled[c] - earlier_disabled == 30, $sformatf(
             "%0d beats dropped while disabled, expected 30", drops_disabled[c] - earlier_disabled));
+`ifndef FM_GATE_CFG
       check(int'(dut.u_ingress.count_q[c]) == 0 && !in_burst[c], "nothing left of either burst");
+`else
+      check(s_axis_room[c] && !in_burst[c], "nothing left of either burst");
+`endif
       ctx_enable[c] = 1'b1;
       send_burst(c, 2 * 20);
       wait_cycles(100);
@@ -1821,6 +1852,8 @@ module fm_control_tb;
       int steps_before;
       int earlier_drops;
       int max_count;
+      bit room_fell;
+      bit queue_full;
       int guard;
       bit sat_seen[2];
       burst_t held_burst;
@@ -1900,24 +1933,41 @@ module fm_control_tb;
       steps_before = symbol_steps[2];
       send_burst(2, 2 * 80);
       max_count = 0;
+      room_fell = 1'b0;
       guard = 0;
       while ((lane[2].size() != 0 || running[2] || !last_job_seen[2]) && guard < 40000) begin
         @(posedge clk);
+`ifndef FM_GATE_CFG
         if (int'(dut.u_ingress.count_q[2]) > max_count) max_count = int'(dut.u_ingress.count_q[2]);
+`else
+        if (!s_axis_room[2]) room_fell = 1'b1;
+`endif
         guard++;
       end
       check(guard < 40000, $sformatf("ctx 2 with tail %0d and room finished its burst", big_tail));
+`ifndef FM_GATE_CFG
       check(max_count >= big_tail + 1 && max_count <= Pairs - 1, $sformatf(
             "ctx 2 queue held %0d pairs with room, expected %0d to %0d",
             max_count,
             big_tail + 1,
             Pairs - 1
             ));
+`else
+      // Room falls only with Pairs - 2 places or more in use, more than the look-ahead needs.
+      // The upper bound shows only as tready, which must stay high.
+      check(room_fell, $sformatf(
+            "ctx 2 queue never reached %0d pairs with room, the look-ahead needs %0d",
+            Pairs - 2,
+            big_tail + 1
+            ));
+`endif
       check(symbol_steps[2] - steps_before == 80, $sformatf(
             "ctx 2 ran %0d of 80 symbol steps with room", symbol_steps[2] - steps_before));
       check_burst_results(2, current[2], burst_number[2], 1'b0, 1'b1);
+`ifndef FM_GATE_CFG
       $display("timing: tail %0d with room ran with up to %0d of %0d pairs queued", big_tail,
                max_count, Pairs);
+`endif
       last_job_seen[2] = 1'b0;
 
       // A full queue with the largest tail: the sender ignores room, so tready may fall
@@ -1927,23 +1977,35 @@ module fm_control_tb;
       steps_before = symbol_steps[2];
       send_burst(2, 2 * 80);
       max_count = 0;
+      queue_full = 1'b0;
       guard = 0;
       while ((lane[2].size() != 0 || running[2] || !last_job_seen[2]) && guard < 40000) begin
         @(posedge clk);
+`ifndef FM_GATE_CFG
         if (int'(dut.u_ingress.count_q[2]) > max_count) max_count = int'(dut.u_ingress.count_q[2]);
+`else
+        // Only ctx 2 sends here, and tready falls only while all of its places are in use.
+        if (s_axis_tvalid && !s_axis_tready) queue_full = 1'b1;
+`endif
         guard++;
       end
       check(guard < 40000, $sformatf("ctx 2 with tail %0d finished its burst", big_tail));
+`ifndef FM_GATE_CFG
       check(max_count >= big_tail + 1, $sformatf(
             "ctx 2 queue held %0d pairs, the look-ahead needs %0d", max_count, big_tail + 1));
       check(max_count == Pairs, $sformatf("ctx 2 queue filled (%0d of %0d)", max_count, Pairs));
+`else
+      check(queue_full, $sformatf("ctx 2 queue filled (tready low in %0d cycles)", tready_low));
+`endif
       check(symbol_steps[2] - steps_before == 80, $sformatf(
             "ctx 2 ran %0d of 80 symbol steps", symbol_steps[2] - steps_before));
       check_burst_results(2, current[2], burst_number[2], 1'b0, 1'b1);
       respect_room = 1'b1;
       tready_must_hold = 1'b1;
+`ifndef FM_GATE_CFG
       $display("timing: tail %0d ran with up to %0d of %0d pairs queued", big_tail, max_count,
                Pairs);
+`endif
 
       // INIT of a timing burst waits for pair 1
       phase_name = "timing epoch, INIT wait";

@@ -76,6 +76,7 @@ module fm_est_tb;
   int unsigned checks;
   int unsigned failures;
   int unsigned write_checks;
+  int unsigned read_checks;
   int unsigned saturations_seen;
   int unsigned steps_run[int];
   longint now;
@@ -595,6 +596,7 @@ module fm_est_tb;
   // the only way to reach a P that is not positive definite and a negative aᴴPa.
   function automatic void poke_rls(int m, int p, int s);
 `ifndef FM_TB_SMALL
+`ifndef FM_GATE_CFG
     fm_ctx_cfg_t cfg;
     fm_geom_t geom;
     fm_rls_entry_t entry;
@@ -621,6 +623,7 @@ module fm_est_tb;
       2: dut.g_rls.u_rls.g_memory[2].u_entries.mem_q[addr] = entry;
       default: dut.g_rls.u_rls.g_memory[3].u_entries.mem_q[addr] = entry;
     endcase
+`endif
 `endif
   endfunction
 
@@ -980,6 +983,7 @@ module fm_est_tb;
           wr.data_known = model_known[m][!p[0]][d];
           wr.taps = f;
           wr.p = model_p[m][!p[0]][d];
+`ifndef FM_GATE_CFG
           if (rls) begin
             // The tap memory of an RLS context takes a plain copy, which keeps taps 4 to 7.
             rls_write_queue[col].push_back(wr);
@@ -988,6 +992,7 @@ module fm_est_tb;
             wr.taps = copied;
           end
           write_queue[col].push_back(wr);
+`endif
         end
         sel_at[sel_cycle] = sl;
         if (rls) begin
@@ -1047,6 +1052,7 @@ module fm_est_tb;
     if (fwd_at.exists(now)) begin
       for (int c = 0; c < Columns; c++) begin
         if (fwd_at[now].valid[c]) begin
+          read_checks++;
           check(fwd_isi[c] == fwd_at[now].isi[c], $sformatf(
                 "column %0d isi %s, expected %s",
                 c,
@@ -1074,6 +1080,7 @@ module fm_est_tb;
       final_at.delete(now);
     end
 
+`ifndef FM_GATE_CFG
     // Every tap write is the winner's taps updated with its branch, in order per column
     for (int c = 0; c < GMaxAll; c++) begin
       if (dut.lms_wr_en[c]) begin
@@ -1188,6 +1195,7 @@ module fm_est_tb;
         void'(rls_write_queue[c].pop_front());
       end
     end
+`endif
 `endif
 
     if (rls_sat_at.exists(now)) begin
@@ -1364,11 +1372,18 @@ module fm_est_tb;
 
       drive_inputs();
       if ($test$plusargs("trace")) begin
+`ifndef FM_GATE_CFG
         $display(
             "%0d issue v%0b ctx %0d bank %0d step %0d grp %0b%0b | sel v%0b ctx %0d bank %0d | wr %b bank %0d | saved %0b ctx %0d",
             now, issue.valid, issue.ctx, issue.bank, issue.step, issue.grp_first, issue.grp_last,
             sel.valid, sel.ctx, sel.bank, dut.lms_wr_en, dut.lms_wr_bank, saved_wr_en,
             saved_wr_ctx);
+`else
+        $display(
+            "%0d issue v%0b ctx %0d bank %0d step %0d grp %0b%0b | sel v%0b ctx %0d bank %0d | saved %0b ctx %0d",
+            now, issue.valid, issue.ctx, issue.bank, issue.step, issue.grp_first, issue.grp_last,
+            sel.valid, sel.ctx, sel.bank, saved_wr_en, saved_wr_ctx);
+`endif
         $fflush();
       end
 
@@ -1391,22 +1406,37 @@ module fm_est_tb;
     sel = '0;
     saved_wr_en = 1'b0;
     repeat (8) @(negedge clk);
+`ifndef FM_GATE_CFG
     $display("checks %0d, tap writes %0d, saturating select cycles %0d, INIT %0d, FINAL %0d",
              checks, write_checks, saturations_seen, steps_run[int'(StepInit)],
              steps_run[int'(StepFinal)]);
     check(write_checks > 0 && saturations_seen > 0 && reset_at >= 0,
           "the run did not reach writes, saturation and the mid-traffic reset");
+`else
+    $display("checks %0d, tap reads %0d, saturating select cycles %0d, INIT %0d, FINAL %0d", checks,
+             read_checks, saturations_seen, steps_run[int'(StepInit)], steps_run[int'(StepFinal)]);
+    // Every forwarded tap was written by an earlier select, so reads stand in for the writes.
+    check(read_checks > 0 && saturations_seen > 0 && reset_at >= 0,
+          "the run did not reach tap reads, saturation and the mid-traffic reset");
+`endif
     $display("RLS: bursts %0d, writes %0d, saturating select cycles %0d, forget at 0xE000 %0d",
              rls_bursts, rls_write_checks, rls_saturations_seen, forget_min_bursts);
     $display("RLS: forget at 0xFFC0 %0d, shared winners %0d, empty regressor bursts %0d",
              forget_max_bursts, shared_winners, empty_regressor_bursts);
     $display("RLS: restores from saved P %0d, negative aHPa %0d", saved_restores, negative_s_seen);
     if (CFG.rls) begin
+`ifndef FM_GATE_CFG
       check(
           rls_write_checks > 0 && rls_saturations_seen > 0 && forget_min_bursts > 0 &&
             forget_max_bursts > 0 && shared_winners > 0 && empty_regressor_bursts > 0 &&
             saved_restores > 0,
           "the run did not reach every RLS case");
+`else
+      check(
+          rls_saturations_seen > 0 && forget_min_bursts > 0 && forget_max_bursts > 0 &&
+            shared_winners > 0 && empty_regressor_bursts > 0 && saved_restores > 0,
+          "the run did not reach every RLS case");
+`endif
     end
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,39 @@
+// Netlist of fm_phase under the RTL module's name, parameter and ports
+module fm_phase
+  import fm_pkg::*;
+#(
+    parameter fm_cfg_t CFG = FM_CFG_LARGE
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  fm_issue_t                 issue,
+    input  fm_sample_t  [GMaxAll-1:0] rot_in,
+    input  logic        [GMaxAll-1:0] tim_rot_valid,
+    input  fm_sample_t  [GMaxAll-1:0] tim_rot,
+    input  fm_sel_t                   sel,
+    output fm_cy_t      [GMaxAll-1:0] fwd_y,
+    output fm_cy_t      [GMaxAll-1:0] sel_eps,
+    output logic        [ PhaseW-1:0] final_phase,
+    output logic signed [  FreqW-1:0] final_freq
+);
+
+  // The netlist has one build built in, so a testbench of the other build must not pass on it
+  initial begin
+    if (CFG != `FM_GATE_CFG) $display("FAIL: testbench configuration differs from the netlist's");
+  end
+
+  fm_phase_netlist u_netlist (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .rot_in       (rot_in),
+      .tim_rot_valid(tim_rot_valid),
+      .tim_rot      (tim_rot),
+      .sel          (sel),
+      .fwd_y        (fwd_y),
+      .sel_eps      (sel_eps),
+      .final_phase  (final_phase),
+      .final_freq   (final_freq)
+  );
+
+endmodule
