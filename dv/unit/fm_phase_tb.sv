@@ -583,10 +583,10 @@ module fm_phase_tb;
                    BuildName,
                    cycle,
                    c,
-                   fwd_y[c].re,
-                   fwd_y[c].im,
-                   fwd_at[cycle].y[c].re,
-                   fwd_at[cycle].y[c].im
+                   int'(fwd_y[c].re),
+                   int'(fwd_y[c].im),
+                   int'(fwd_at[cycle].y[c].re),
+                   int'(fwd_at[cycle].y[c].im)
                    ));
             end
           end
@@ -604,10 +604,10 @@ module fm_phase_tb;
                    BuildName,
                    cycle,
                    c,
-                   sel_eps[c].re,
-                   sel_eps[c].im,
-                   eps_at[cycle].y[c].re,
-                   eps_at[cycle].y[c].im
+                   int'(sel_eps[c].re),
+                   int'(sel_eps[c].im),
+                   int'(eps_at[cycle].y[c].re),
+                   int'(eps_at[cycle].y[c].im)
                    ));
             end
           end
