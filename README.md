@@ -80,12 +80,13 @@ with the same flow settings and constraints. The table gives each unit's cells a
 slack at the WC corner after the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`, run by `make synth`), with ideal clocks. The large build's runs of all but
 `fm_timing`, `fm_egress`, `fm_regs` and `fm_smu` came before the timing epoch, and the small build's are on the
-current RTL.
+current RTL but for `fm_control` and `fm_regs`, whose runs came before a wider drop counter in
+the ingress and a reset on the access fields of the register slave.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout |
 |---|---|---|---|---|---|
 | `fm_acs` | 442,655 | +1,399 ps | 115,094 | +1,484 ps | small build: not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%) |
-| `fm_branch` | 241,981 | +198 ps | 30,684 | +405 ps | small build: passes `make pnr-check` |
+| `fm_branch` | 241,981 | +198 ps | 31,196 | +402 ps | small build: passes `make pnr-check` and `make gatesim` |
 | `fm_control` | 247,169 | +380 ps | 58,129 | +888 ps | not run |
 | `fm_egress` | 19,058 | +1,646 ps | 17,331 | +1,672 ps | large build: passes `make pnr-check` |
 | `fm_est` | no netlist | one RLS lane alone: -142.3 ps register to register | 58,111 | +598 ps | not run |
@@ -108,8 +109,8 @@ timing epoch (1,073,442 cells, 132,076 flops, 285 macros) and met 3,125 ps after
 
 A whole build is far too large to route here (about 30,000 cells route in an hour), so layout
 runs unit by unit (`make pnr FM_BUILD=<build> FM_UNIT=<unit>`) and `make pnr-check` reads the
-result. `fm_branch` of the small build passes with setup +220.34 ps and hold +25.56 ps, every
-net routed and no router DRC violation. `fm_egress` of the large build passes with setup
+result. `fm_branch` of the small build passes with setup +304.75 ps at WC, hold +24.29 ps at BC
+and its reset's recovery and removal timed, every net routed and no router DRC violation. `fm_egress` of the large build passes with setup
 +955.42 ps at WC, hold +26.54 ps at BC and the recovery and removal of the unit's reset timed
 (+2,716.46 ps and +26.59 ps). `fm_acs` of the small build is not laid out: its first run
 stopped in global routing with 134 overflows beside its 7,539 pins at 40% utilization, and its
@@ -135,7 +136,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make memories` | memories that Yosys infers in one build (`FM_BUILD`) outside the macros, checked by the flow's `mem_dump.py` against its 4,096-bit limit | no |
 | `make synth`, `make pnr` | OpenROAD flow from `syn/` | no |
 | `make boundary-check` | setup timing across the unit boundaries of one build (`FM_BUILD`) from the port reports of its unit runs, each connection's driver and receiver paths plus 100 ps within 3,125 ps | no |
-| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist of a build (with one top-level case); with `FM_UNIT`, `make gatesim` runs a unit's own testbench on its routed netlist in Verilator and starts that netlist from X in Icarus (`fm_egress` of the large build passes both, `fm_branch` of the small build fails the start from X, see `dv/known_issues.list`); `make pnr-check` reads the sign-off figures of a finished `make pnr` (*Synthesis and layout*, sections Checks after synthesis and layout and Gate-level simulation of a unit) | no |
+| `make xstart`, `make gatesim`, `make pnr-check` | start from X in Icarus on the RTL and on the flow's netlist of a build (with one top-level case); with `FM_UNIT`, `make gatesim` runs a unit's own testbench on its routed netlist in Verilator and starts that netlist from X in Icarus (the routed `fm_egress` of the large build and `fm_branch` of the small build pass both); `make pnr-check` reads the sign-off figures of a finished `make pnr` (*Synthesis and layout*, sections Checks after synthesis and layout and Gate-level simulation of a unit) | no |
 
 The statistical targets are measured on the models by `make stats`. The last runs gave:
 
@@ -155,7 +156,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run` in a fresh clone on 8 cores, with an empty HOME and `CI=true`, ran in 35 minutes (lint 24 s, elab 5 min, test 12 min with 168 passed, formal 7 min, mutants 10 min, 9,991 CPU seconds) while a layout and a synthesis shared the machine, and every stage passed but coverage, which failed on 8 cover points of the register checker of the new room testbench. Those points are now listed in `dv/known_issues.list` with their reason, and `make coverage` on the same test data then passes; the whole `.ci/run` was not repeated after that. The earlier run pinned to 2 cores took 90 minutes before the build changes for mutants and unit testbenches described in *Verification*, which have not been timed on 2 cores as a whole. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run`, in a fresh clone at commit `2718816` pinned to 2 cores (`taskset`) with an empty HOME and `CI=true`, passed in 75 minutes while a layout and a synthesis ran on the other six cores: lint 19 s, elab 4 min, test 33 min with 174 passed, coverage 14 s, formal 15 min, mutants 22 min (51 killed, 6 proved equivalent, 2 waived), 8,707 CPU seconds. Later commits change documents and the unit testbenches of `fm_control`, `fm_est` and `fm_phase` for their gate runs, whose RTL runs were repeated and pass. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
