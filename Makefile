@@ -17,6 +17,10 @@ FM_BUILD ?= large
 FM_UNIT ?=
 FM_DESIGN = $(if $(FM_UNIT),$(FM_UNIT),fm_mlse_$(FM_BUILD))
 ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)$(if $(FM_UNIT),_$(FM_UNIT))
+# The large fm_est is synthesized with its RLS lanes as black boxes and timed with the netlist of
+# the lane's own run linked in
+FM_LINK_NETLISTS = $(if $(filter fm_est_large,$(FM_DESIGN)_$(FM_BUILD)),\
+  $(CURDIR)/build/orfs/$(FM_BUILD)_fm_est_rls_lane/results/asap7/fm_est_rls_lane/base/1_2_yosys.v)
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) \
             FM_DESIGN=$(FM_DESIGN) WORK_HOME=$(ORFS_WORK)
 
@@ -87,9 +91,10 @@ synth pnr:
 	@[[ -z "$(FM_UNIT)" || "$(FM_UNIT)" == fm_est_rls_lane ]] || grep -qE '^  $(FM_UNIT)( #\(| u_)' rtl/fm_mlse.sv || \
 	  { echo "FM_UNIT must name a unit that fm_mlse instantiates, or fm_est_rls_lane"; exit 1; }
 	$(MAKE) -C $$FLOW_HOME $(ORFS_ARGS) $(if $(filter synth,$@),synth,finish)
+	@for netlist in $(FM_LINK_NETLISTS); do [[ -f $$netlist ]] || { echo "$$netlist is missing, run its unit first"; exit 1; }; done
 	$(if $(filter synth,$@),FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
-	  FM_SDC=syn/constraint.sdc sta -no_init -no_splash -exit syn/timing.tcl >$(ORFS_WORK)/timing_wc.rpt)
+	  FM_LINK_NETLISTS="$(strip $(FM_LINK_NETLISTS))" FM_SDC=syn/constraint.sdc sta -no_init -no_splash -exit syn/timing.tcl >$(ORFS_WORK)/timing_wc.rpt)
 	$(if $(filter synth,$@),$(MAKE) timing-buffered)
 	$(if $(filter pnr,$@),$(MAKE) -k pnr-check $(if $(FM_UNIT),,gatesim))
 
@@ -97,11 +102,12 @@ synth pnr:
 # the internal delay at each of its ports
 timing-buffered:
 	@[[ -z "$(FM_UNIT)" ]] || rm -f $(ORFS_WORK)/port_timing.tsv
+	@for netlist in $(FM_LINK_NETLISTS); do [[ -f $$netlist ]] || { echo "$$netlist is missing, run its unit first"; exit 1; }; done
 	@FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_LEFS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-TECH_LEF print-SC_LEF print-ADDITIONAL_LEFS | \
 	    sed 's/^[A-Z_]*: //' | tr '\n' ' ')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
-	  FM_SDC=syn/constraint.sdc $(if $(FM_UNIT),FM_PORT_REPORT=$(ORFS_WORK)/port_timing.tsv) \
+	  FM_LINK_NETLISTS="$(strip $(FM_LINK_NETLISTS))" FM_SDC=syn/constraint.sdc $(if $(FM_UNIT),FM_PORT_REPORT=$(ORFS_WORK)/port_timing.tsv) \
 	  openroad -no_init -no_splash -exit syn/buffered_timing.tcl \
 	  >$(ORFS_WORK)/timing_buffered.rpt 2>&1 || { tail -5 $(ORFS_WORK)/timing_buffered.rpt; exit 1; }
 	@grep -q '^worst slack max' $(ORFS_WORK)/timing_buffered.rpt || \

@@ -106,7 +106,8 @@ module fm_timing_interp
 
   // Horner's rule per column. Each rounding is folded into the add that follows it: a constant
   // half sits in the low bits below the shifted coefficient, which gives exactly
-  // a + rnd(p, 12). The last step takes rnd(a_0 + rnd(p, 12), 1) as rnd(p + 2^13·x_0 + 2^12, 13).
+  // a + rnd(p, 12). The last step takes rnd(a_0 + rnd(p, 12), 1) as rnd(p + 2^13·x_0 + 2^11, 13),
+  // which adds 3·2^11 before the shift.
   for (genvar c = 0; c < Cols; c++) begin : g_col
     logic        [         SetW-1:0] set_index;
     coef_t                           coef_s5;

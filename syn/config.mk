@@ -34,6 +34,13 @@ export SYNTH_HIERARCHICAL ?= 1
 export SYNTH_CANONICALIZE_TCL = $(FM_ROOT)/syn/canonicalize.tcl
 # fm_egress declares Contexts after the port list that uses it, which slang refuses by default.
 
+# The four RLS lanes of the large fm_est did not map within hours inside it, so that run leaves
+# fm_est_rls_lane as a black box. make timing-buffered links the lane's netlist from its own run
+# (make synth FM_UNIT=fm_est_rls_lane) back in to time the whole unit.
+ifeq ($(FM_DESIGN)_$(FM_BUILD),fm_est_large)
+export SYNTH_BLACKBOXES = fm_est_rls_lane
+endif
+
 # Memory macros
 FM_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
             fakeram7_64x21 fakeram7_256x32 fakeram7_2048x39

@@ -4,6 +4,12 @@ foreach lib $::env(FM_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(FM_NETLIST)
+# Netlists of black-boxed submodules, each from its own run
+if {[info exists ::env(FM_LINK_NETLISTS)]} {
+  foreach netlist $::env(FM_LINK_NETLISTS) {
+    read_verilog $netlist
+  }
+}
 link_design $::env(FM_TOP)
 read_sdc $::env(FM_SDC)
 
