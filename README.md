@@ -79,9 +79,12 @@ FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the configuration of
 with the same flow settings and constraints. The table gives each unit's cells and its worst
 slack at the WC corner after the buffering that OpenROAD adds ahead of placement (`make
 timing-buffered`, run by `make synth`), with ideal clocks. The large build's runs of all but
-`fm_timing`, `fm_egress`, `fm_regs` and `fm_smu` came before the timing epoch, and the small build's are on the
-current RTL but for `fm_control` and `fm_regs`, whose runs came before a wider drop counter in
-the ingress and a reset on the access fields of the register slave.
+`fm_timing`, `fm_egress`, `fm_regs` and `fm_smu` came before the timing epoch. Release 1.0 is the
+RTL of commit `9c4d802`, and *Synthesis and layout* (section Runs at the release commit) gives
+its runs so far: every unit of the small build again meets 3,125 ps after buffering and `make
+boundary-check FM_BUILD=small` passes on those runs (worst +582.6 ps), the flow's small `fm_regs`
+passes the start from X, and in the large build `fm_acs`, `fm_branch`, `fm_control` and one RLS
+lane have been run.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout |
 |---|---|---|---|---|---|
