@@ -109,6 +109,10 @@ package fm_pkg;
   localparam int unsigned TimingBeats = 2;  // status beats of a timing context
   localparam int unsigned BehindW = 3;  // samples s(2j + 1), s(2j), s(2j - 1) from the history
 
+  // Two-antenna combining
+  localparam int unsigned Antennas = 2;
+  localparam int unsigned InBeatW = Antennas * 2 * SampleW;  // s_axis_tdata, antenna 0 low
+
   // RLS estimator
   localparam int unsigned RlsGLog = 2;  // survivors per issue cycle of an RLS context
   localparam int unsigned RlsLanes = 1 << RlsGLog;
@@ -234,6 +238,7 @@ package fm_pkg;
     logic              tim_on;      // per-survivor timing epoch
     logic [GainW-1:0]  tim_g1;
     logic [GainW-1:0]  tim_g2;
+    logic              two_antennas;  // second antenna in the high half of every beat
   } fm_ctx_cfg_t;
 
   // Filter pool block of a context, for the build check
@@ -290,6 +295,9 @@ package fm_pkg;
     fm_sample_t sample;
     fm_pair_t                   ahead;       // filter and timing modes: pair of the next symbol
     fm_pair_t                   ahead2;      // timing mode: the pair after that
+    fm_sample_t                 ant1_sample; // second antenna, as the three above
+    fm_pair_t                   ant1_ahead;
+    fm_pair_t                   ant1_ahead2;
     logic [LabelW-1:0]          known;       // TRAIN symbol or TAIL label
     logic [LabelW-1:0]          x_base;      // first branch label of the cycle
     fm_code_row_t [GMaxAll-1:0] code_row;    // code row of each column's source
@@ -305,6 +313,9 @@ package fm_pkg;
     fm_cy_t  y_rot;
     fm_isi_t isi;
     fm_tap_t f0;
+    fm_cy_t  ant1_y_rot;  // second antenna
+    fm_isi_t ant1_isi;
+    fm_tap_t ant1_f0;
   } fm_fwd_t;
 
   // Branch result, one per (source, branch label) of an issue cycle
@@ -314,6 +325,7 @@ package fm_pkg;
     logic [LabelW-1:0]      p;
     logic [LabelW-1:0]      label;       // symbol label of the subset minimum
     fm_cy_t                 e;
+    fm_cy_t                 ant1_e;      // second antenna's error
     // Best allowed parallel symbol whose index bit t differs from the subset minimum's
     logic [2:0]             flip_valid;
     logic [2:0][BmW-1:0]    flip_bm;
@@ -330,6 +342,7 @@ package fm_pkg;
     logic [LabelW-1:0] p;
     logic [LabelW-1:0] label;
     fm_cy_t            e;
+    fm_cy_t            ant1_e;   // second antenna's error
     logic [MetW-1:0]   metric;
     logic              sv;       // survivor valid flag
   } fm_sel_lane_t;
