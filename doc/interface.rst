@@ -1,12 +1,12 @@
 Fennimore-MLSE interface specification
 ======================================
 
-Fennimore-MLSE takes T/2-spaced complex samples of up to 64 carriers (contexts) on one
-AXI4-Stream input, runs a per-survivor-processing Viterbi recursion for each burst of each
-context, and sends hard symbols with bit LLRs and a burst status record on one AXI4-Stream
-output. Software configures every context through AXI4-Lite. Everything the block does is
-visible at these ports, and this document defines it exactly enough to build a bit-exact
-model. The algorithm follows "Per-Survivor Processing: A General Approach to MLSE in
+Fennimore-MLSE takes T/2-spaced complex samples of up to 64 carriers (contexts), from one
+or two receive antennas, on one AXI4-Stream input, runs a per-survivor-processing Viterbi
+recursion for each burst of each context, and sends hard symbols with bit LLRs and a burst
+status record on one AXI4-Stream output. Software configures every context through
+AXI4-Lite. Everything the block does is visible at these ports, and this document defines
+it exactly enough to build a bit-exact model. The algorithm follows "Per-Survivor Processing: A General Approach to MLSE in
 Uncertain Environments" (Raheli, Polydoros and Tzou), sections III and IV.
 
 Builds
@@ -54,6 +54,9 @@ number of contexts.
    * - ingress queue per context
      - 64 samples
      - 64 samples
+   * - receive antennas per context
+     - 1 or 2
+     - 1 or 2
    * - CTX_W
      - 6
      - 3
@@ -101,8 +104,9 @@ synchronously inside the block.
      - AXI4-Lite read data
    * - ``s_axis_tdata``
      - in
-     - 24
-     - one T/2 sample, I in bits 11:0, Q in bits 23:12, two's complement
+     - 48
+     - one T/2 instant, two's complement: antenna 0 with I in bits 11:0 and Q in bits
+       23:12, antenna 1 with I in bits 35:24 and Q in bits 47:36
    * - ``s_axis_tuser``
      - in
      - CTX_W
@@ -138,6 +142,10 @@ synchronously inside the block.
 
 All AXI channels follow the AXI4 handshake rules: a source holds valid and payload until
 ready, and ready may depend on valid.
+
+Both antennas of a beat are sampled at the same T/2 instant. A one-antenna context ignores
+bits 47:24, so its outputs are exactly those it gives with zeros there. A beat is one
+sample in every rule of flow control, drops and bursts, whatever the antenna count.
 
 Reset
 -----
@@ -242,6 +250,8 @@ w-bit range. Complex products are formed exactly before any rounding.
      - 12-bit signed integer per component, like r
    * - ISI sum
      - 26-bit signed per component, 13 fraction bits
+   * - summed squared distance d2_0 + d2_1 (two antennas)
+     - 33-bit unsigned, exact
    * - branch metric
      - 12-bit unsigned, saturating at 4095
    * - path metric
@@ -280,13 +290,23 @@ off, r_j = s(2j) and s(2j + 1) is not used. In filter modes 1 and 2, r_j is the 
 section, and with the timing epoch enabled r_j is the interpolated sample of Timing epoch
 below. The rotator treats either exactly like a sample.
 
+A context with ``EST.two_antennas`` set combines two antennas. Beat m of its burst gives
+the samples s_0(m) (bits 23:0) and s_1(m) (bits 47:24), and antenna a has its own sample
+r_(a,j), formed from s_a by exactly the rule of its mode. Both antennas carry the same
+symbols and share one survivor's tail, phase, timing epoch and path metric, while each
+antenna has its own channel taps f_(a,i) and, in filter modes, its own filter. The
+sections below give the two-antenna form of each rule beside the one-antenna form. A
+one-antenna context uses antenna 0 alone (s_0, f_(0,i) and so on are s, f_i of the
+one-antenna rules), and nothing in its results depends on antenna 1.
+
 Front filter
 ~~~~~~~~~~~~
 
 The filter has N_f T/2 taps b_0 .. b_(N_f - 1), where N_f is ``FF.taps`` (2 .. 16 in the
 large build, 2 .. 8 in the small build). A tap is 16-bit signed per component with 14 fraction
-bits, so 1.0 is 16384. Taps from N_f up to the build's filter length are 0 and never
-change. The regressor of symbol j holds the N_f newest samples up to s(2j + 1):
+bits, so 1.0 is 16384. In a one-antenna context, taps from N_f up to the build's filter
+length are 0 and never change. The regressor of symbol j holds the N_f newest samples up
+to s(2j + 1):
 
 - x_j[i] = s(2j + 1 - i) for i = 0 .. N_f - 1, with s(m) = 0 for m < 0
 
@@ -319,6 +339,16 @@ rotation in the same step:
 ε has two fraction bits like e. Its saturation is not counted, because it needs an error
 near full scale, where the branch metric has already saturated.
 
+In a two-antenna context ``FF.taps`` gives N_f for each antenna's filter (see reason 17 of
+the build check). Antenna a has its own taps b_(a,i), its own regressor
+x_(a,j)[i] = s_a(2j + 1 - i), its own output
+z_(a,j) = sat_12(rnd(Σ_{i<N_f} b_(a,i)·x_(a,j)[i], 14)) and its own lag product c_(a,j),
+formed from x_(a,j+1) and x_(a,j) by the rule above. The step size α is shared. Every
+antenna's error e_a is taken back to the filter frame with the same C and S, which gives
+ε_a. The filter taps are stored, loaded and reported as one list of the build's F taps
+(F = 16 large, 8 small), in which antenna a's tap i is entry a·F/2 + i. Entries N_f to
+F/2 - 1 of each antenna are 0 and never change.
+
 Per-survivor filter (mode 1)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -340,6 +370,11 @@ than from b(d). Every product is formed
 exactly before the one rounding. With α = 0 the taps are copied and z(d) is
 sat_12(rnd(P(w), 14)).
 
+With two antennas every survivor holds b_a(s) and z_a(s) of both antennas and forms
+P_a(s) = Σ_{i<N_f} b_(a,i)(s)·x_(a,j+1)[i] for each. Destination d applies the two update
+rules to each antenna, with b_a, ε_a, x_(a,j), P_a(w) and c_(a,j) in place of b, ε, x_j,
+P(w) and c_j.
+
 Shared filter (mode 2)
 ^^^^^^^^^^^^^^^^^^^^^^
 
@@ -357,6 +392,10 @@ j is b^(j+1). The delay lets the output of symbol j + 1 be formed while step j r
 because the best state of step j - 1 is known by then. The channel estimator and the
 phase loop stay per survivor.
 
+With two antennas the context holds one filter b_a^(j) per antenna. Each is updated by
+the rule above from ε*_(a,j-2), the ε_a of the best state's winning branch, over
+x_(a,j-2), and gives z_(a,j) for every source.
+
 Filter counting and f_0
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -366,10 +405,18 @@ saturates counts one more. In mode 2 each b^(j) whose update saturates any compo
 counts one event, and each z_j that saturates counts one. Outputs written at INIT count
 in the same way (S events in mode 1 when the start output saturates, one in mode 2).
 
+A two-antenna context counts the two antennas together. In mode 1 a destination counts
+one event when any tap component of either antenna saturates, and one more when z_0(d) or
+z_1(d) saturates. In mode 2 a step counts one event when the update of b_0^(j) or b_1^(j)
+saturates, and one when z_(0,j) or z_(1,j) saturates. At INIT the start outputs count one
+event per survivor in mode 1, and one in mode 2, when either antenna's start output
+saturates.
+
 While the filter adapts (mode 1 or 2 with α > 0), the channel tap f_0 keeps the value
 that INIT wrote: the LMS update copies f_0 and updates f_1 .. f_L only, and RLS leaves
 f_0 out of its regressor. Otherwise the filter and f_0 would both shrink toward zero
-together. With α = 0 or the filter bypassed, every channel tap adapts as usual.
+together. With α = 0 or the filter bypassed, every channel tap adapts as usual. In a
+two-antenna context the same holds for f_(0,0) and f_(1,0).
 
 Rotation
 ~~~~~~~~
@@ -381,6 +428,9 @@ Every source survivor s rotates r_j by its own phase θ(s). With the table index
 - y'.re = rnd(r.re·C + r.im·S, 12)
 - y'.im = rnd(r.im·C - r.re·S, 12)
 
+In a two-antenna context both samples r_(0,j) and r_(1,j) of the source are rotated by
+these lines with the same C and S, which gives y'_0 and y'_1.
+
 Timing epoch
 ~~~~~~~~~~~~
 
@@ -389,6 +439,10 @@ epoch τ(s), the drift δ(s) (the change of τ per symbol) and the timing detect
 φ_t(s) of its last step, and the sample r(s) and derivative r'(s) that its next step will use. Step j
 rotates r(s) as its r_j, and the interpolated sample stands for s(2j + τ(s)). The timing
 epoch works with the front filter bypassed only (see the build check reasons).
+
+A two-antenna survivor has one τ(s), δ(s) and φ_t(s), and the sample r_a(s) and derivative
+r'_a(s) of each antenna. Both antennas are interpolated at the same point by the same
+rules, each from its own samples s_a.
 
 **Samples.** Samples are taken as s(m) = 0 for m < 0 and for m ≥ 2N, where N is the burst's
 symbol count (see Bursts), so the dropped last sample of an odd count and every sample of
@@ -428,7 +482,8 @@ r'_next is twice the derivative of the interpolated sample in sample units per T
 so it has one fraction bit. Neither saturation is counted. At μ = 0 the sample is exactly
 s(i). Because the coefficients depend only on the integer part, the block forms four sets
 per step (for τ' >> 22 = -2, -1, 0 and 1) from the seven samples s(2j - 1) .. s(2j + 5),
-and every source evaluates the set of its own integer part.
+and every source evaluates the set of its own integer part. With two antennas each antenna
+has its own four sets, and a source evaluates both antennas with the same i and μ.
 
 **Loop update.** Destination d of step j, with winner w and the winner's error ε in the
 frame ahead of the rotator (exactly as ε of Front filter, from w's θ), stores:
@@ -437,22 +492,30 @@ frame ahead of the rotator (exactly as ε of Front filter, from w's θ), stores:
   that came with the sample that w rotated in this step
 - τ(d) = τ'(w), δ(d) = δ'(w), and r(d), r'(d) from r_next and r'_next of w
 
+With two antennas the detector sums both antennas exactly before its one rounding:
+
+- φ_t(d) = sat_16(rnd(Σ_a (ε_a.re·r'_a(w).re + ε_a.im·r'_a(w).im), 2))
+
+and r_a(d), r'_a(d) are r_next and r'_next of w for each antenna.
+
 So the destination's next step uses the winner's predicted sample, and the correction of
-this step's error acts one symbol later through φ_t(d). φ_t is the gradient of |ε|²/2 in
+this step's error acts one symbol later through φ_t(d). φ_t is the gradient of \|ε\|²/2 in
 τ, scaled, and the loop descends it. Written per step, the drift takes
 δ ← δ - rnd(γ_t2·φ_t, 8) and the epoch τ ← τ + δ - γ_t1·φ_t with the new δ, a
 second-order loop like the phase loop, and each update reaches the sample one symbol
 after the error it comes from. For a timing error Δτ in T/2 samples the detector gives
-about φ_t ≈ 2·|r'|²·Δτ, where |r'| is the magnitude of the signal's derivative in sample
-units per T/2 sample. For example, |r'|² = 290 makes γ_t1 = 362 a proportional step of
+about φ_t ≈ 2·\|r'\|²·Δτ, where \|r'\| is the magnitude of the signal's derivative in sample
+units per T/2 sample. For example, \|r'\|² = 290 makes γ_t1 = 362 a proportional step of
 0.05 of the error (362·580/2^22 of a T/2 sample per unit of Δτ) and γ_t2 = 1851 an
-integral step of 0.001 (1851·580/2^30).
+integral step of 0.001 (1851·580/2^30). With two antennas \|r'\|² is the sum over both, so
+antennas of equal power double the detector slope and the same loop needs half the gains.
 
 **INIT.** INIT writes τ = τ_0 and δ = δ_0 (see INIT values) and φ_t = 0 in every slot, and
 the first sample and derivative r_0 and r'_0 by the interpolator above at the point τ_0,
 that is with j = -1 and τ' = τ_0 (no prediction and no count). These use s(-3) .. s(3),
 which are 0 and the samples of symbols 0 and 1. Every survivor of a burst therefore starts
-with the same values.
+with the same values. A two-antenna context forms r_(a,0) and r'_(a,0) of both antennas in
+the same way.
 
 **FINAL.** The terminal survivor reports its stored τ, which is the epoch of the sample its
 next step would have used, and δ' = sat_24(δ - rnd(γ_t2·φ_t, 8)), the drift after the last
@@ -470,6 +533,56 @@ being the newest. â_i is the point of tail label i. The residual ISI of source 
 - d2 = e.re² + e.im²
 - bm = min(4095, d2 >> bm_shift)
 
+In a two-antenna context every antenna has its own residual ISI over the same tail,
+isi_a = Σ_{i=1..L} f_(a,i)(s)·â_i, and a candidate has one error per antenna. Here the
+subscript a names the antenna and a alone is the candidate symbol:
+
+- e_a = sat_16(rnd(y'_a·2^11 - isi_a - f_(a,0)(s)·a, 11)) per component, for a = 0 and 1
+- d2_a = e_a.re² + e_a.im²
+- bm = min(4095, (d2_0 + d2_1) >> bm_shift), with the sum formed exactly before the shift
+
+The subset minimum, the ACS and the soft output take this bm wherever they use a branch
+metric, and the error of a candidate is the pair e_0, e_1. As for one antenna, a saturated
+e_a or bm is not counted. With antennas of equal power the sum is about twice the d2 of
+one antenna, so bm_shift one higher keeps the metric scale of a one-antenna context.
+
+For example, take a two-antenna QPSK context with L = 1 and bm_shift = 4, a source whose
+tail label 1 is 2 (â_1 = (-17, -17)) and the candidate with label 0 (a = (17, 17)). The
+taps are about 0.9 + 0.15j and 0.3 - 0.1j on antenna 0 and -0.3 + 0.7j and 0.2 + 0.2j on
+antenna 1. Values are (re, im) in their stored units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - antenna
+     - f_(a,0)
+     - f_(a,1)
+     - y'_a
+     - isi_a
+     - f_(a,0)·a
+     - e_a
+     - d2_a
+   * - 0
+     - (7373, 1229)
+     - (2458, -819)
+     - (30, 50)
+     - (-55709, -27863)
+     - (104448, 146234)
+     - (6, -8)
+     - 100
+   * - 1
+     - (-2458, 5734)
+     - (1638, 1638)
+     - (-63, 6)
+     - (0, -55692)
+     - (-139264, 55692)
+     - (5, 6)
+     - 61
+
+For antenna 0, e.re = rnd(30·2048 + 55709 - 104448, 11) = rnd(12701, 11) = 6. The sum is
+d2_0 + d2_1 = 161, so bm = 161 >> 4 = 10. Shifting each antenna before the sum would give
+6 + 3 = 9, which is not the rule.
+
 Candidate validity
 ~~~~~~~~~~~~~~~~~~
 
@@ -484,7 +597,8 @@ Subset minimum
 
 For each source and branch label, the P candidates are ordered by (allowed first, bm
 ascending, p ascending). The first one gives bm, p, e and the symbol label of the branch,
-and the branch is allowed when it is. The other parallel symbols take no part in the
+and the branch is allowed when it is (with two antennas, e is the pair e_0, e_1 of that
+candidate). The other parallel symbols take no part in the
 recursion, but Soft output below uses their own branch metrics.
 
 Add, compare, select
@@ -535,6 +649,27 @@ gains, and γ1_n = 0.1 gives 7417. For the front filter, α ≈ μ_n·2^28/(N_f�
 sample power P per component pair (576 for a unit channel), so μ_n = 0.01 with 16 taps
 gives 291.
 
+In a two-antenna context the T taps of a survivor (T = 8 large, 4 small) hold both
+antennas. Antenna a's tap i is tap a·T/2 + i of the list, which is also the order of
+``INIT_TAPS``, ``SAVED_TAPS`` and the status beats (see Status beats for an example). The
+taps of an antenna above L are copied, like the taps above L of one antenna. The
+destination updates both antennas from the same winning symbol and tail, with the errors
+of the winning candidate:
+
+- LMS estimator: for a = 0 and 1 and i = 0 .. L,
+  ``f_(a,i)(d) = sat_16(f_(a,i)(s) + rnd(μ·(e_a·conj(â_i)), 14))`` per component, with i
+  from 1 while the front filter adapts
+- ŝ_a = y'_a(s) - e_a, formed exactly, and
+  φ = sat_16(rnd(Σ_a (y'_a.im·ŝ_a.re - y'_a.re·ŝ_a.im), 6)), the sum formed exactly before
+  the rounding
+- θ(d) and ω(d) from this φ by the rules above
+- front filter in mode 1 and timing epoch as in their sections
+
+A destination counts one saturation event when any tap component of either antenna
+saturates. The phase detector of a two-antenna context with antennas of equal power gives
+about twice φ, so the same loop needs half the gains, while μ and α keep their meaning per
+antenna.
+
 RLS estimator
 ~~~~~~~~~~~~~
 
@@ -574,6 +709,12 @@ sum below runs over A only. All values are exact integers until a rounding is na
    (e·conj(k)).re = e.re·k.re + e.im·k.im and (e·conj(k)).im = e.im·k.re - e.re·k.im.
    Taps outside A are copied.
 
+In a two-antenna context both antennas share the regressor, so steps 1 to 7 run once per
+destination and P, u, s, d, k and the P update are shared. Step 8 runs for each antenna
+with its own error, ``f_(a,i)(d) = sat_16(f_(a,i)(s) + rnd(e_a·conj(k_i), 17))`` for i in
+A, and A is the same set for both antennas (f_(0,0) and f_(1,0) are both left out while
+the front filter adapts).
+
 RECIP(d) takes a positive integer d and returns a mantissa y with 24 fraction bits and the
 exponent t, where t is the bit position of the leading one of d (2^t ≤ d < 2^(t+1)):
 
@@ -591,7 +732,8 @@ always 35 and x = forget·2^8, so v is 1/w with 23 fraction bits (v = 9586981 fo
 destination of a step.
 
 Per destination, a tap that saturates or a P entry that is clamped counts one saturation
-event, the same single event that an LMS tap update counts. The forgetting factor must lie
+event, the same single event that an LMS tap update counts, and with two antennas this
+is one event for the taps of both antennas and P together. The forgetting factor must lie
 in 0xE000 .. 0xFFC0 (w from 0.875 to 0.99902), and a commit with an RLS record outside
 that range is refused with reason 10. The upper limit keeps the steady-state P, about
 (1 - w)/\|a\|² on each axis, above 2^15 in stored units. Because every stored entry is
@@ -599,11 +741,13 @@ in range and d ≥ 0.875·2^36, u, s, k and m fit in 40, 48, 32 and 45 signed bi
 intermediate value wraps and k needs no saturation.
 
 At INIT every survivor's P is δ·I, with p_ii = MU[15:0]·2^15 and every off-diagonal entry
-0, so δ = μ·2^-21 and μ = 20972 gives δ = 0.01. With ``from_saved`` set, P is restored
-instead from the saved state when the burst that last wrote the saved state of the
-context ran RLS. Otherwise it starts from δ·I, while the taps come from the saved state
-as usual. The FINAL step saves the best survivor's P together with its taps, phase and
-frequency, under the same rule as the taps.
+0, so δ = μ·2^-21 and μ = 20972 gives δ = 0.01. P is restored instead from the saved
+state only when the taps come from the saved state (see INIT values) and the burst that
+last wrote the saved state of the context ran RLS. Otherwise it starts from δ·I, also
+when the taps come from a saved state of a burst without RLS. A converged P is therefore
+never paired with taps that restart from ``INIT_TAPS``, which would keep its small gain
+and slow the taps' return to the channel. The FINAL step saves the best survivor's P
+together with its taps, phase and frequency, under the same rule as the taps.
 
 For example, a 2-tap BPSK context (L = 1) with P = δ·I, δ = 0.01 (p_ii = 687,210,496),
 forget = 0xF800 and a = (24, -24) gives u = (16,493,051,904, -16,493,051,904), s =
@@ -616,21 +760,28 @@ INIT values
 
 The INIT step writes every slot of the context. Metrics are 0. With a trained start only
 ``init_state`` is valid, and with a blind start every state is valid. Tails are label 0.
-Taps, θ and ω come from the saved state when ``from_saved`` is set and a saved state
-exists for the context, and otherwise from ``INIT_TAPS``, ``INIT_PHASE`` and
-``INIT_FREQ``. An RLS context also writes P as described under RLS estimator.
+θ and ω come from the saved state when ``from_saved`` is set and a saved state exists
+for the context, and otherwise from ``INIT_PHASE`` and ``INIT_FREQ``. The taps come from
+the saved state when, in addition, the saved state was written with the context's own
+antenna count, that is when ``SAVED_ANTENNAS`` bit 0 equals ``EST.two_antennas``, and
+otherwise from ``INIT_TAPS``. An RLS context also writes P as described under RLS
+estimator, so P comes from the saved state only together with the taps.
 
 With the timing epoch enabled, τ_0 and δ_0 come from the saved state when ``from_saved``
 is set, a saved state exists and it holds an epoch (``SAVED_TIMING`` bit 0), and otherwise
-from ``INIT_EPOCH`` and ``INIT_DRIFT``.
+from ``INIT_EPOCH`` and ``INIT_DRIFT``. The antenna count plays no part in this rule, nor
+in the rule for θ and ω.
 
 In filter modes 1 and 2 the INIT step also writes the filter. The start taps are the saved
-filter taps when ``from_saved`` is set and the saved state holds filter taps, otherwise
-``FF_INIT_TAPS`` when ``FF.init`` is set, and otherwise a unit tap: b_1 = 1.0 (16384, 0)
-and every other tap 0, so an untrained filter passes s(2j) as the bypass does. In mode 1
-every slot gets the start taps and the first output z_0 = sat_12(rnd(Σ_{i<N_f} b_i·x_0[i],
-14)) of those taps, and in mode 2 the context's filter is set the same way. x_0 holds
-s(1) and s(0), and zeros.
+filter taps when ``from_saved`` is set, the saved state holds filter taps and its antenna
+count matches as for the channel taps, otherwise ``FF_INIT_TAPS`` when ``FF.init`` is set,
+and otherwise a unit tap: b_1 = 1.0 (16384, 0) and every other tap 0, so an untrained
+filter passes s(2j) as the bypass does. In mode 1 every slot gets the start taps and the
+first output z_0 = sat_12(rnd(Σ_{i<N_f} b_i·x_0[i], 14)) of those taps, and in mode 2 the
+context's filter is set the same way. x_0 holds s(1) and s(0), and zeros. In a
+two-antenna context the unit tap is b_(a,1) = 1.0 on each antenna, which is entries 1 and
+F/2 + 1 of the filter list, and every antenna gets its own first output z_(a,0) from
+x_(a,0), which holds s_a(1) and s_a(0).
 
 The FINAL step of a burst that is neither short nor aborted writes the saved state from
 the terminal survivor: its channel taps, θ and ω, and in filter modes its filter taps (in
@@ -638,7 +789,16 @@ mode 2 the context's filter b^(N)) with ``SAVED_FF`` set. A burst in bypass save
 filter taps with ``SAVED_FF`` clear, so a later burst that starts from it takes its
 filter from ``FF_INIT_TAPS`` or the unit tap. In the same way a burst with the timing epoch
 saves the terminal survivor's τ and δ' with ``SAVED_TIMING`` set, and a burst without it
-saves τ = δ = 0 with ``SAVED_TIMING`` clear.
+saves τ = δ = 0 with ``SAVED_TIMING`` clear. The same FINAL step sets ``SAVED_ANTENNAS``
+bit 0 when the burst had two antennas and clears it when it had one. The saved taps and
+filter taps keep the list order of the burst that wrote them.
+
+``SAVED_ANTENNAS`` is cleared by ``rst_n`` and by a context reset (CTRL.reset). A context
+reset keeps the saved state itself, so after it a saved state written by a two-antenna
+burst counts as a one-antenna one. A later two-antenna burst with ``from_saved`` then
+starts its taps from ``INIT_TAPS``, and a one-antenna burst with ``from_saved`` takes the
+whole saved tap list as its own taps. θ, ω and the timing values follow their own rules
+in both cases.
 
 Bursts
 ------
@@ -873,6 +1033,39 @@ between the final best metric and the best metric after the last non-TAIL step i
 ``lock_thr·tail_len``. Short and aborted bursts report lock 0. An aborted burst reports
 the best survivor after the last step that ran and does not change the saved state.
 
+A two-antenna context sends the same number of status beats as a one-antenna context of
+the same modes. Beat 3 + i carries tap i of the tap list and beat 3 + T + i entry i of the
+filter list, in the order of Survivor update and Front filter. For example, a two-antenna
+context of the large build with L = 2 in filter mode 1 with N_f = 6 sends 27 beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - beats
+     - content
+   * - 3, 4, 5
+     - f_(0,0), f_(0,1), f_(0,2)
+   * - 6
+     - antenna 0's tap 3, which keeps its start value (``INIT_TAPS`` at 0x04C or the
+       saved tap 3)
+   * - 7, 8, 9
+     - f_(1,0), f_(1,1), f_(1,2)
+   * - 10
+     - antenna 1's tap 3, which keeps its start value (``INIT_TAPS`` at 0x05C or the
+       saved tap 7)
+   * - 11 .. 16
+     - b_(0,0) .. b_(0,5)
+   * - 17, 18
+     - 0
+   * - 19 .. 24
+     - b_(1,0) .. b_(1,5)
+   * - 25, 26
+     - 0
+
+In the small build (T = 4, F = 8) beats 3 and 4 carry antenna 0's taps 0 and 1 and beats
+5 and 6 those of antenna 1. Because the count does not change, the output space that a
+burst's FINAL step is granted does not change either.
+
 Order
 ~~~~~
 
@@ -883,8 +1076,10 @@ whole status records, and the order between contexts is free.
 Ingress flow control
 --------------------
 
-Each context owns a queue of 32 places (64 samples) in both builds. A place holds two
-consecutive samples of one burst, or alone the last sample of a burst with an odd count.
+Each context owns a queue of 32 places (64 samples) in both builds. A sample is one
+48-bit beat, so a place holds both antennas' values of its two instants whatever the
+context's antenna count. A place holds two consecutive samples of one burst, or alone the
+last sample of a burst with an odd count.
 Every accepted beat first enters one input register that all contexts share. The first
 sample of a pair then waits beside the queue for its partner, and the beat that completes a
 place (the second sample of a pair, or a TLAST beat) writes the place into the queue in the
@@ -1035,7 +1230,9 @@ select cycles of a butterfly group (U/G when G is below U, otherwise 1). The RLS
 takes 23 cycles longer, so an RLS context waits 23 cycles more between steps. The filter
 writes of a mode-1 context land one cycle after the other units' writes, so its next step
 issues one cycle later. For example, 16-state 16-QAM in filter mode 1 has G = 1 and
-2^out = 16, so its next step can issue 36 cycles after its last issue cycle.
+2^out = 16, so its next step can issue 36 cycles after its last issue cycle. A
+two-antenna context has the same issue cycles per step as a one-antenna context of the
+same configuration, and its last write lands at most one cycle later than these figures.
 
 Registers
 ---------
@@ -1064,7 +1261,8 @@ effect.
    * - 0x008
      - BUILD1
      - RO
-     - 3:0 taps, 8:4 filter taps, 20:16 M_max, 24 RLS, 25 timing epoch
+     - 3:0 taps, 8:4 filter taps, 20:16 M_max, 24 RLS, 25 timing epoch, 26 two-antenna
+       combining (0 in this release, see Features)
    * - 0x00C
      - GLB_ERR
      - W1C
@@ -1093,7 +1291,7 @@ effect.
    * - 0x004
      - STATUS
      - RO
-     - 0 frozen, 1 active configuration present, 2 in burst, 3 check busy, 16:8 reasons
+     - 0 frozen, 1 active configuration present, 2 in burst, 3 check busy, 17:8 reasons
        of the last refused commit or enable
    * - 0x008
      - ERR
@@ -1108,7 +1306,7 @@ effect.
      - EST
      - pending
      - 1:0 estimator (0 fixed, 1 LMS, 2 RLS), 7:4 bm_shift, 8 blind, 9 from_saved,
-       31:16 forgetting factor (RLS only)
+       10 two_antennas (0 one antenna, 1 two), 31:16 forgetting factor (RLS only)
    * - 0x018
      - MU
      - pending
@@ -1229,6 +1427,11 @@ effect.
      - SAVED_TIMING
      - RO
      - 0 the saved state holds an epoch and a drift
+   * - 0x2B8
+     - SAVED_ANTENNAS
+     - RO
+     - 0 the saved state was written by a two-antenna burst (cleared by a context reset,
+       see INIT values)
    * - 0x2C0 .. 0x2FC
      - SAVED_FF_TAPS
      - RO
@@ -1243,7 +1446,7 @@ Registers marked pending form the pending copy. Writing CTRL.commit runs the bui
 on the pending copy. When it passes, the copy is frozen (STATUS.frozen) and every write
 to a pending register of that context is refused with SLVERR and sets ERR bit 1, until
 the frozen copy is taken. It is taken at the context's next INIT and becomes the active
-configuration. When the check fails, ERR bit 0 and GLB_ERR bit 0 are set, STATUS 16:8
+configuration. When the check fails, ERR bit 0 and GLB_ERR bit 0 are set, STATUS 17:8
 gives the reasons and nothing else changes. A write whose response is formed in the same
 cycle as the take is refused. The check takes at most 80 cycles, during which STATUS bit 3
 is set and a second commit is ignored.
@@ -1258,11 +1461,10 @@ with every range of each other context that is frozen, enabled or still has work
 flight. CTRL.reset aborts the
 current burst and drops what is left of it (see Ingress flow control). Written with bit 0
 set it leaves the context enabled, and it keeps every configuration copy and the saved
-state. Every reason that applies is set in
-STATUS 16:8. A context enabled with no frozen or active
-configuration drops its samples as a disabled context does.
+state, while it clears ``SAVED_ANTENNAS`` (see INIT values). Every reason that applies
+is set in STATUS 17:8. A context enabled with no frozen or active configuration drops its samples as a disabled context does.
 
-.. list-table:: Build check reasons (STATUS 16:8)
+.. list-table:: Build check reasons (STATUS 17:8)
    :header-rows: 1
 
    * - bit
@@ -1289,6 +1491,16 @@ configuration drops its samples as a disabled context does.
      - a feature that this release does not contain is selected (see Features)
    * - 16
      - the timing epoch together with front-filter mode 1 or 2
+   * - 17
+     - two antennas with L + 1 above half the build's taps (4 large, 2 small), or two
+       antennas in front-filter mode 1 or 2 with N_f above half the build's filter taps
+       (8 large, 4 small)
+
+Reason 17 is the only check that depends on the antenna count. A two-antenna RLS context
+keeps the limits of reason 10, and a two-antenna context in bypass keeps those of reason
+11 for ``FF.taps``. While the release does not contain two-antenna combining, a commit
+with ``EST.two_antennas`` set is refused with reason 15, and reason 17 is set beside it
+when its lengths are also too long.
 
 A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
@@ -1315,7 +1527,8 @@ Errors
 
    * - case
      - outcome
-   * - configuration beyond the build
+   * - configuration beyond the build, or a feature that this release does not contain
+       (STATUS reasons 8 to 17)
      - commit refused, ERR bit 0, GLB_ERR bit 0, active configuration unchanged
    * - beat for a context that does not accept samples
      - beat accepted and dropped, DROP_COUNT, DROPPED and ERR bit 6 of the context,
@@ -1359,6 +1572,12 @@ Requests that meet
      - the burst may run with either configuration, so software commits between bursts
    * - read of a counter while it changes
      - either value
+   * - CTRL.reset of a context and the FINAL step of its current burst
+     - When the status beats carry the aborted flag, the saved state is unchanged and
+       ``SAVED_ANTENNAS`` reads 0 after the reset. Otherwise the FINAL step wrote the saved
+       state, and ``SAVED_ANTENNAS`` reads either 0 or the burst's antenna count, because
+       the order of the reset and the saved-state write is free. Software that needs a
+       known value resets the context between bursts.
 
 Features
 --------
@@ -1380,3 +1599,8 @@ Features
      - contained
    * - per-survivor timing epoch (``TIMING.enable``)
      - contained
+   * - two-antenna combining (``EST.two_antennas``)
+     - not contained. BUILD1 bit 26 reads 0, and a commit that selects it is refused with
+       reason 15. The two-antenna rules of this document are the specification that it
+       will be built to, and a one-antenna context already ignores bits 47:24 of
+       ``s_axis_tdata`` as they state
