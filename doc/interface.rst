@@ -793,7 +793,9 @@ saves τ = δ = 0 with ``SAVED_TIMING`` clear. The same FINAL step sets ``SAVED_
 bit 0 when the burst had two antennas and clears it when it had one. The saved taps and
 filter taps keep the list order of the burst that wrote them.
 
-``SAVED_ANTENNAS`` is cleared by ``rst_n`` and by a context reset (CTRL.reset). A context
+``SAVED_ANTENNAS`` is cleared by ``rst_n`` and by a context reset, which is a CTRL write
+with bits 0 and 1 set while the context is enabled (see Drops). A disable, and a reset
+while the context is disabled, leave it unchanged, as they leave the saved state. A context
 reset keeps the saved state itself, so after it a saved state written by a two-antenna
 burst counts as a one-antenna one. A later two-antenna burst with ``from_saved`` then
 starts its taps from ``INIT_TAPS``, and a one-antenna burst with ``from_saved`` takes the
