@@ -1067,6 +1067,173 @@ grant, because the egress FIFO holds one marker per record and its beats come fr
 status memory, whose room (``status_room``) is counted in records of any length. ``fm_regs`` chooses τ_0 and δ_0 for the INIT values, from the saved
 state only when its timing-valid flag is set.
 
+Two-antenna combining
+---------------------
+
+A context can take two receive antennas, the second item of the requirements' later
+work. The two antennas see different channels but the same symbols, and the phase noise,
+Doppler and sampling clock all come from the terminal's one oscillator. So a survivor
+keeps one set of channel taps per antenna, and in filter modes one front filter per
+antenna, but only one tail, one phase loop, one timing epoch and one path metric. The
+branch metric adds the two antennas' squared distances before its shift, which is
+maximal-ratio combining with the survivor's own channel estimates as the weights. We take
+the noise power as equal on both antennas, and the channelizer upstream scales them so.
+
+Every input beat is 48 bits wide in both builds, antenna 0 in the low half and antenna 1
+in the high half, both from the same T/2 instant. A beat stays one sample for the queues,
+room, drops, TLAST and the tail rule, so none of those change. A one-antenna context must
+give bit-identical results whatever the high half holds. Every antenna-1 value in the
+datapath is therefore zeroed or ignored when ``two_antennas`` is clear, and the antenna-0
+path is the one-antenna path unchanged.
+
+The build's taps are split between the antennas instead of being doubled. Antenna a's
+channel tap i sits in tap a·T/2 + i of the slot (T = 8 large, 4 small), and its filter
+tap i in filter tap a·F/2 + i (F = 16 large, 8 small). The tap memories, ``INIT_TAPS``,
+``FF_INIT_TAPS``, the saved taps, the final bus and the status beats thus keep their size
+and order, and so does the output grant of a FINAL step. The price is that a two-antenna
+context has at most half the build's taps and filter taps per antenna, which build check
+reason 17 enforces.
+
+Release gate
+~~~~~~~~~~~~
+
+The feature lands unit by unit. Until every unit is in and the top-level two-antenna
+tests pass, ``fm_regs_check`` treats it as a feature that the release does not contain.
+A commit with ``EST.two_antennas`` set is refused with reason 15 and BUILD1 bit 26 reads
+0, and one localparam in ``fm_regs_check`` and the model's ``RELEASE_FEATURES`` open it
+together. Unit testbenches drive ``cfg.two_antennas`` on the unit directly, and the
+top-level two-antenna tests stay in the known-issues list until the gate opens.
+
+What each unit adds
+~~~~~~~~~~~~~~~~~~~
+
+The shared fields are in ``fm_pkg``: ``Antennas`` and ``InBeatW`` (48), the
+``two_antennas`` field of ``fm_ctx_cfg_t``, antenna 1's ``ant1_sample``, ``ant1_ahead``
+and ``ant1_ahead2`` on the issue bus, ``ant1_y_rot``, ``ant1_isi`` and ``ant1_f0`` on the
+forward bus, and ``ant1_e`` in ``fm_bm_t`` and in the select lane. The ports between units
+that carry antenna 1 sit beside their antenna-0 twins at the same stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - what it adds
+   * - ``fm_ingress``
+     - keeps the whole 48-bit beat in its queue and pops antenna 1's samples with antenna
+       0's. Pairing, room, drops and the two-bank read do not change
+   * - ``fm_sched``
+     - puts antenna 1's popped sample and pairs on the issue bus by the rules of antenna
+       0's, zeroed in the same cases and whenever ``two_antennas`` is clear
+   * - ``fm_regs``
+     - EST bit 10 in the pending, frozen and active copies, reason 17 and the gate in
+       ``fm_regs_check``, BUILD1 bit 26, and the ``SAVED_ANTENNAS`` flag per context. INIT
+       takes the saved channel and filter taps only when that flag matches the context's
+       antenna count
+   * - ``fm_ffe``
+     - a second filter per survivor (mode 1) or per context (mode 2) in the other half of
+       the filter taps, with its own look-ahead sum, lag product, next output and update.
+       The sample history holds both antennas. Antenna 1's filter output goes to
+       ``fm_phase`` as ``rot_in1`` beside ``rot_in``, and its history samples go to
+       ``fm_timing`` as ``tim_behind1`` beside the antenna-0 samples at ``StBehind``
+   * - ``fm_timing``
+     - a second interpolator pair per column, working at the same point as the first,
+       antenna 1's next sample and derivative in the slot, and the timing detector summed
+       over both antennas before its rounding. The sample goes to ``fm_phase`` as
+       ``tim_rot1`` beside ``tim_rot``
+   * - ``fm_phase``
+     - a second rotator per column with the same C and S, ``ant1_y_rot`` on the forward
+       bus, the phase detector summed over both antennas before its rounding, and antenna
+       1's filter-frame error as ``sel_eps1`` beside ``sel_eps`` at ``StEps``, which
+       ``fm_ffe`` and ``fm_timing`` take
+   * - ``fm_est``
+     - antenna 1's ISI from taps T/2 .. T/2 + L over the same tail, ``ant1_isi`` and
+       ``ant1_f0`` on the forward bus, and antenna 1's LMS update from ``ant1_e`` over the
+       same regressor. That is the same number of b-by-m products as one antenna with
+       twice the taps
+   * - ``fm_est_rls``
+     - antenna 1's taps in the RLS entry. P, u, s, the reciprocal and the gain k stay
+       shared, because both antennas have the same symbol regressor, and only the tap
+       products e·conj(k) are doubled
+   * - ``fm_branch``
+     - a second f_0·a product and a second squarer per lane, and the exact sum of both
+       squared distances ahead of the shift and the clamp to 4095. ``ant1_e`` of the
+       subset minimum goes out in ``fm_bm_t``
+   * - ``fm_acs``
+     - carries ``ant1_e`` of the winner to the select lane. The metric is already
+       summed, so the metric width, the modulo rule and the spread bound do not change
+   * - ``fm_burst``, ``fm_egress``
+     - nothing new in the record. It has the same beats, so the grant is the same, and the
+       final bus and saved taps keep the slot order
+
+``fm_smu`` and ``fm_sova`` do not change. Neither does the step geometry, so a
+two-antenna context takes the issue cycles of the same one-antenna configuration.
+
+Saved state and INIT
+~~~~~~~~~~~~~~~~~~~~
+
+The saved antenna count is a flop per context beside the other saved-state flags (saved
+state present, ``SAVED_FF``, ``SAVED_TIMING`` and the RLS flag of ``fm_est_rls``). It must
+not sit in the saved-state memory, because reset does not clear that memory, and a
+from_saved INIT before any FINAL would then pick saved or initial taps from whatever the
+memory held at power-up. ``rst_n`` and a context reset clear it, and a FINAL that writes
+the saved state sets it to the burst's antenna count. A context reset keeps the saved
+state itself, so afterwards a saved state from a two-antenna burst counts as a
+one-antenna one.
+
+At INIT the channel taps and filter taps come from the saved state only when the saved
+count matches the context's, and otherwise from the initial registers (or the unit tap,
+b_1 = 1.0 on each antenna). θ, ω, τ and δ follow their own rules whatever the count. RLS
+restores P only together with the taps. A P that a one-antenna burst left converged would
+otherwise meet taps restarted from ``INIT_TAPS``, and its small gain would hold the taps
+near the start for tens of symbols.
+
+Memories that grow
+~~~~~~~~~~~~~~~~~~
+
+The channel tap memory, the saved taps, the tails, metrics, phase, decision ring and the
+soft-output windows keep their widths. The memories that grow are listed below. How each
+one is widened (a wider word, a second memory, the packing) is decided by the unit that
+owns it, and its width is given here once that unit has fixed it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - owner
+     - what it gains
+   * - sample-pair queues
+     - ``fm_ingress``
+     - antenna 1's two samples in every pair word
+   * - front-filter slots
+     - ``fm_ffe``
+     - a second next output z in every slot entry and in the source delay line. The
+       entry's taps already hold both antennas' filters
+   * - front-filter history
+     - ``fm_ffe``
+     - antenna 1's samples in both copies
+   * - shared front filter
+     - ``fm_ffe``
+     - antenna 1's next output and ε* in the per-context record
+   * - timing slots
+     - ``fm_timing``
+     - antenna 1's next sample and derivative in every slot and in the source delay line
+   * - RLS entries
+     - ``fm_est_rls``
+     - antenna 1's taps f_(1,0) .. f_(1,3) beside P and antenna 0's taps
+
+Recursion loop
+~~~~~~~~~~~~~~
+
+Every addition sits beside the antenna-0 work of the same stage, so most of it costs area
+and not latency. The new additions in series are the sum of the two squared distances in
+``fm_branch``, and the sums of the phase and timing detectors after selection. The rule is
+that the recursion loop may grow by at most one cycle, and every throughput figure of the
+README must still hold. We prefer to keep every stage number of ``fm_pkg``, and a unit that
+needs one more cycle says so before any ``St*`` constant changes, because a new constant
+moves every context, one-antenna contexts included. With one more cycle a 64-state QPSK
+context alone starts a step every 28 cycles instead of 27, 11.4 Msym/s at 320 MHz against
+the 10 Msym/s target. The aggregate figures depend on issue cycles only and do not move.
+
 Ingress drops
 -------------
 
