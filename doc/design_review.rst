@@ -999,3 +999,68 @@ requirements involves RLS.
      - ``top_rls_forget_mix`` (four RLS contexts with four forgetting factors, steps
        interleaved), ``fm_est_tb``
      - passes
+
+Two-antenna combining review
+----------------------------
+
+Two-antenna combining was planned after the timing epoch and reviewed from the
+requirements and the changed plan alone. The review looked for faults in ordinary
+operation, at the limits, at mode changes and against the budgets, and found the three
+below.
+The feature is not yet contained in this release, so the tests that cover them are planned
+and stay in the known-issues list until it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 20 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - A1
+     - A 64-state QPSK RLS context (L + 1 = 4, forgetting factor 0.98, from_saved) runs
+       burst A with one antenna and is then committed to two. At the INIT of burst B the
+       antenna counts differ, so the taps restart from ``INIT_TAPS``, but the converged P
+       of burst A is restored. The gain is then near (1 - w)·R⁻¹·a, and the taps take
+       about 50 symbols instead of about 8 to reach the channel, so the first data symbols
+       are decided on a center-tap channel.
+     - high
+     - RLS restores P only together with the taps. When the taps come from the initial
+       registers, P starts from δ·I (interface specification, sections RLS estimator and
+       INIT values).
+     - ``top_ant2_reconfigure_large`` (one to two antennas in one context while the others
+       run, from_saved across the change, this RLS sequence, and an LMS one-antenna burst
+       followed by an RLS two-antenna burst)
+     - planned, known issue
+   * - A2
+     - The saved antenna count, and with it the choice between saved and initial taps,
+       could sit in the saved-state memory, which reset does not clear. A from_saved INIT
+       before any FINAL would then start from random taps or a random epoch, depending on
+       what the memory held at power-up.
+     - medium
+     - The saved antenna count is a flop per context beside the other saved-state flags,
+       cleared by ``rst_n`` and by a context reset and set at every FINAL that writes the
+       saved state (``SAVED_ANTENNAS``).
+     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+       (two-antenna from_saved INIT before any FINAL from random initial state, and after
+       a context reset)
+     - planned, known issue
+   * - A3
+     - A 16-state QPSK context with two antennas in filter mode 1 (N_f = 8 per antenna)
+       must keep two precomputed next outputs per destination, but the filter slot entry
+       and its delay line had room for one. The timing slot must likewise hold a second
+       sample and derivative.
+     - low
+     - Every filter slot entry and its delay line hold a second next output, the shared
+       filter record a second output and ε*, and every timing slot and its delay line both
+       antennas' sample and derivative. Each owning unit fixes the widened layout.
+     - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_shared_large``,
+       ``top_ant2_ff_survivor_small``, ``top_ant2_ff_shared_small``,
+       ``top_ant2_timing_large``, ``top_ant2_timing_small``, and the ownership and
+       copy-on-select proofs of the filter and timing memories (``ffe_owner``,
+       ``ffe_owner_two_columns``, ``timing_owner``, ``survivor_buf_timing_small``) at the
+       new widths
+     - planned, known issue
