@@ -906,6 +906,86 @@ builds unless the table says otherwise.
      - the floating-point interpolator and loop, and agreement of the two models on a
        clean burst
 
+Two-antenna tests
+~~~~~~~~~~~~~~~~~
+
+Two-antenna combining is not yet contained in this release, and every test in this section
+is planned. Until the feature is contained a commit with ``EST.two_antennas`` set is
+refused with reason 15, so the top-level tests below stay in ``dv/known_issues.list``,
+each with that reason, until the feature is contained. Their cases are generated with the model's
+two-antenna feature enabled, and each generator asserts on the model that the case does
+what its name says (both antennas decode, the refusal carries reason 17, the saved antenna
+count reads as intended). The unit testbenches drive ``cfg.two_antennas`` on their unit
+directly, so the units can be tested while the gate in ``fm_regs_check`` is closed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - covers
+   * - ``top_ant2_qpsk64_lms_large``, ``top_ant2_qpsk16_lms_small``
+     - large, small
+     - DFSE with LMS and the phase loop at the largest per-antenna channel length (L + 1 =
+       4 and 2), 64-state and 16-state QPSK, two different channels
+   * - ``top_ant2_tcm8psk_large``, ``top_ant2_tcm8psk_small``
+     - large, small
+     - 4-state TCM 8-PSK with K = 0 and the phase loop, with one phase common to both
+       antennas
+   * - ``top_ant2_rls_large``
+     - large
+     - RLS with one P per survivor and both antennas' taps updated from the shared gain
+   * - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_survivor_small``
+     - large, small
+     - filter mode 1 at N_f = 8 and 4 per antenna, with a second next output per slot
+       (review row A3)
+   * - ``top_ant2_ff_shared_large``, ``top_ant2_ff_shared_small``
+     - large, small
+     - filter mode 2, one shared filter per antenna (A3)
+   * - ``top_ant2_timing_large``, ``top_ant2_timing_small``
+     - large, small
+     - the timing epoch with both antennas interpolated at one point and the summed
+       detector (A3)
+   * - ``top_ant2_reconfigure_large``
+     - large
+     - one context switched from one antenna to two while others run, from_saved across
+       the change, the RLS burst sequence of A1, and a one-antenna LMS burst followed by a
+       two-antenna RLS burst. P must start from δ·I whenever the taps start from
+       ``INIT_TAPS``
+   * - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+     - large, small
+     - a two-antenna from_saved INIT before any FINAL, from random initial state, and again
+       after a context reset, with ``SAVED_ANTENNAS`` read back (A2)
+   * - ``top_ant2_refused_large``, ``top_ant2_refused_small``
+     - large, small
+     - every length that reason 17 refuses (L + 1 of 5 and 3, N_f of 9 and 5 in modes 1
+       and 2), and the longest legal ones beside them
+   * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
+     - large, small
+     - one-antenna contexts fed random bits 47:24, checked against the model run with
+       those bits zero
+   * - ``top_ant2_backpressure_large``
+     - large
+     - output backpressure held at the FIFO limit while a two-antenna burst ends, so its
+       status beats must fit the unchanged grant
+   * - ``top_ant2_same_samples_large``, ``top_ant2_same_samples_small``
+     - large, small
+     - no model. Both antennas get the same samples and start taps, bm_shift is one higher
+       and the phase and timing gains are 0, and the two-antenna context must give exactly
+       the symbols, LLRs and antenna-0 taps of the same context run with one antenna
+   * - ``top_ant2_throughput_large_8ctx``, ``top_ant2_throughput_large_1ctx``,
+       ``top_ant2_throughput_small_16state``
+     - large, small
+     - the throughput configurations of the README with two antennas at the largest
+       per-antenna channel length, held to the same figures (36, 10 and 18 Msym/s)
+
+The ownership and copy-on-select proofs of the filter and timing memories are to be rerun
+at their widened entries once ``fm_ffe`` and ``fm_timing`` have fixed them (A3). The plan
+also has two statistical runs, 4-state DFSE on two independent Rayleigh channels and
+4-state TCM 8-PSK with a Wiener phase common to both antennas, each held within 0.3 dB of
+floating point at SER 1e-3 and printing the diversity gain over one antenna. They have no
+test names yet.
+
 Build and run time
 ~~~~~~~~~~~~~~~~~~
 
@@ -1013,6 +1093,14 @@ Review findings
      - ``top_queue_room_small``, ``top_queue_reset_small``
    * - Q4 reset with no current burst, and reset with an open burst behind the current one
      - ``top_queue_reset_small``, ``top_reset_open_burst_small``
+   * - A1 P restored with restarted taps after a change of antenna count (planned)
+     - ``top_ant2_reconfigure_large``
+   * - A2 saved antenna count before any FINAL and after a context reset (planned)
+     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+   * - A3 second filter output and timing sample per slot (planned)
+     - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_shared_large``,
+       ``top_ant2_ff_survivor_small``, ``top_ant2_ff_shared_small``,
+       ``top_ant2_timing_large``, ``top_ant2_timing_small``
 
 Cover points
 ------------
