@@ -30,11 +30,17 @@ class FloatArith:
     def branch_metric(self, e_re, e_im, bm_shift):
         return (e_re * e_re + e_im * e_im) / (1 << bm_shift)
 
+    def metric_sum(self, errors, bm_shift):
+        return sum(e_re * e_re + e_im * e_im for e_re, e_im in errors) / (1 << bm_shift)
+
     def tap_step(self, f, mu, prod):
         return f + mu * prod / (1 << 14), np.zeros(np.shape(f), dtype=bool)
 
     def detector(self, y_re, y_im, s_re, s_im):
         return (y_im * s_re - y_re * s_im) / 64
+
+    def detector_sum(self, terms):
+        return sum(y_im * s_re - y_re * s_im for y_re, y_im, s_re, s_im in terms) / 64
 
     def phase_step(self, theta, omega, phi, g1, g2):
         return theta + omega + g1 * phi / 4, omega + g2 * phi / 1024
@@ -46,6 +52,12 @@ class FloatArith:
         return forget / (1 << 16)
 
     def rls_update(self, p_re, p_im, f_re, f_im, a_re, a_im, active, e_re, e_im, forget, w):
+        p_re, p_im, k_re, k_im, hit = self.rls_gain(p_re, p_im, a_re, a_im, active, forget, w)
+        f_re, f_im, _ = self.rls_taps(f_re, f_im, k_re, k_im, active, e_re, e_im)
+        return p_re, p_im, f_re, f_im, hit
+
+    def rls_gain(self, p_re, p_im, a_re, a_im, active, forget, w):
+        """P in stored units and the gain k as a plain number"""
         p = (p_re + 1j * p_im) / 2.0 ** 36
         a = a_re + 1j * a_im
         u = np.einsum("bsij,bsj->bsi", p, a)
@@ -53,12 +65,14 @@ class FloatArith:
         k = np.where(active, u / d[..., None], 0)
         update = active[:, None] & active[None, :]
         p = np.where(update, (p - k[..., :, None] * np.conj(u[..., None, :])) / w, p)
+        p = p * 2.0 ** 36
+        return p.real, p.imag, k.real, k.imag, np.zeros(np.shape(d), dtype=bool)
+
+    def rls_taps(self, f_re, f_im, k_re, k_im, active, e_re, e_im):
         f = (f_re + 1j * f_im) / 8192
         e = (e_re + 1j * e_im) / 4
-        f = np.where(active, f + e[..., None] * np.conj(k), f)
-        p = p * 2.0 ** 36
-        f = f * 8192
-        return p.real, p.imag, f.real, f.imag, np.zeros(np.shape(e_re), dtype=bool)
+        f = np.where(active, f + e[..., None] * np.conj(k_re + 1j * k_im), f) * 8192
+        return f.real, f.imag, np.zeros(np.shape(e_re), dtype=bool)
 
     def ff_sum(self, b_re, b_im, x_re, x_im):
         return ((b_re * x_re - b_im * x_im).sum(axis=-1),
@@ -116,6 +130,9 @@ class FloatArith:
 
     def tim_detector(self, eps_re, eps_im, d_re, d_im):
         return (eps_re * d_re + eps_im * d_im) / 4
+
+    def tim_detector_sum(self, terms):
+        return sum(eps_re * d_re + eps_im * d_im for eps_re, eps_im, d_re, d_im in terms) / 4
 
     def relative(self, value, ref):
         return value - ref

@@ -75,6 +75,7 @@ SAVED_FF = 0x2A8
 SAVED_EPOCH = 0x2AC
 SAVED_DRIFT = 0x2B0
 SAVED_TIMING = 0x2B4
+SAVED_ANTENNAS = 0x2B8
 SAVED_FF_TAPS = 0x2C0
 
 CTRL_ENABLE = 1 << 0
@@ -98,7 +99,7 @@ GLB_ABORT = 1 << 3
 GLB_SATURATION = 1 << 4
 GLB_FROZEN_WRITE = 1 << 5
 
-# Build check reasons, STATUS bits 16:8
+# Build check reasons, STATUS bits 17:8
 REASON_TRELLIS = 1 << 8
 REASON_TAPS = 1 << 9
 REASON_ESTIMATOR = 1 << 10
@@ -108,7 +109,8 @@ REASON_TABLE = 1 << 13
 REASON_POOL = 1 << 14
 REASON_RELEASE = 1 << 15
 REASON_TIMING = 1 << 16
-REASON_MASK = 0x1FF00
+REASON_ANTENNAS = 1 << 17
+REASON_MASK = 0x3FF00
 
 EST_FIXED, EST_LMS, EST_RLS = 0, 1, 2
 RLS_TAPS = 4
@@ -227,8 +229,10 @@ FEATURE_RLS = "rls"
 FEATURE_FRONT_FILTER = "front_filter"
 FEATURE_SOVA = "sova"
 FEATURE_TIMING = "timing"
+FEATURE_TWO_ANTENNAS = "two_antennas"
 RELEASE_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA, FEATURE_TIMING})
-ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA, FEATURE_TIMING})
+ALL_FEATURES = frozenset({FEATURE_RLS, FEATURE_FRONT_FILTER, FEATURE_SOVA, FEATURE_TIMING,
+                          FEATURE_TWO_ANTENNAS})
 
 
 # Integer helpers
@@ -327,6 +331,7 @@ class ContextConfig:
     tim_g2: int = 0
     init_epoch: int = 0
     init_drift: int = 0
+    two_antennas: bool = False
     init_taps: list = field(default_factory=lambda: [(8192, 0)] + [(0, 0)] * 7)
     known: list = field(default_factory=lambda: [0] * 80)
     subset: list = field(default_factory=lambda: [0] * 256)
@@ -355,7 +360,8 @@ class ContextConfig:
              | (self.z & 7) << 12 | (self.nu & 0xF) << 16 | (self.l & 7) << 20
              | (self.init_state & 0xFF) << 24),
             (EST, (self.est & 3) | (self.bm_shift & 0xF) << 4 | int(self.blind) << 8
-             | int(self.from_saved) << 9 | (self.forget & 0xFFFF) << 16),
+             | int(self.from_saved) << 9 | int(self.two_antennas) << 10
+             | (self.forget & 0xFFFF) << 16),
             (MU, (self.mu & 0xFFFF) | (self.ff_mu & 0xFFFF) << 16),
             (PHASE, (self.g1 & 0xFFFF) | (self.g2 & 0xFFFF) << 16),
             (FF, (self.ff_mode & 3) | (self.ff_taps & 0x1F) << 4 | (self.ff_base & 0x3F) << 16
@@ -393,7 +399,8 @@ class ContextConfig:
             z=(trellis >> 12) & 7, nu=(trellis >> 16) & 0xF, l=(trellis >> 20) & 7,
             init_state=(trellis >> 24) & 0xFF,
             est=est & 3, bm_shift=(est >> 4) & 0xF, blind=bool((est >> 8) & 1),
-            from_saved=bool((est >> 9) & 1), forget=(est >> 16) & 0xFFFF,
+            from_saved=bool((est >> 9) & 1), two_antennas=bool((est >> 10) & 1),
+            forget=(est >> 16) & 0xFFFF,
             mu=get(MU) & 0xFFFF, ff_mu=(get(MU) >> 16) & 0xFFFF,
             g1=get(PHASE) & 0xFFFF, g2=(get(PHASE) >> 16) & 0xFFFF,
             ff_mode=get(FF) & 3, ff_taps=(get(FF) >> 4) & 0x1F, ff_base=(get(FF) >> 16) & 0x3F,
@@ -432,7 +439,7 @@ def unpack_labels(words: dict[int, int], base: int, count: int) -> list[int]:
 
 # Register field masks of the pending copy, for storage and readback
 PENDING_MASKS = {
-    TRELLIS: 0xFF7F77F7, EST: 0xFFFF03F3, MU: 0xFFFFFFFF, PHASE: 0xFFFFFFFF,
+    TRELLIS: 0xFF7F77F7, EST: 0xFFFF07F3, MU: 0xFFFFFFFF, PHASE: 0xFFFFFFFF,
     FF: 0x013F01F3, BURST: 0x7F7F1F7F, OUTPUT: 0x00070FFF, POOL: 0x00FF01FF,
     INIT_PHASE: 0x00FFFFFF, INIT_FREQ: 0x00FFFFFF,
     TIMING: 0x00000001, TIMING_GAIN: 0xFFFFFFFF, INIT_EPOCH: 0x00FFFFFF, INIT_DRIFT: 0x00FFFFFF,
@@ -492,7 +499,7 @@ def lookahead_symbols(cfg: ContextConfig) -> int:
 
 
 def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> int:
-    """Reasons of the build check without the pool overlap, as STATUS bits 16:8"""
+    """Reasons of the build check without the pool overlap, as STATUS bits 17:8"""
     reasons = 0
     trellis_ok = not (
         cfg.m_log == 0 or cfg.m_log > build.m_log_max or cfg.n > build.n_max
@@ -521,10 +528,14 @@ def build_check(cfg: ContextConfig, build: Build, features=RELEASE_FEATURES) -> 
     if (cfg.est == EST_RLS and FEATURE_RLS not in features) \
             or (cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and FEATURE_FRONT_FILTER not in features) \
             or (cfg.sova_win > 0 and FEATURE_SOVA not in features) \
-            or (cfg.tim_on and FEATURE_TIMING not in features):
+            or (cfg.tim_on and FEATURE_TIMING not in features) \
+            or (cfg.two_antennas and FEATURE_TWO_ANTENNAS not in features):
         reasons |= REASON_RELEASE
     if cfg.tim_on and cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
         reasons |= REASON_TIMING
+    if cfg.two_antennas and (cfg.l + 1 > build.taps // 2 or (
+            cfg.ff_mode in (FF_SURVIVOR, FF_SHARED) and cfg.ff_taps > build.ff_taps // 2)):
+        reasons |= REASON_ANTENNAS
     return reasons
 
 
@@ -594,6 +605,11 @@ class IntArith:
     def branch_metric(self, e_re, e_im, bm_shift):
         return np.minimum(BM_MAX, (e_re * e_re + e_im * e_im) >> bm_shift)
 
+    def metric_sum(self, errors, bm_shift):
+        """bm of the antennas' errors [(e_re, e_im), ...], d2 summed exactly before the shift"""
+        d2 = sum(e_re * e_re + e_im * e_im for e_re, e_im in errors)
+        return np.minimum(BM_MAX, d2 >> bm_shift)
+
     def tap_step(self, f, mu, prod):
         raw = f + rnd(mu * prod, 14)
         out = sat(raw, 16)
@@ -601,6 +617,10 @@ class IntArith:
 
     def detector(self, y_re, y_im, s_re, s_im):
         return sat(rnd(y_im * s_re - y_re * s_im, 6), 16)
+
+    def detector_sum(self, terms):
+        """Phase detector over the antennas [(y_re, y_im, s_re, s_im), ...]"""
+        return sat(rnd(sum(y_im * s_re - y_re * s_im for y_re, y_im, s_re, s_im in terms), 6), 16)
 
     def phase_step(self, theta, omega, phi, g1, g2):
         theta_new = (theta + omega + rnd(g1 * phi, 2)) % PHASE_MOD
@@ -617,6 +637,13 @@ class IntArith:
         """One RLS update per destination. p (B, S, 4, 4) is the full Hermitian matrix, f and
         a (B, S, 4) with a zero outside the active set, e (B, S). Returns p, f and a flag per
         destination for a saturated tap or clamped entry."""
+        p_re, p_im, k_re, k_im, hit = self.rls_gain(p_re, p_im, a_re, a_im, active, forget, v)
+        out_re, out_im, saturated = self.rls_taps(f_re, f_im, k_re, k_im, active, e_re, e_im)
+        return p_re, p_im, out_re, out_im, saturated | hit
+
+    def rls_gain(self, p_re, p_im, a_re, a_im, active, forget, v):
+        """Gain k and updated P of every destination, and a flag per destination for a
+        clamped entry"""
         u_re = np.einsum("bsij,bsj->bsi", p_re, a_re) - np.einsum("bsij,bsj->bsi", p_im, a_im)
         u_im = np.einsum("bsij,bsj->bsi", p_re, a_im) + np.einsum("bsij,bsj->bsi", p_im, a_re)
         s = (a_re * u_re + a_im * u_im).sum(axis=2)
@@ -644,16 +671,18 @@ class IntArith:
         upper = np.triu(np.ones((RLS_TAPS, RLS_TAPS), dtype=bool))
         hit = ((clamped_re != new_re) | ((clamped_im != new_im) & ~diag)) & update & upper
         p_re, p_im = hermitian_from_upper(clamped_re, clamped_im, p_re, p_im, update)
+        return p_re, p_im, k_re, k_im, hit.any(axis=(2, 3))
 
-        # Taps
+    def rls_taps(self, f_re, f_im, k_re, k_im, active, e_re, e_im):
+        """Tap update of one antenna with the shared gain, and a flag per destination for a
+        saturated tap"""
         step_re = rnd(e_re[..., None] * k_re + e_im[..., None] * k_im, 17)
         step_im = rnd(e_im[..., None] * k_re - e_re[..., None] * k_im, 17)
         raw_re, raw_im = f_re + step_re, f_im + step_im
         out_re = np.where(active, sat(raw_re, 16), f_re)
         out_im = np.where(active, sat(raw_im, 16), f_im)
         saturated = (out_re != raw_re) | (out_im != raw_im)
-        flags = (saturated & active).any(axis=2) | hit.any(axis=(2, 3))
-        return p_re, p_im, out_re, out_im, flags
+        return out_re, out_im, (saturated & active).any(axis=2)
 
     # Front filter. Taps (..., N_f) in Q14, regressors x (..., N_f) of integer samples.
     def ff_sum(self, b_re, b_im, x_re, x_im):
@@ -728,6 +757,11 @@ class IntArith:
     def tim_detector(self, eps_re, eps_im, d_re, d_im):
         return sat(rnd(eps_re * d_re + eps_im * d_im, TIM_PHI_SHIFT), 16)
 
+    def tim_detector_sum(self, terms):
+        """Timing detector over the antennas [(eps_re, eps_im, d_re, d_im), ...]"""
+        total = sum(eps_re * d_re + eps_im * d_im for eps_re, eps_im, d_re, d_im in terms)
+        return sat(rnd(total, TIM_PHI_SHIFT), 16)
+
     def relative(self, value, ref):
         return ((value - ref + MET_HALF) % MET_MOD) - MET_HALF
 
@@ -743,8 +777,13 @@ class Engine:
 
     def __init__(self, build: Build, cfg: ContextConfig, batch: int, init_taps, init_theta,
                  init_omega, arith=INT_ARITH, check_modulo=False, history=True, init_p=None,
-                 ff_start=None, x0=None, timing=None):
+                 ff_start=None, x0=None, timing=None, ant1_start=None):
+        """ant1_start is antenna 1's INIT input of a two-antenna context: its x0 in filter
+        modes, its window (w_re, w_im) with the timing epoch"""
         self.build, self.cfg, self.batch, self.arith = build, cfg, batch, arith
+        self.antennas = 2 if cfg.two_antennas else 1
+        self.tap_offsets = [a * (build.taps // 2) for a in range(self.antennas)]
+        self.ff_offsets = [a * (build.ff_taps // 2) for a in range(self.antennas)]
         self.history = history
         self.check_modulo = check_modulo and arith.exact
         n, k = cfg.n, cfg.k
@@ -811,11 +850,12 @@ class Engine:
             self.forget_v = arith.forget_factor(cfg.forget)
         self.saturation = np.zeros(B, dtype=np.int64)
         if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
-            self._init_filter(ff_start, x0)
+            self._init_filter(ff_start, [x0, ant1_start][: self.antennas])
         if cfg.tim_on:
             if cfg.ff_mode != FF_BYPASS:
                 raise ValueError("the timing epoch works with the front filter bypassed only")
-            self._init_timing(*timing)
+            epoch, drift, w_re, w_im = timing
+            self._init_timing(epoch, drift, [(w_re, w_im), ant1_start][: self.antennas])
 
         # History per step
         self.hist_win = []
@@ -831,35 +871,60 @@ class Engine:
         self.hist_comp_label = []
         self.hist_comp_pred = []
 
-    def _init_filter(self, ff_start, x0):
+    def _get(self, prefix: str, a: int):
+        """(re, im) of a per-antenna pair such as z, tr or td; antenna 1's carry a 1"""
+        tag = prefix + ("1" if a else "")
+        return getattr(self, tag + "_re"), getattr(self, tag + "_im")
+
+    def _put(self, prefix: str, a: int, value):
+        tag = prefix + ("1" if a else "")
+        setattr(self, tag + "_re", value[0])
+        setattr(self, tag + "_im", value[1])
+
+    def _init_filter(self, ff_start, x0s):
         """Start taps and first output of the front filter in every slot"""
         A, cfg, B = self.arith, self.cfg, self.batch
-        self.nf = cfg.ff_taps
-        taps = np.zeros((self.build.ff_taps, 2), dtype=np.int64)
+        self.nf = nf = cfg.ff_taps
+        count = self.build.ff_taps
+        taps = np.zeros((count, 2), dtype=np.int64)
         if ff_start is None:
-            taps[1] = (1 << 14, 0)
+            for off in self.ff_offsets:
+                taps[off + 1] = (1 << 14, 0)
         else:
-            taps[: len(ff_start)] = np.asarray(ff_start)[: self.build.ff_taps]
-        taps[self.nf:] = 0
-        b_re = np.broadcast_to(taps[:, 0].astype(A.dtype), (B, self.build.ff_taps)).copy()
-        b_im = np.broadcast_to(taps[:, 1].astype(A.dtype), (B, self.build.ff_taps)).copy()
-        x_re, x_im = (np.asarray(v, dtype=A.dtype) for v in x0)
-        z_re, z_im, hit = A.ff_output(b_re[:, :self.nf], b_im[:, :self.nf], x_re, x_im)
+            taps[: len(ff_start)] = np.asarray(ff_start)[:count]
+        used = np.zeros(count, dtype=bool)
+        for off in self.ff_offsets:
+            used[off: off + nf] = True
+        taps[~used] = 0
+        b_re = np.broadcast_to(taps[:, 0].astype(A.dtype), (B, count)).copy()
+        b_im = np.broadcast_to(taps[:, 1].astype(A.dtype), (B, count)).copy()
+
+        # One event for the slots if either antenna's first output saturates
+        outputs, hit = [], False
+        for off, x0 in zip(self.ff_offsets, x0s):
+            x_re, x_im = (np.asarray(v, dtype=A.dtype) for v in x0)
+            z_re, z_im, z_hit = A.ff_output(b_re[:, off: off + nf], b_im[:, off: off + nf], x_re, x_im)
+            outputs.append((z_re, z_im))
+            hit = hit | z_hit
         S = self.S
         if cfg.ff_mode == FF_SURVIVOR:
             self.b_re = np.repeat(b_re[:, None, :], S, axis=1)
             self.b_im = np.repeat(b_im[:, None, :], S, axis=1)
-            self.z_re = np.repeat(z_re[:, None], S, axis=1)
-            self.z_im = np.repeat(z_im[:, None], S, axis=1)
+            for a, (z_re, z_im) in enumerate(outputs):
+                self._put("z", a, (np.repeat(z_re[:, None], S, axis=1),
+                                   np.repeat(z_im[:, None], S, axis=1)))
             self.saturation += S * hit
         else:
-            self.b_re, self.b_im, self.z_re, self.z_im = b_re, b_im, z_re, z_im
+            self.b_re, self.b_im = b_re, b_im
+            for a, value in enumerate(outputs):
+                self._put("z", a, value)
             self.last_eps = None
             self.last_x = None
             self.saturation += hit
 
-    def _init_timing(self, epoch, drift, w_re, w_im):
-        """τ_0, δ_0, φ = 0 and the sample at τ_0 in every slot. w holds s(-3) .. s(3)."""
+    def _init_timing(self, epoch, drift, windows):
+        """τ_0, δ_0, φ = 0 and each antenna's sample at τ_0 in every slot. Each window holds
+        s(-3) .. s(3)."""
         A, B, S = self.arith, self.batch, self.S
 
         def spread(value):
@@ -868,24 +933,35 @@ class Engine:
 
         self.tau, self.drift = spread(epoch), spread(drift)
         self.tim_phi = np.zeros((B, S), dtype=np.int64)
-        w_re = np.broadcast_to(np.asarray(w_re, dtype=np.int64), (B, TIM_WINDOW))
-        w_im = np.broadcast_to(np.asarray(w_im, dtype=np.int64), (B, TIM_WINDOW))
-        self.tr_re, self.tr_im, self.td_re, self.td_im = A.tim_interp(w_re, w_im, self.tau)
+        for a, (w_re, w_im) in enumerate(windows):
+            w_re = np.broadcast_to(np.asarray(w_re, dtype=np.int64), (B, TIM_WINDOW))
+            w_im = np.broadcast_to(np.asarray(w_im, dtype=np.int64), (B, TIM_WINDOW))
+            r_re, r_im, d_re, d_im = A.tim_interp(w_re, w_im, self.tau)
+            self._put("tr", a, (r_re, r_im))
+            self._put("td", a, (d_re, d_im))
 
-    def _timing_step(self, src, w_e_re, w_e_im, window):
-        """Prediction of every source, then copy-on-select with the winner's detector"""
+    def _timing_step(self, src, errors, windows):
+        """Prediction of every source, then copy-on-select with the winner's detector summed
+        over the antennas"""
         A, cfg = self.arith, self.cfg
         bidx = np.arange(self.batch)[:, None]
         tau, drift, hit = A.tim_predict(self.tau, self.drift, self.tim_phi, cfg.tim_g1, cfg.tim_g2)
         self.saturation += hit.sum(axis=1)
 
         tau, drift = tau[bidx, src], drift[bidx, src]
-        w_re, w_im = (np.asarray(v, dtype=np.int64) for v in window)
-        r_re, r_im, d_re, d_im = A.tim_interp(w_re, w_im, tau)
-        eps_re, eps_im = A.ff_error(w_e_re, w_e_im, self.theta[bidx, src])
-        self.tim_phi = A.tim_detector(eps_re, eps_im, self.td_re[bidx, src], self.td_im[bidx, src])
+        theta = self.theta[bidx, src]
+        terms, samples = [], []
+        for a, ((w_e_re, w_e_im), window) in enumerate(zip(errors, windows)):
+            w_re, w_im = (np.asarray(v, dtype=np.int64) for v in window)
+            samples.append(A.tim_interp(w_re, w_im, tau))
+            eps_re, eps_im = A.ff_error(w_e_re, w_e_im, theta)
+            d_re, d_im = self._get("td", a)
+            terms.append((eps_re, eps_im, d_re[bidx, src], d_im[bidx, src]))
+        self.tim_phi = A.tim_detector_sum(terms)
         self.tau, self.drift = tau, drift
-        self.tr_re, self.tr_im, self.td_re, self.td_im = r_re, r_im, d_re, d_im
+        for a, (r_re, r_im, d_re, d_im) in enumerate(samples):
+            self._put("tr", a, (r_re, r_im))
+            self._put("td", a, (d_re, d_im))
 
     def survivor_timing(self, b: int, state: int):
         """τ and δ' of one survivor, as FINAL reports them, or None without timing"""
@@ -895,37 +971,55 @@ class Engine:
                                         self.cfg.tim_g2)
         return int(self.tau[b, state]), int(drift)
 
-    def _filter_step(self, src, w_e_re, w_e_im, best_state, x_now, x_next):
-        """Copy-on-select of the per-survivor filter, or the shared filter's update"""
+    def _filter_step(self, src, errors, best_state, xs_now, xs_next):
+        """Copy-on-select of the per-survivor filters, or the shared filters' update. Each
+        antenna has its own filter in its half of the taps."""
         A, cfg = self.arith, self.cfg
         nf, alpha = self.nf, cfg.ff_mu
         bidx = np.arange(self.batch)[:, None]
-        eps_re, eps_im = A.ff_error(w_e_re, w_e_im, self.theta[bidx, src])
-        x_re, x_im = (np.asarray(v, dtype=A.dtype) for v in x_now)
-        n_re, n_im = (np.asarray(v, dtype=A.dtype) for v in x_next)
+        theta = self.theta[bidx, src]
+        eps = [A.ff_error(e_re, e_im, theta) for e_re, e_im in errors]
+        xs_now = [tuple(np.asarray(v, dtype=A.dtype) for v in x) for x in xs_now]
+        xs_next = [tuple(np.asarray(v, dtype=A.dtype) for v in x) for x in xs_next]
         if cfg.ff_mode == FF_SURVIVOR:
             b_re, b_im = self.b_re[bidx, src], self.b_im[bidx, src]
-            p_re, p_im = A.ff_sum(b_re[..., :nf], b_im[..., :nf], n_re[:, None], n_im[:, None])
-            c_re, c_im = A.ff_lag(n_re, n_im, x_re, x_im)
-            new_re, new_im, tap_hit = A.ff_tap_step(b_re[..., :nf], b_im[..., :nf], alpha, eps_re,
-                                                    eps_im, x_re[:, None], x_im[:, None])
-            b_re[..., :nf], b_im[..., :nf] = new_re, new_im
-            z_re, z_im, z_hit = A.ff_lookahead(p_re, p_im, alpha, eps_re, eps_im, c_re[:, None],
-                                               c_im[:, None])
-            self.b_re, self.b_im, self.z_re, self.z_im = b_re, b_im, z_re, z_im
-            self.saturation += tap_hit.sum(axis=1) + z_hit.sum(axis=1)
+            tap_any = z_any = False
+            for a, off in enumerate(self.ff_offsets):
+                (eps_re, eps_im), (x_re, x_im), (n_re, n_im) = eps[a], xs_now[a], xs_next[a]
+                own = slice(off, off + nf)
+                p_re, p_im = A.ff_sum(b_re[..., own], b_im[..., own], n_re[:, None], n_im[:, None])
+                c_re, c_im = A.ff_lag(n_re, n_im, x_re, x_im)
+                new_re, new_im, tap_hit = A.ff_tap_step(b_re[..., own], b_im[..., own], alpha,
+                                                        eps_re, eps_im, x_re[:, None], x_im[:, None])
+                b_re[..., own], b_im[..., own] = new_re, new_im
+                z_re, z_im, z_hit = A.ff_lookahead(p_re, p_im, alpha, eps_re, eps_im, c_re[:, None],
+                                                   c_im[:, None])
+                self._put("z", a, (z_re, z_im))
+                tap_any, z_any = tap_any | tap_hit, z_any | z_hit
+            self.b_re, self.b_im = b_re, b_im
+            self.saturation += tap_any.sum(axis=1) + z_any.sum(axis=1)
             return
         rows = np.arange(self.batch)
         if self.last_eps is not None:
-            (e_re, e_im), (l_re, l_im) = self.last_eps, self.last_x
-            new_re, new_im, tap_hit = A.ff_tap_step(self.b_re[:, :nf], self.b_im[:, :nf], alpha,
-                                                    e_re, e_im, l_re, l_im)
-            self.b_re[:, :nf], self.b_im[:, :nf] = new_re, new_im
-            self.saturation += tap_hit
-        self.last_eps = (eps_re[rows, best_state], eps_im[rows, best_state])
-        self.last_x = (x_re, x_im)
-        self.z_re, self.z_im, z_hit = A.ff_output(self.b_re[:, :nf], self.b_im[:, :nf], n_re, n_im)
-        self.saturation += z_hit
+            tap_any = False
+            for a, off in enumerate(self.ff_offsets):
+                (e_re, e_im), (l_re, l_im) = self.last_eps[a], self.last_x[a]
+                own = slice(off, off + nf)
+                new_re, new_im, tap_hit = A.ff_tap_step(self.b_re[:, own], self.b_im[:, own], alpha,
+                                                        e_re, e_im, l_re, l_im)
+                self.b_re[:, own], self.b_im[:, own] = new_re, new_im
+                tap_any = tap_any | tap_hit
+            self.saturation += tap_any
+        self.last_eps = [(eps_re[rows, best_state], eps_im[rows, best_state]) for eps_re, eps_im in eps]
+        self.last_x = xs_now
+        z_any = False
+        for a, off in enumerate(self.ff_offsets):
+            n_re, n_im = xs_next[a]
+            own = slice(off, off + nf)
+            z_re, z_im, z_hit = A.ff_output(self.b_re[:, own], self.b_im[:, own], n_re, n_im)
+            self._put("z", a, (z_re, z_im))
+            z_any = z_any | z_hit
+        self.saturation += z_any
 
     def survivor_filter(self, b: int, state: int):
         """Front-filter taps of one survivor (mode 1) or of the context (mode 2), or None"""
@@ -937,42 +1031,52 @@ class Engine:
             return None
         return [(int(re), int(im)) for re, im in zip(b_re, b_im)]
 
-    def step(self, r_re, r_im, kind: int, known: int, x_now=None, x_next=None, window=None):
+    def step(self, r_re, r_im, kind: int, known: int, x_now=None, x_next=None, window=None,
+             ant1=None):
         """One symbol step. In filter modes r is ignored and x_now, x_next are the (re, im)
         regressors x_j and x_(j+1), each (batch, N_f). With the timing epoch r is ignored and
-        window is the (re, im) pair of samples s(2j - 1) .. s(2j + 5), each (batch, 7)."""
+        window is the (re, im) pair of samples s(2j - 1) .. s(2j + 5), each (batch, 7).
+        A two-antenna context takes antenna 1's input in ant1, in the form of antenna 0's:
+        its sample (re, im), its regressors (x_now, x_next) or its window."""
         A, cfg = self.arith, self.cfg
         S, U, P, L = self.S, self.U, self.P, cfg.l
         B = self.batch
+        antennas = range(self.antennas)
         if cfg.tim_on:
-            r_re, r_im = self.tr_re, self.tr_im
+            inputs = [self._get("tr", a) for a in antennas]
         elif cfg.ff_mode == FF_SURVIVOR:
-            r_re, r_im = self.z_re, self.z_im
+            inputs = [self._get("z", a) for a in antennas]
         elif cfg.ff_mode == FF_SHARED:
-            r_re, r_im = self.z_re[:, None], self.z_im[:, None]
+            inputs = [(re[:, None], im[:, None]) for re, im in (self._get("z", a) for a in antennas)]
         else:
-            r_re = np.broadcast_to(np.asarray(r_re, dtype=A.dtype), (B,))[:, None]
-            r_im = np.broadcast_to(np.asarray(r_im, dtype=A.dtype), (B,))[:, None]
+            inputs = []
+            for re, im in [(r_re, r_im), ant1][: self.antennas]:
+                inputs.append((np.broadcast_to(np.asarray(re, dtype=A.dtype), (B,))[:, None],
+                               np.broadcast_to(np.asarray(im, dtype=A.dtype), (B,))[:, None]))
 
-        # Rotation by each source's own phase
-        y_re, y_im = A.rotate(r_re, r_im, self.theta)
+        # Rotation of every antenna by each source's own phase
+        ys = [A.rotate(re, im, self.theta) for re, im in inputs]
 
-        # Residual ISI from the source tail
+        # Residual ISI from the source tail, and the candidate errors (B, S, U * P)
         if L > 0:
             hist = (self.tail[:, :, None] >> self.tail_shift[:L]) & 0xF
             a_re, a_im = self.point_re[hist], self.point_im[hist]
-            f_re, f_im = self.f_re[:, :, 1:L + 1], self.f_im[:, :, 1:L + 1]
-            isi_re = (f_re * a_re - f_im * a_im).sum(axis=2)
-            isi_im = (f_re * a_im + f_im * a_re).sum(axis=2)
-        else:
-            isi_re = isi_im = np.zeros((B, S), dtype=A.dtype)
-
-        # Candidate errors and metrics, shape (B, S, U * P)
-        f0_re = self.f_re[:, :, 0:1]
-        f0_im = self.f_im[:, :, 0:1]
-        e_re = A.error(y_re[:, :, None], isi_re[:, :, None], f0_re * self.cand_re - f0_im * self.cand_im)
-        e_im = A.error(y_im[:, :, None], isi_im[:, :, None], f0_re * self.cand_im + f0_im * self.cand_re)
-        bm = A.branch_metric(e_re, e_im, cfg.bm_shift)
+        errors = []
+        for (y_re, y_im), off in zip(ys, self.tap_offsets):
+            if L > 0:
+                f_re, f_im = self.f_re[:, :, off + 1:off + L + 1], self.f_im[:, :, off + 1:off + L + 1]
+                isi_re = (f_re * a_re - f_im * a_im).sum(axis=2)
+                isi_im = (f_re * a_im + f_im * a_re).sum(axis=2)
+            else:
+                isi_re = isi_im = np.zeros((B, S), dtype=A.dtype)
+            f0_re = self.f_re[:, :, off:off + 1]
+            f0_im = self.f_im[:, :, off:off + 1]
+            e_re = A.error(y_re[:, :, None], isi_re[:, :, None],
+                           f0_re * self.cand_re - f0_im * self.cand_im)
+            e_im = A.error(y_im[:, :, None], isi_im[:, :, None],
+                           f0_re * self.cand_im + f0_im * self.cand_re)
+            errors.append((e_re, e_im))
+        bm = A.metric_sum(errors, cfg.bm_shift)
 
         if kind == STEP_TRAIN:
             allowed = self.cand_label == known
@@ -984,7 +1088,7 @@ class Engine:
         # Subset minimum: allowed first, then bm, then p
         big = np.inf if not A.exact else (1 << 40)
         if P == 1:
-            br_bm, br_e_re, br_e_im = bm, e_re, e_im
+            br_bm, br_errors = bm, errors
             br_label = np.broadcast_to(self.cand_label, bm.shape)
             br_allowed = np.ones((S, U), dtype=bool) if allowed is None else allowed
             br_bm2 = np.full(bm.shape, BM_MAX, dtype=A.dtype)
@@ -1001,9 +1105,12 @@ class Engine:
                 pick = np.where(br_allowed, np.argmin(bm_allowed, axis=3), np.argmin(bm4, axis=3))
             flat = (self.branch_base + pick).reshape(B, S * U)
             rows = np.arange(B)[:, None]
-            br_bm = bm.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
-            br_e_re = e_re.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
-            br_e_im = e_im.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
+
+            def branch(value):
+                return value.reshape(B, S * U * P)[rows, flat].reshape(B, S, U)
+
+            br_bm = branch(bm)
+            br_errors = [(branch(e_re), branch(e_im)) for e_re, e_im in errors]
             br_label = self.cand_label.reshape(S * U * P)[flat].reshape(B, S, U)
             second = np.partition(bm_allowed, 1, axis=3)[..., 1]
             br_bm2 = np.where(second >= big, BM_MAX, second)
@@ -1045,14 +1152,13 @@ class Engine:
         src = self.preds_flat[self.dest_index * U + win]
         w_x = self.dest_x[None, :]
         w_label = br_label[bidx, src, w_x]
-        w_e_re = br_e_re[bidx, src, w_x]
-        w_e_im = br_e_im[bidx, src, w_x]
+        w_errors = [(e_re[bidx, src, w_x], e_im[bidx, src, w_x]) for e_re, e_im in br_errors]
         delta_p = br_bm2[bidx, src, w_x] - br_bm[bidx, src, w_x]
 
         # Best state
         best_state, best_metric = self._best(c_win, new_valid)
 
-        # Survivor update, copy-on-select
+        # Survivor update, copy-on-select. Every antenna's taps take the same regressor.
         tail_src = self.tail[bidx, src]
         f_re = self.f_re[bidx, src]
         f_im = self.f_im[bidx, src]
@@ -1064,13 +1170,17 @@ class Engine:
                 reg[:, :, 1:] = (tail_src[:, :, None] >> self.tail_shift[:L]) & 0xF
             reg = reg[:, :, first_tap:]
             a_re, a_im = self.point_re[reg], self.point_im[reg]
-            prod_re = w_e_re[:, :, None] * a_re + w_e_im[:, :, None] * a_im
-            prod_im = w_e_im[:, :, None] * a_re - w_e_re[:, :, None] * a_im
-            new_re, sat_re = A.tap_step(f_re[:, :, first_tap:L + 1], cfg.mu, prod_re)
-            new_im, sat_im = A.tap_step(f_im[:, :, first_tap:L + 1], cfg.mu, prod_im)
-            f_re[:, :, first_tap:L + 1] = new_re
-            f_im[:, :, first_tap:L + 1] = new_im
-            self.saturation += (sat_re | sat_im).any(axis=2).sum(axis=1)
+            hit = np.zeros((B, S), dtype=bool)
+            for (w_e_re, w_e_im), off in zip(w_errors, self.tap_offsets):
+                prod_re = w_e_re[:, :, None] * a_re + w_e_im[:, :, None] * a_im
+                prod_im = w_e_im[:, :, None] * a_re - w_e_re[:, :, None] * a_im
+                own = slice(off + first_tap, off + L + 1)
+                new_re, sat_re = A.tap_step(f_re[:, :, own], cfg.mu, prod_re)
+                new_im, sat_im = A.tap_step(f_im[:, :, own], cfg.mu, prod_im)
+                f_re[:, :, own] = new_re
+                f_im[:, :, own] = new_im
+                hit |= (sat_re | sat_im).any(axis=2)
+            self.saturation += hit.sum(axis=1)
         elif cfg.est == EST_RLS:
             active = self.rls_mask
             reg = np.zeros((B, S, RLS_TAPS), dtype=np.int64)
@@ -1079,20 +1189,30 @@ class Engine:
                 reg[:, :, 1:L + 1] = (tail_src[:, :, None] >> self.tail_shift[:L]) & 0xF
             a_re = np.where(active, self.point_re[reg], 0)
             a_im = np.where(active, self.point_im[reg], 0)
-            p_re, p_im, new_re, new_im, hit = A.rls_update(
-                self.p_re[bidx, src], self.p_im[bidx, src], f_re[:, :, :RLS_TAPS],
-                f_im[:, :, :RLS_TAPS], a_re, a_im, active, w_e_re, w_e_im, cfg.forget,
-                self.forget_v)
-            f_re[:, :, :RLS_TAPS] = new_re
-            f_im[:, :, :RLS_TAPS] = new_im
+            p_re, p_im, k_re, k_im, hit = A.rls_gain(self.p_re[bidx, src], self.p_im[bidx, src],
+                                                     a_re, a_im, active, cfg.forget, self.forget_v)
+            for (w_e_re, w_e_im), off in zip(w_errors, self.tap_offsets):
+                own = slice(off, off + RLS_TAPS)
+                new_re, new_im, saturated = A.rls_taps(f_re[:, :, own], f_im[:, :, own], k_re, k_im,
+                                                       active, w_e_re, w_e_im)
+                f_re[:, :, own] = new_re
+                f_im[:, :, own] = new_im
+                hit = hit | saturated
             self.p_re, self.p_im = p_re, p_im
             self.saturation += hit.sum(axis=1)
         if cfg.ff_mode in (FF_SURVIVOR, FF_SHARED):
-            self._filter_step(src, w_e_re, w_e_im, best_state, x_now, x_next)
+            xs_now, xs_next = [x_now], [x_next]
+            if self.antennas == 2:
+                xs_now.append(ant1[0])
+                xs_next.append(ant1[1])
+            self._filter_step(src, w_errors, best_state, xs_now, xs_next)
         if cfg.tim_on:
-            self._timing_step(src, w_e_re, w_e_im, window)
-        yw_re, yw_im = y_re[bidx, src], y_im[bidx, src]
-        phi = A.detector(yw_re, yw_im, yw_re - w_e_re, yw_im - w_e_im)
+            self._timing_step(src, w_errors, [window, ant1][: self.antennas])
+        terms = []
+        for (y_re, y_im), (w_e_re, w_e_im) in zip(ys, w_errors):
+            yw_re, yw_im = y_re[bidx, src], y_im[bidx, src]
+            terms.append((yw_re, yw_im, yw_re - w_e_re, yw_im - w_e_im))
+        phi = A.detector_sum(terms)
         theta, omega = A.phase_step(self.theta[bidx, src], self.omega[bidx, src], phi, cfg.g1, cfg.g2)
 
         self.tail = ((tail_src << 4) | w_label) & self.tail_mask
@@ -1200,6 +1320,7 @@ class Engine:
     BATCH_FIELDS = ("metric", "metric_abs", "valid", "tail", "f_re", "f_im", "theta", "omega",
                     "saturation", "p_re", "p_im", "b_re", "b_im", "z_re", "z_im", "last_eps",
                     "last_x", "tau", "drift", "tim_phi", "tr_re", "tr_im", "td_re", "td_im",
+                    "z1_re", "z1_im", "tr1_re", "tr1_im", "td1_re", "td1_im",
                     "hist_win", "hist_label", "hist_ru", "hist_delta", "hist_delta_p",
                     "best_state", "best_metric", "hist_comp_d", "hist_comp_label", "hist_comp_pred")
 
@@ -1294,13 +1415,16 @@ def sova_reliability(engine: Engine, b: int, first: int, last: int, start: int, 
 
 
 def filter_start(build: Build, cfg: ContextConfig, taps=None) -> list[tuple[int, int]]:
-    """Start taps of the filter: the given taps, or a unit tap on b_1, zero from N_f up"""
+    """Start taps of the filter: the given taps, or a unit tap on b_1, zero from N_f up.
+    A two-antenna context has a filter in each half of the taps, each with its own b_1."""
+    half = build.ff_taps // 2 if cfg.two_antennas else build.ff_taps
     out = [(0, 0)] * build.ff_taps
     if taps is None:
-        out[1] = (1 << 14, 0)
+        for off in range(0, build.ff_taps, half):
+            out[off + 1] = (1 << 14, 0)
     else:
         out[: len(taps)] = [tuple(t) for t in taps][: build.ff_taps]
-    return [tap if i < cfg.ff_taps else (0, 0) for i, tap in enumerate(out)]
+    return [tap if i % half < cfg.ff_taps else (0, 0) for i, tap in enumerate(out)]
 
 
 def timing_window(half_re, half_im, j: int):
@@ -1344,7 +1468,8 @@ class BurstRunner:
         if not (self.filtered or self.timed):
             self.engine = Engine(build, cfg, 1, np.array(init_taps), init_theta, init_omega,
                                  init_p=init_p)
-        self.samples: list[tuple[int, int]] = []
+        self.samples: list[tuple[int, int, int, int]] = []
+        self.two = bool(cfg.two_antennas)
         self.tlast = False
         self.n_symbols = None
         self.next_block = 0
@@ -1360,8 +1485,10 @@ class BurstRunner:
         # Set while output backpressure keeps the context from issuing any step
         self.held = False
 
-    def add(self, sample: tuple[int, int], tlast: bool):
-        self.samples.append(sample)
+    def add(self, sample, tlast: bool):
+        """sample is (re, im) of antenna 0, or (re, im, re, im) of antennas 0 and 1. A
+        one-antenna context never reads antenna 1."""
+        self.samples.append(tuple(sample[:4]) + (0, 0) * (len(sample) < 4))
         if tlast:
             self.tlast = True
             self.n_symbols = len(self.samples) // 2
@@ -1379,14 +1506,16 @@ class BurstRunner:
         """INIT of a filter context, which reads the first pair of the burst"""
         self.engine = Engine(self.build, self.cfg, 1, np.array(self.init_taps), self.init_theta,
                              self.init_omega, init_p=self.init_p, ff_start=self.ff_start,
-                             x0=self.regressor(0))
+                             x0=self.regressor(0),
+                             ant1_start=self.regressor(0, 1) if self.two else None)
 
     def start_timing(self):
         """INIT of a timing context, which reads the pairs of symbols 0 and 1"""
         w_re, w_im = self.window(-1)
         self.engine = Engine(self.build, self.cfg, 1, np.array(self.init_taps), self.init_theta,
                              self.init_omega, init_p=self.init_p,
-                             timing=(self.tim_start[0], self.tim_start[1], w_re, w_im))
+                             timing=(self.tim_start[0], self.tim_start[1], w_re, w_im),
+                             ant1_start=self.window(-1, 1) if self.two else None)
 
     def bound(self) -> int:
         """Samples that a step or INIT may read; those from 2N up read 0"""
@@ -1394,24 +1523,24 @@ class BurstRunner:
             return 0
         return 2 * self.n_symbols if self.tlast else len(self.samples)
 
-    def window(self, j: int):
-        """s(2j - 1) .. s(2j + 5) of this burst as (re, im) rows"""
+    def window(self, j: int, antenna: int = 0):
+        """s(2j - 1) .. s(2j + 5) of one antenna of this burst as (re, im) rows"""
         bound = self.bound()
         w = np.zeros((2, 1, TIM_WINDOW), dtype=np.int64)
         for i in range(TIM_WINDOW):
             m = 2 * j - 1 + i
             if 0 <= m < bound:
-                w[:, 0, i] = self.samples[m]
+                w[:, 0, i] = self.samples[m][2 * antenna: 2 * antenna + 2]
         return w[0], w[1]
 
-    def regressor(self, j: int):
-        """x_j as (re, im) rows of one burst"""
+    def regressor(self, j: int, antenna: int = 0):
+        """x_j of one antenna as (re, im) rows of one burst"""
         bound = self.bound()
         x = np.zeros((2, 1, self.cfg.ff_taps), dtype=np.int64)
         for i in range(self.cfg.ff_taps):
             m = 2 * j + 1 - i
             if 0 <= m < bound:
-                x[:, 0, i] = self.samples[m]
+                x[:, 0, i] = self.samples[m][2 * antenna: 2 * antenna + 2]
         return x[0], x[1]
 
     def step_kind(self, j: int) -> tuple[int, int]:
@@ -1440,13 +1569,16 @@ class BurstRunner:
         while self.steps < limit:
             j = self.engine.steps
             kind, known = self.step_kind(j)
-            re, im = self.samples[2 * j]
+            re, im, re1, im1 = self.samples[2 * j]
             if self.filtered:
-                self.engine.step(re, im, kind, known, self.regressor(j), self.regressor(j + 1))
+                ant1 = (self.regressor(j, 1), self.regressor(j + 1, 1)) if self.two else None
+                self.engine.step(re, im, kind, known, self.regressor(j), self.regressor(j + 1),
+                                 ant1=ant1)
             elif self.timed:
-                self.engine.step(re, im, kind, known, window=self.window(j))
+                self.engine.step(re, im, kind, known, window=self.window(j),
+                                 ant1=self.window(j, 1) if self.two else None)
             else:
-                self.engine.step(re, im, kind, known)
+                self.engine.step(re, im, kind, known, ant1=(re1, im1) if self.two else None)
             if kind != STEP_TAIL:
                 self.pre_tail_metric = int(self.engine.best_metric[-1][0])
             self.emit_blocks()
@@ -1542,6 +1674,7 @@ class Context:
         self.last_metric = 0
         self.last_flags = 0
         self.saved = None
+        self.saved_antennas = 0
         self.input_mid_burst = False
         self.dropping = False
         self.runner: BurstRunner | None = None
@@ -1637,7 +1770,8 @@ class FmModel:
         if ctx == -1:
             return 0, SLVERR
         if ctx is None:
-            value = {REG_ID: ID_VALUE, REG_BUILD0: self.build.build0, REG_BUILD1: self.build.build1,
+            build1 = self.build.build1 | int(FEATURE_TWO_ANTENNAS in self.features) << 26
+            value = {REG_ID: ID_VALUE, REG_BUILD0: self.build.build0, REG_BUILD1: build1,
                      REG_GLB_ERR: self.glb_err, REG_GLB_IRQ_EN: self.irq_en,
                      REG_DROP_COUNT: self.drop_count}.get(offset, 0)
             return value, OKAY
@@ -1676,6 +1810,8 @@ class FmModel:
                 value = saved[5][offset == SAVED_DRIFT] & 0xFFFFFF
         elif offset == SAVED_TIMING:
             value = int(bool(saved) and saved[5] is not None)
+        elif offset == SAVED_ANTENNAS:
+            value = context.saved_antennas
         elif SAVED_FF_TAPS <= offset < SAVED_FF_TAPS + 4 * self.build.ff_taps:
             i = (offset - SAVED_FF_TAPS) // 4
             value = 0
@@ -1740,9 +1876,12 @@ class FmModel:
         elif not enable and context.enabled:
             context.enabled = False
 
-        # Reset of an enabled context that stays enabled, disable, enable
-        if value & CTRL_RESET and enable and enabled and accepted:
-            self._abort(ctx)
+        # Reset of an enabled context that stays enabled, disable, enable. The reset also
+        # makes a saved state count as one-antenna, though the saved state itself stays.
+        if value & CTRL_RESET and enable and enabled:
+            if accepted:
+                self._abort(ctx)
+            context.saved_antennas = 0
         if accepted and not context.accepts:
             self._abort(ctx)
             self._drop_open_burst(ctx)
@@ -1797,7 +1936,8 @@ class FmModel:
             self._drop(context, 1)
             context.dropping = not tlast
             return
-        sample = (signed(tdata, 12), signed(tdata >> 12, 12))
+        sample = (signed(tdata, 12), signed(tdata >> 12, 12), signed(tdata >> 24, 12),
+                  signed(tdata >> 36, 12))
         runner = context.runner
         if runner is not None and not runner.tlast:
             runner.add(sample, tlast)
@@ -1834,6 +1974,10 @@ class FmModel:
         p_matrix = ff_start = tim_start = None
         if cfg.from_saved and context.saved is not None:
             taps, theta, omega, p_matrix, ff_start, tim_start = context.saved
+
+            # Channel and filter taps of the other antenna count are not used, nor P with them
+            if context.saved_antennas != int(cfg.two_antennas):
+                taps, p_matrix, ff_start = cfg.init_taps[: self.build.taps], None, None
         else:
             taps, theta, omega = cfg.init_taps[: self.build.taps], cfg.init_phase, cfg.init_freq
         if cfg.est != EST_RLS:
@@ -1873,6 +2017,7 @@ class FmModel:
         if not (status["short"] or status["aborted"]):
             context.saved = (list(status["taps"]), status["theta"], status["omega"], status["p"],
                              status["ff"], status["timing"])
+            context.saved_antennas = int(context.runner.cfg.two_antennas)
         if status["short"] or status["odd"]:
             context.err |= ERR_SHORT if status["short"] else 0
             context.err |= ERR_ODD if status["odd"] else 0
@@ -1927,8 +2072,10 @@ class FmModel:
         return [(addr, value, self.write(addr, value)) for addr, value in writes]
 
 
-def sample_word(re: int, im: int) -> int:
-    return (int(re) & 0xFFF) | (int(im) & 0xFFF) << 12
+def sample_word(re: int, im: int, re1: int = 0, im1: int = 0) -> int:
+    """s_axis_tdata of one instant, antenna 1 in bits 47:24"""
+    return (int(re) & 0xFFF) | (int(im) & 0xFFF) << 12 | (int(re1) & 0xFFF) << 24 \
+        | (int(im1) & 0xFFF) << 36
 
 
 def run_burst(build: str | Build, cfg: ContextConfig, samples, init=None):
@@ -1939,7 +2086,7 @@ def run_burst(build: str | Build, cfg: ContextConfig, samples, init=None):
     runner = BurstRunner(build, cfg, list(init[0]), init[1], init[2],
                          *(init[i] if len(init) > i else None for i in (3, 4, 5)))
     samples = list(samples)
-    for i, (re, im) in enumerate(samples):
-        runner.add((int(re), int(im)), i == len(samples) - 1)
+    for i, sample in enumerate(samples):
+        runner.add(tuple(int(v) for v in sample), i == len(samples) - 1)
     labels = [beat[0] & 0xF for beat in runner.beats if beat[1] == 0]
     return labels, runner.status, runner.beats, runner.engine
