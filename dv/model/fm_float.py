@@ -177,11 +177,15 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
 
     samples holds symbol-spaced samples (B, N), or T/2 samples (B, 2N) for a context in a
     filter mode or with the timing epoch, whose engine must have been built with x0 or the
-    INIT window from them. Returns the decided labels of the DATA symbols
+    INIT window from them. A two-antenna context takes samples (B, 2, N) or (B, 2, 2N),
+    antenna 0 first. Returns the decided labels of the DATA symbols
     (B, N - pre_len - tail_len), using the same block traceback as the block.
     keep_trace(engine, j) is called after every step.
     """
     cfg = engine.cfg
+    second = None
+    if cfg.two_antennas:
+        samples, second = samples[:, 0], samples[:, 1]
     filtered = cfg.ff_mode != 0
     half = filtered or cfg.tim_on
     n_symbols = samples.shape[1] // 2 if half else samples.shape[1]
@@ -193,15 +197,20 @@ def decode_batch(engine: Engine, samples: np.ndarray, keep_trace=None) -> np.nda
         else:
             kind, known = STEP_DATA, 0
         if filtered:
+            ant1 = None if second is None else (half_regressor(second, j, cfg.ff_taps),
+                                                half_regressor(second, j + 1, cfg.ff_taps))
             engine.step(0, 0, kind, known, half_regressor(samples, j, cfg.ff_taps),
-                        half_regressor(samples, j + 1, cfg.ff_taps))
+                        half_regressor(samples, j + 1, cfg.ff_taps), ant1=ant1)
         elif cfg.tim_on:
-            engine.step(0, 0, kind, known, window=timing_window(samples.real, samples.imag, j))
-        elif engine.arith.exact:
-            engine.step(samples[:, j].real.astype(np.int64), samples[:, j].imag.astype(np.int64),
-                        kind, known)
+            ant1 = None if second is None else timing_window(second.real, second.imag, j)
+            engine.step(0, 0, kind, known, window=timing_window(samples.real, samples.imag, j),
+                        ant1=ant1)
         else:
-            engine.step(samples[:, j].real, samples[:, j].imag, kind, known)
+            kind_of = (lambda v: v.astype(np.int64)) if engine.arith.exact else (lambda v: v)
+            ant1 = None if second is None else (kind_of(second[:, j].real),
+                                                kind_of(second[:, j].imag))
+            engine.step(kind_of(samples[:, j].real), kind_of(samples[:, j].imag), kind, known,
+                        ant1=ant1)
         if keep_trace is not None:
             keep_trace(engine, j)
     end = n_symbols - cfg.tail_len

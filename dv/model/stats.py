@@ -88,6 +88,85 @@ def dfse_setup(n_bursts: int, n_symbols: int, rng: np.random.Generator):
     return cfg, labels, clean, taps, np.zeros(n_bursts, dtype=np.int64), 1.0
 
 
+# Two antennas
+def ant2_dfse_setup(n_bursts: int, n_symbols: int, rng: np.random.Generator):
+    """The DFSE workload on two independent Rayleigh channels, with bm_shift one higher.
+    Antenna a's taps start at slot tap 4a."""
+    cfg, _, _, _, _, energy = dfse_setup(0, n_symbols, rng)
+    cfg.two_antennas, cfg.bm_shift = True, cfg.bm_shift + 1
+    labels = rng.integers(0, 4, (n_bursts, n_symbols))
+    labels[:, -1] = 0
+    clean = np.zeros((n_bursts, 2, n_symbols), dtype=complex)
+    taps = np.zeros((n_bursts, 8, 2), dtype=np.int64)
+    for b in range(n_bursts):
+        for a in range(2):
+            fading = ch.rayleigh_taps(n_symbols, ch.DECAYING_STDS, ch.DOPPLER_SLOW, rng,
+                                      warmup=3000)
+            clean[b, a] = ch.channel_output(2, labels[b], fading)
+            for i in range(3):
+                taps[b, 4 * a + i] = q13(fading[0, i])
+    return cfg, labels, clean, taps, np.zeros(n_bursts, dtype=np.int64), energy
+
+
+def ant2_tcm_setup(n_bursts: int, n_symbols: int, rng: np.random.Generator):
+    """The TCM workload on two antennas with one Wiener phase, bm_shift one higher and half
+    the phase gain, because the summed detector has twice the slope"""
+    cfg, labels, clean, _, start, energy = tcm_setup(n_bursts, n_symbols, rng)
+    cfg.two_antennas, cfg.bm_shift, cfg.g1 = True, cfg.bm_shift + 1, g1_word(0.1)
+    clean = np.repeat(clean[:, None, :], 2, axis=1)
+    taps = np.tile(np.array([(8192, 0)] + [(0, 0)] * 3), (n_bursts, 2, 1))
+    return cfg, labels, clean, taps, start, energy
+
+
+def one_antenna(cfg):
+    """The one-antenna context that antenna 0 alone would use"""
+    out = cfg.copy()
+    out.two_antennas, out.bm_shift = False, cfg.bm_shift - 1
+    if cfg.g1 == g1_word(0.1):
+        out.g1 = g1_word(0.2)
+    return out
+
+
+def ant2_ser_point(setup, es_n0_db, n_bursts, n_symbols, seed):
+    """Symbol errors of the two-antenna context in both models, and of antenna 0 alone in
+    the bit-exact model"""
+    rng = np.random.default_rng(seed)
+    cfg, labels, clean, taps, start, energy = setup(n_bursts, n_symbols, rng)
+    std = ch.noise_std(cfg.m_log, es_n0_db, energy)
+    samples = batch_samples(clean, std, rng)
+    data = labels[:, cfg.pre_len: n_symbols - cfg.tail_len]
+    out = {}
+    for name, arith in (("exact", INT_ARITH), ("float", FLOAT_ARITH)):
+        decided, _ = run_engine(arith, cfg, samples, taps, start)
+        out[name] = (int(np.sum(decided != data)), data.size)
+    decided, _ = run_engine(INT_ARITH, one_antenna(cfg), samples[:, 0], taps, start)
+    out["one"] = (int(np.sum(decided != data)), data.size)
+    return out
+
+
+def ant2_ser_figure(name, setup, snrs, n_bursts, n_symbols, seed) -> Figure:
+    """The SER figure of two antennas, with the diversity gain over antenna 0 alone"""
+    single, double = [], []
+
+    def measure(*args):
+        point = ant2_ser_point(*args)
+        single.append(point["one"][0] / point["one"][1])
+        double.append(point["exact"][0] / point["exact"][1])
+        print(f"  {name} Es/N0 {args[1]:5.1f} dB: one antenna, SER exact {single[-1]:.2e}",
+              flush=True)
+        return point
+
+    figure = ser_figure(name, setup, snrs, n_bursts, n_symbols, seed, measure)
+    at_two, _ = crossing_fit(snrs, double, SER_TARGET)
+    at_one, _ = crossing_fit(snrs, single, SER_TARGET)
+    if at_one is None or at_two is None:
+        figure.value += "; one antenna does not cross SER 1e-3 on this grid"
+    else:
+        figure.value += (f"; one antenna (bit-exact) {at_one:.2f} dB, diversity gain "
+                         f"{at_one - at_two:.2f} dB per antenna Es/N0")
+    return figure
+
+
 def ser_point(setup, es_n0_db, n_bursts, n_symbols, seed):
     rng = np.random.default_rng(seed)
     cfg, labels, clean, taps, start, energy = setup(n_bursts, n_symbols, rng)
@@ -679,6 +758,19 @@ FIGURES = {
         "SER, 4-state DFSE QPSK, LMS 0.01, timing epoch on three paths with a drifting clock",
         timing_setup, TIMING_SER_SNRS, 300 if quick else 5000, 300, TIMING_SER_SEED,
         timing_ser_point),
+    "ant2_dfse_ser": lambda quick: ant2_ser_figure(
+        "SER, two antennas, 4-state DFSE QPSK, two independent Rayleigh 3-tap channels, fD T "
+        "0.001, LMS 0.125", ant2_dfse_setup,
+        [8.0, 10.0, 12.0, 14.0, 16.0, 18.0, 20.0, 22.0, 24.0, 26.0, 28.0, 30.0] if quick else
+        [9.0, 10.0, 11.0, 12.0, 13.0, 14.0, 15.0, 16.0, 18.0, 20.0, 22.0, 24.0, 25.0, 26.0,
+         27.0, 28.0, 29.0, 30.0, 32.0], 2000 if quick else 20000, 61, ch.SEED_CHANNEL_B * 100 + 50),
+    "ant2_tcm_ser": lambda quick: ant2_ser_figure(
+        "SER, two antennas, 4-state TCM 8-PSK, Wiener phase 0.00125 rad^2 common to both, "
+        "step 0.1", ant2_tcm_setup,
+        [5.0, 6.0, 6.5, 7.0, 7.5, 8.0, 8.5, 9.0, 9.5, 10.0, 11.0] if quick else
+        [4.0, 5.0, 5.5, 6.0, 6.5, 7.0, 7.5, 8.0, 8.5, 9.0, 9.5, 10.0, 10.5, 11.0],
+        200 if quick else 3000, 300,
+        ch.SEED_WIENER_PHASE * 100 + 50),
     "timing_acquisition": lambda quick: timing_acquisition(
         100, TIMING_ACQUISITION_SYMBOLS, 15, ch.SEED_TIMING * 100 + 10),
 }

@@ -700,3 +700,61 @@ def test_est_bit_10_round_trips():
     assert model.read(0x1000 + EST)[0] == words[EST]
     model.write(0x1000 + CTRL, CTRL_COMMIT)
     assert model.contexts[0].frozen.two_antennas
+
+
+def test_worked_example_of_the_summed_metric():
+    """The two-antenna example of Branch error and metric in the interface specification"""
+    from fm_model import INT_ARITH
+    a = point(2, 0)
+    tail = point(2, 2)
+    rows = [((7373, 1229), (2458, -819), (30, 50)), ((-2458, 5734), (1638, 1638), (-63, 6))]
+    errors = []
+    for f0, f1, y in rows:
+        isi = (f1[0] * tail[0] - f1[1] * tail[1], f1[0] * tail[1] + f1[1] * tail[0])
+        f0a = (f0[0] * a[0] - f0[1] * a[1], f0[0] * a[1] + f0[1] * a[0])
+        errors.append(tuple(int(INT_ARITH.error(np.int64(y[c]), np.int64(isi[c]), np.int64(f0a[c])))
+                            for c in range(2)))
+    assert errors == [(6, -8), (5, 6)]
+    assert int(INT_ARITH.metric_sum([(np.int64(e[0]), np.int64(e[1])) for e in errors], 4)) == 10
+
+
+@pytest.mark.parametrize("fields", [
+    dict(m_log=2, n=2, k=2, z=2, l=2, est=EST_LMS, mu=2000, g1=1500, bm_shift=4),
+    dict(m_log=2, n=2, k=1, z=1, l=1, est=EST_LMS, mu=500, ff_mode=FF_SURVIVOR, ff_taps=4,
+         ff_mu=300, bm_shift=4),
+    dict(m_log=2, n=2, k=2, z=2, l=1, est=EST_LMS, mu=500, tim_on=True, tim_g1=200, tim_g2=500,
+         bm_shift=4),
+])
+def test_batch_decode_of_two_antennas_matches_single_bursts(fields):
+    """The statistics decode batches through decode_batch, the cases through BurstRunner"""
+    from fm_float import decode_batch
+    from fm_model import timing_window
+    rng = np.random.default_rng(20)
+    cfg = ContextConfig(pre_len=4, tail_len=2, tb_depth=16, two_antennas=True, **fields)
+    taps = np.array([(7000, 500), (1500, -800), (0, 0), (0, 0), (-3000, 5000), (900, 900),
+                     (0, 0), (0, 0)])
+    half = cfg.ff_mode or cfg.tim_on
+    length = 2 * 50 if half else 50
+    values = rng.integers(-900, 900, (3, 2, length)) + 1j * rng.integers(-900, 900, (3, 2, length))
+    options = {}
+    if cfg.ff_mode:
+        from fm_float import half_regressor
+        options = dict(x0=half_regressor(values[:, 0], 0, cfg.ff_taps),
+                       ant1_start=half_regressor(values[:, 1], 0, cfg.ff_taps))
+    if cfg.tim_on:
+        options = dict(timing=(0, 0, *timing_window(values[:, 0].real, values[:, 0].imag, -1)),
+                       ant1_start=timing_window(values[:, 1].real, values[:, 1].imag, -1))
+    engine = Engine(LARGE, cfg, 3, taps, 0, 0, **options)
+    decided = decode_batch(engine, values)
+    for b in range(3):
+        if half:
+            samples = [(int(values[b, 0, m].real), int(values[b, 0, m].imag),
+                        int(values[b, 1, m].real), int(values[b, 1, m].imag)) for m in range(length)]
+        else:
+            samples = []
+            for j in range(length):
+                samples.append((int(values[b, 0, j].real), int(values[b, 0, j].imag),
+                                int(values[b, 1, j].real), int(values[b, 1, j].imag)))
+                samples.append((0, 0, 0, 0))
+        labels = run_burst(LARGE, cfg, samples, init=([tuple(t) for t in taps], 0, 0))[0]
+        assert labels == [int(v) for v in decided[b]]
