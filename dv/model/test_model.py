@@ -1341,11 +1341,18 @@ def test_case_files_follow_the_format():
                               HOLD=1, RELEASE=1, WAIT_OUTPUT=1)
         if path.stem in gen_cases.ROOM_CASES:
             words_per_line.update(FILL=4, OVERFILL=3)
+        if path.stem.startswith("ant2_same_samples_"):
+            words_per_line.update(CMP=3)
+            del words_per_line["O"]
+            assert commands[-1].startswith("CMP "), path.stem
+        sample_digits = 12 if path.stem.startswith("ant2_") else 6
         for line in commands[1:]:
             word = line.split()
             assert word[0] in words_per_line, line
             arity = words_per_line[word[0]]
             assert len(word) == arity, line
+            if word[0] == "S":
+                assert len(word[2]) == sample_digits, line
 
 
 def test_room_cases_run_on_the_room_testbench():
