@@ -119,11 +119,11 @@ def ant2_tcm_setup(n_bursts: int, n_symbols: int, rng: np.random.Generator):
 
 
 def one_antenna(cfg):
-    """The one-antenna context that antenna 0 alone would use"""
+    """The context that antenna 0 alone would use: bm_shift one lower and twice the phase
+    gains, since the summed metric and detector have twice the scale of one antenna's"""
     out = cfg.copy()
     out.two_antennas, out.bm_shift = False, cfg.bm_shift - 1
-    if cfg.g1 == g1_word(0.1):
-        out.g1 = g1_word(0.2)
+    out.g1, out.g2 = 2 * cfg.g1, 2 * cfg.g2
     return out
 
 

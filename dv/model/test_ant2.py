@@ -758,3 +758,13 @@ def test_batch_decode_of_two_antennas_matches_single_bursts(fields):
                 samples.append((0, 0, 0, 0))
         labels = run_burst(LARGE, cfg, samples, init=([tuple(t) for t in taps], 0, 0))[0]
         assert labels == [int(v) for v in decided[b]]
+
+
+def test_two_antenna_statistics_agree_and_gain_over_one():
+    """A short point of the TCM figure: the two models agree on two antennas, and antenna 0
+    alone makes many more errors"""
+    import stats
+    point = stats.ant2_ser_point(stats.ant2_tcm_setup, 6.0, 40, 300, 77)
+    exact, floating, one = (point[name][0] for name in ("exact", "float", "one"))
+    assert exact > 0 and abs(exact - floating) <= 0.3 * exact + 10
+    assert one > 5 * exact
