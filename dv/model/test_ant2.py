@@ -465,7 +465,8 @@ def test_gate_and_registers():
     """While the gate is closed BUILD1 bit 26 reads 0 and a commit with EST bit 10 is refused
     with reason 15; EST bit 10 is a pending field"""
     closed = ALL_FEATURES - {"two_antennas"}
-    for features, bit in ((closed, 0), (ALL_FEATURES, 1)):
+    for features in (closed, ALL_FEATURES, RELEASE_FEATURES):
+        bit = int("two_antennas" in features)
         model = FmModel("large", features)
         assert (model.read(0x008)[0] >> 26) & 1 == bit
         cfg = ContextConfig(m_log=2, n=2, k=1, z=1, l=1, two_antennas=True)
