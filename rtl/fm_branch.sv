@@ -5,8 +5,9 @@
 // distance, and a compare tree keeps the best candidate of each subset and, per parallel-index
 // bit, the best allowed symbol on the other side of that bit. Each lane's subset label
 // is taken from its column's code row right after issue, and it travels with the other issue
-// fields so that the lane labels are ready when the forward bus arrives at StFwd. The results
-// leave at StBm indexed by c * 2^xc + j.
+// fields so that the lane labels are ready when the forward bus arrives at StFwd. In a
+// two-antenna context a lane forms the second antenna's error as well, and the metric comes from
+// the sum of both squared distances. The results leave at StBm indexed by c * 2^xc + j.
 module fm_branch
   import fm_pkg::*;
 #(
@@ -34,6 +35,7 @@ module fm_branch
   localparam int unsigned SumW = 29;
   localparam int unsigned ErrorShift = 11;
   localparam int unsigned SquareW = 2 * YW;
+  localparam int unsigned DistanceW = SquareW + 1;
 
   localparam logic signed [YW-1:0] ErrorMax = {1'b0, {(YW - 1) {1'b1}}};
   localparam logic signed [YW-1:0] ErrorMin = {1'b1, {(YW - 1) {1'b0}}};
@@ -54,6 +56,7 @@ module fm_branch
     logic [3:0]                   nu;
     logic [2:0]                   z;
     logic [3:0]                   bm_shift;
+    logic                         two_antennas;
     logic [2:0]                   g_log;
     logic [2:0]                   xc_log;
     logic [2:0]                   p_log;
@@ -63,6 +66,7 @@ module fm_branch
 
   typedef struct packed {
     logic [3:0] bm_shift;
+    logic       two_antennas;
     logic [2:0] p_log;
   } late_t;
 
@@ -79,12 +83,15 @@ module fm_branch
     logic [LabelW-1:0] p;
     logic [LabelW-1:0] label;
     fm_cy_t            e;
+    fm_cy_t            ant1_e;
   } error_t;
 
   typedef struct packed {
     error_t             error;
     logic [SquareW-1:0] re_square;
     logic [SquareW-1:0] im_square;
+    logic [SquareW-1:0] ant1_re_square;
+    logic [SquareW-1:0] ant1_im_square;
   } square_t;
 
   typedef struct packed {
@@ -128,6 +135,24 @@ module fm_branch
     if (shifted > SumW'(ErrorMax)) return ErrorMax;
     if (shifted < SumW'(ErrorMin)) return ErrorMin;
     return YW'(shifted);
+  endfunction
+
+  // Candidate error of one antenna
+  // The y' term, the ISI and the four shift-and-add partial products form one carry-save sum.
+  // Adding half an LSB is an OR because the low bits of y' * 2^11 are zero.
+  function automatic fm_cy_t candidate_error(input fm_cy_t y_rot, input fm_isi_t isi,
+                                             input fm_tap_t f0, input factor_t re_factor,
+                                             input factor_t im_factor);
+    logic signed [SumW-1:0] re_sum;
+    logic signed [SumW-1:0] im_sum;
+    fm_cy_t error;
+    re_sum = SumW'($signed({y_rot.re, 1'b1, (ErrorShift - 1)'(0)})) - SumW'(isi.re) -
+        scaled(f0.re, re_factor) + scaled(f0.im, im_factor);
+    im_sum = SumW'($signed({y_rot.im, 1'b1, (ErrorShift - 1)'(0)})) - SumW'(isi.im) -
+        scaled(f0.re, im_factor) - scaled(f0.im, re_factor);
+    error.re = saturate(re_sum);
+    error.im = saturate(im_sum);
+    return error;
   endfunction
 
   function automatic node_t with_flags(input node_t node, input flags_t flags);
@@ -247,6 +272,7 @@ module fm_branch
     control_in.nu = issue.cfg.nu;
     control_in.z = issue.cfg.z;
     control_in.bm_shift = issue.cfg.bm_shift;
+    control_in.two_antennas = issue.cfg.two_antennas;
     control_in.g_log = issue.geom.g_log;
     control_in.xc_log = issue.geom.xc_log;
     control_in.p_log = issue.geom.p_log;
@@ -335,7 +361,11 @@ module fm_branch
       end
     end else begin
       lane_q <= lane_d;
-      late_q[0] <= '{bm_shift: control.bm_shift, p_log: control.p_log};
+      late_q[0] <= '{
+          bm_shift: control.bm_shift,
+          two_antennas: control.two_antennas,
+          p_log: control.p_log
+      };
       for (int unsigned stage = 1; stage < 5; stage++) begin
         late_q[stage] <= late_q[stage-1];
       end
@@ -361,50 +391,66 @@ module fm_branch
     end
   end
 
-  // Candidate error
-  // The y' term, the ISI and the four shift-and-add partial products form one carry-save sum.
-  // Adding half an LSB is an OR because the low bits of y' * 2^11 are zero.
+  // Candidate errors of both antennas
   error_t error_q[Lanes];
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       fm_fwd_t source;
-      logic signed [SumW-1:0] re_sum;
-      logic signed [SumW-1:0] im_sum;
       source = fwd[lane_q[lane].column];
-      re_sum = SumW'($signed({source.y_rot.re, 1'b1, (ErrorShift - 1)'(0)})) -
-          SumW'(source.isi.re) - scaled(source.f0.re, lane_q[lane].re_factor) +
-          scaled(source.f0.im, lane_q[lane].im_factor);
-      im_sum = SumW'($signed({source.y_rot.im, 1'b1, (ErrorShift - 1)'(0)})) -
-          SumW'(source.isi.im) - scaled(source.f0.re, lane_q[lane].im_factor) -
-          scaled(source.f0.im, lane_q[lane].re_factor);
       error_q[lane].p <= lane_q[lane].p;
       error_q[lane].label <= lane_q[lane].label;
-      error_q[lane].e.re <= saturate(re_sum);
-      error_q[lane].e.im <= saturate(im_sum);
+      error_q[lane].e <= candidate_error(
+          source.y_rot, source.isi, source.f0, lane_q[lane].re_factor, lane_q[lane].im_factor
+      );
+      error_q[lane].ant1_e <= candidate_error(
+          source.ant1_y_rot,
+          source.ant1_isi,
+          source.ant1_f0,
+          lane_q[lane].re_factor,
+          lane_q[lane].im_factor
+      );
     end
   end
 
   // Squares
+  // A one-antenna context zeroes the second error here rather than in the error stage, which
+  // holds the unit's longest path, so its square, its bm share and ant1_e are all zero.
   square_t square_q[Lanes];
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      square_q[lane].error <= error_q[lane];
+      fm_cy_t ant1_e;
+      ant1_e = late_q[1].two_antennas ? error_q[lane].ant1_e : '0;
+      square_q[lane].error.p <= error_q[lane].p;
+      square_q[lane].error.label <= error_q[lane].label;
+      square_q[lane].error.e <= error_q[lane].e;
+      square_q[lane].error.ant1_e <= ant1_e;
       square_q[lane].re_square <= SquareW'(error_q[lane].e.re * error_q[lane].e.re);
       square_q[lane].im_square <= SquareW'(error_q[lane].e.im * error_q[lane].e.im);
+      square_q[lane].ant1_re_square <= SquareW'(ant1_e.re * ant1_e.re);
+      square_q[lane].ant1_im_square <= SquareW'(ant1_e.im * ant1_e.im);
     end
   end
 
   // Branch metric
+  // The four squares form one carry-save sum with a single carry-propagate add, one bit wider
+  // than a square because four full-scale errors reach 2^32. The saturation test masks the
+  // unshifted sum at bit 12 + bm_shift, so it runs beside the shift instead of after it.
   leaf_t leaf_q[Lanes];
-  node_t leaf  [Lanes];
+  node_t leaf[Lanes];
+  logic [DistanceW-1:0] saturation_mask;
+
+  assign saturation_mask = ~((DistanceW'(1) << (BmW + 32'(late_q[2].bm_shift))) - DistanceW'(1));
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [SquareW-1:0] distance;
-      distance = (square_q[lane].re_square + square_q[lane].im_square) >> late_q[2].bm_shift;
-      leaf_q[lane].bm <= (|distance[SquareW-1:BmW]) ? BmMax : distance[BmW-1:0];
+      logic [DistanceW-1:0] distance;
+      logic [BmW-1:0] shifted;
+      distance = DistanceW'(square_q[lane].re_square) + DistanceW'(square_q[lane].im_square) +
+          DistanceW'(square_q[lane].ant1_re_square) + DistanceW'(square_q[lane].ant1_im_square);
+      shifted = BmW'(distance >> late_q[2].bm_shift);
+      leaf_q[lane].bm <= (|(distance & saturation_mask)) ? BmMax : shifted;
       leaf_q[lane].error <= square_q[lane].error;
     end
   end
@@ -417,6 +463,7 @@ module fm_branch
       leaf[lane].p = leaf_q[lane].error.p;
       leaf[lane].label = leaf_q[lane].error.label;
       leaf[lane].e = leaf_q[lane].error.e;
+      leaf[lane].ant1_e = leaf_q[lane].error.ant1_e;
     end
   end
 
@@ -531,7 +578,8 @@ module fm_branch
   logic unused_issue;
   assign unused_issue = ^{issue.ctx, issue.step_first, issue.step_last, issue.grp_first,
                           issue.grp_last, issue.cycle, issue.bank, issue.ring_row, issue.cfg,
-                          issue.geom, issue.sample, issue.ahead, issue.ahead2, issue.init, issue.src, fwd,
+                          issue.geom, issue.sample, issue.ahead, issue.ahead2, issue.ant1_sample,
+                          issue.ant1_ahead, issue.ant1_ahead2, issue.init, issue.src, fwd,
                           late_q[4]};
 
   // Assertions

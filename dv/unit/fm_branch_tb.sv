@@ -1,4 +1,5 @@
-// Branch lane test against a reference model of the error, metric, subset minimum and flips
+// Branch lane test against a reference model of the error, metric, subset minimum and flips,
+// for one and two antennas
 module fm_branch_tb;
   import fm_pkg::*;
 
@@ -43,6 +44,17 @@ module fm_branch_tb;
   int unsigned allowed_count;
   int unsigned flip_count;
   int unsigned flip_ties;
+
+  // Two-antenna events
+  int unsigned pair_results;
+  int unsigned pair_clamps;
+  int unsigned pair_wide;
+  int unsigned pair_carries;
+  int unsigned pair_edges;
+  int unsigned pair_moved;
+  int unsigned pair_flips;
+  int unsigned ignored_results;
+  logic [15:0] pair_shifts;
 
   always @(posedge clk) now <= now + 1;
 
@@ -89,6 +101,25 @@ module fm_branch_tb;
     return value;
   endfunction
 
+  // Candidate error of one antenna, e = sat_16(rnd(y'*2^11 - isi - f_0*a, 11))
+  function automatic fm_cy_t antenna_error(fm_cy_t y_rot, fm_isi_t isi, fm_tap_t f0,
+                                           fm_point_t point);
+    longint re;
+    longint im;
+    fm_cy_t error;
+    re = longint'(y_rot.re) * 2048 - longint'(isi.re) -
+        (longint'(f0.re) * longint'(point.re) - longint'(f0.im) * longint'(point.im));
+    im = longint'(y_rot.im) * 2048 - longint'(isi.im) -
+        (longint'(f0.re) * longint'(point.im) + longint'(f0.im) * longint'(point.re));
+    error.re = YW'(sat16(rnd11(re)));
+    error.im = YW'(sat16(rnd11(im)));
+    return error;
+  endfunction
+
+  function automatic longint distance(fm_cy_t error);
+    return longint'(error.re) * longint'(error.re) + longint'(error.im) * longint'(error.im);
+  endfunction
+
   // Reference result of one source and branch label
   function automatic fm_bm_t expected_result(fm_issue_t cycle, fm_table_t code_table,
                                              fm_fwd_t source, int unsigned state, int unsigned x);
@@ -99,6 +130,8 @@ module fm_branch_tb;
     int unsigned metrics[16];
     int unsigned labels[16];
     bit allowed_p[16];
+    int first_only_p;
+    longint first_only_bm;
     parallel = 1 << cycle.geom.p_log;
     if (cycle.cfg.nu == 0) begin
       subset = x;
@@ -107,44 +140,71 @@ module fm_branch_tb;
     end
     best = '0;
     have = 0;
-    // Candidates in p order, the first minimum by (allowed, bm) wins
+    first_only_p = -1;
+    first_only_bm = 0;
+    // Candidates in p order, the first minimum by (allowed, bm) wins. With two antennas the
+    // metric is min(4095, (d2_0 + d2_1) >> bm_shift), the sum exact before the shift.
     for (int unsigned p = 0; p < parallel; p++) begin
       int unsigned label;
       fm_point_t point;
-      longint re;
-      longint im;
+      fm_cy_t error;
+      fm_cy_t ant1_error;
       longint d2;
+      longint ant1_d2;
+      longint sum;
       int unsigned metric;
       bit allowed;
       label = (subset | (p << cycle.cfg.z)) & 4'hf;
       point = fm_point(cycle.cfg.m_log, LabelW'(label));
-      re = longint'(source.y_rot.re) * 2048 - longint'(source.isi.re) -
-          (longint'(source.f0.re) * longint'(point.re) - longint'(source.f0.im) * longint'(point.im));
-      im = longint'(source.y_rot.im) * 2048 - longint'(source.isi.im) -
-          (longint'(source.f0.re) * longint'(point.im) + longint'(source.f0.im) * longint'(point.re));
-      re = sat16(rnd11(re));
-      im = sat16(rnd11(im));
-      d2 = (re * re + im * im) >> cycle.cfg.bm_shift;
-      if (d2 > 4095) clamps++;
-      metric = (d2 > 4095) ? 4095 : int'(d2);
+      error = antenna_error(source.y_rot, source.isi, source.f0, point);
+      d2 = distance(error);
+      ant1_error = '0;
+      ant1_d2 = 0;
+      if (cycle.cfg.two_antennas) begin
+        ant1_error = antenna_error(source.ant1_y_rot, source.ant1_isi, source.ant1_f0, point);
+        ant1_d2 = distance(ant1_error);
+      end
+      sum = (d2 + ant1_d2) >> cycle.cfg.bm_shift;
+      if (sum > 4095) clamps++;
+      metric = (sum > 4095) ? 4095 : int'(sum);
       case (cycle.step)
         StepTrain: allowed = (label == cycle.known);
         StepTail:  allowed = (x == cycle.known);
         default:   allowed = 1'b1;
       endcase
+      if (cycle.cfg.two_antennas && allowed) begin
+        longint alone;
+        longint ant1_alone;
+        alone = d2 >> cycle.cfg.bm_shift;
+        ant1_alone = ant1_d2 >> cycle.cfg.bm_shift;
+        pair_shifts[cycle.cfg.bm_shift] = 1'b1;
+        if (sum > 4095 && alone <= 4095 && ant1_alone <= 4095) pair_clamps++;
+        if (d2 + ant1_d2 >= (longint'(1) << 32)) pair_wide++;
+        if (sum <= 4095 && sum != alone + ant1_alone) pair_carries++;
+        if (sum == 4095 || sum == 4096) pair_edges++;
+        // Winner by antenna 0 alone, to see the sum move the subset minimum
+        if (first_only_p < 0 || d2 < first_only_bm) begin
+          first_only_p  = p;
+          first_only_bm = d2;
+        end
+      end
       if (!have || (allowed && !best.allowed) || (allowed == best.allowed && metric < best.bm))
       begin
         best.allowed = allowed;
         best.bm = BmW'(metric);
         best.p = LabelW'(p);
         best.label = LabelW'(label);
-        best.e.re = YW'(re);
-        best.e.im = YW'(im);
+        best.e = error;
+        best.ant1_e = ant1_error;
         have = 1;
       end
       metrics[p] = metric;
       labels[p] = label;
       allowed_p[p] = allowed;
+    end
+    if (first_only_p >= 0 && best.allowed && best.p != LabelW'(first_only_p) &&
+        metrics[first_only_p] != best.bm) begin
+      pair_moved++;
     end
 
     // Flip of parallel-index bit t: first allowed symbol in p order with the least metric
@@ -173,6 +233,7 @@ module fm_branch_tb;
         best.flip_label[t] = LabelW'(labels[found]);
         flip_count++;
         if (equal > 0) flip_ties++;
+        if (cycle.cfg.two_antennas) pair_flips++;
       end
     end
     return best;
@@ -204,6 +265,34 @@ module fm_branch_tb;
   endfunction
 
   // The issue bus carries, for each column, the 16 entries from (c*U) & ~15 of the table
+  // Four components whose squares sum to total exactly, so a column without ISI and f_0 has
+  // its two antennas' distances at a chosen sum
+  function automatic bit four_squares(longint total, output longint part[4]);
+    for (int unsigned attempt = 0; attempt < 64; attempt++) begin
+      longint rest;
+      part[0] = longint'($urandom % (int'($sqrt(real'(total))) + 1));
+      rest = total - part[0] * part[0];
+      part[1] = longint'($urandom % (int'($sqrt(real'(rest))) + 1));
+      rest = rest - part[1] * part[1];
+      for (longint w = longint'($sqrt(real'(rest))) + 1; w >= 0; w--) begin
+        longint v;
+        if (w * w > rest) continue;
+        v = longint'($sqrt(real'(rest - w * w)));
+        while (v * v > rest - w * w) v--;
+        while ((v + 1) * (v + 1) <= rest - w * w) v++;
+        if (v * v == rest - w * w) begin
+          part[2] = w;
+          part[3] = v;
+          if (part[0] <= 32767 && part[1] <= 32767 && part[2] <= 32767 && part[3] <= 32767) begin
+            return 1;
+          end
+        end
+        if (2 * w * w < rest) break;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic fm_issue_t make_issue(output fm_table_t code_table);
     fm_issue_t value;
     shape_t shape;
@@ -219,6 +308,7 @@ module fm_branch_tb;
     cfg.z = 3'(shape.z);
     cfg.nu = 4'(shape.nu);
     cfg.bm_shift = ($urandom % 2) ? 4'($urandom % 16) : 4'(4 + $urandom % 6);
+    cfg.two_antennas = $urandom % 2;
     geom = fm_geometry(cfg, LanesLog, ColumnLog);
     value.cfg = cfg;
     value.geom = geom;
@@ -244,17 +334,61 @@ module fm_branch_tb;
     return value;
   endfunction
 
-  function automatic fm_fwd_t [GMaxAll-1:0] make_fwd();
+  // Forward bus for the issue cycle StFwd cycles back. Antenna 1 always carries random values,
+  // which a one-antenna context must ignore. Some columns instead carry errors of -32768 in all
+  // four components (a distance sum of 2^32), or errors whose distances sum to a value at the
+  // saturation threshold of that cycle's bm_shift.
+  function automatic fm_fwd_t [GMaxAll-1:0] make_fwd(int unsigned bm_shift);
     fm_fwd_t [GMaxAll-1:0] value;
     for (int unsigned column = 0; column < GMaxAll; column++) begin
+      int unsigned kind;
       value[column].y_rot.re = YW'(random_value(YW));
       value[column].y_rot.im = YW'(random_value(YW));
       value[column].isi.re = IsiW'(random_value(IsiW));
       value[column].isi.im = IsiW'(random_value(IsiW));
       value[column].f0.re = TapW'(random_value(TapW));
       value[column].f0.im = TapW'(random_value(TapW));
+      value[column].ant1_y_rot.re = YW'(random_value(YW));
+      value[column].ant1_y_rot.im = YW'(random_value(YW));
+      value[column].ant1_isi.re = IsiW'(random_value(IsiW));
+      value[column].ant1_isi.im = IsiW'(random_value(IsiW));
+      value[column].ant1_f0.re = TapW'(random_value(TapW));
+      value[column].ant1_f0.im = TapW'(random_value(TapW));
+      kind = $urandom % 16;
+      if (kind == 0) begin
+        value[column].y_rot = '{re: YW'(-32768), im: YW'(-32768)};
+        value[column].ant1_y_rot = '{re: YW'(-32768), im: YW'(-32768)};
+        value[column].isi = '{re: IsiW'((1 << 25) - 1), im: IsiW'((1 << 25) - 1)};
+        value[column].ant1_isi = '{re: IsiW'((1 << 25) - 1), im: IsiW'((1 << 25) - 1)};
+        value[column].f0 = '0;
+        value[column].ant1_f0 = '0;
+      end else if (kind == 1) begin
+        longint threshold;
+        longint total;
+        longint part[4];
+        threshold = longint'(4096) << bm_shift;
+        case ($urandom % 5)
+          0: total = threshold - (longint'(1) << bm_shift) - 1;
+          1: total = threshold - (longint'(1) << bm_shift);
+          2: total = threshold - 1;
+          3: total = threshold;
+          default: total = threshold + (longint'(1) << bm_shift);
+        endcase
+        if (four_squares(total, part)) begin
+          value[column].y_rot = '{re: YW'(part[0]), im: YW'(-part[1])};
+          value[column].ant1_y_rot = '{re: YW'(-part[2]), im: YW'(part[3])};
+          value[column].isi = '0;
+          value[column].ant1_isi = '0;
+          value[column].f0 = '0;
+          value[column].ant1_f0 = '0;
+        end
+      end
     end
     return value;
+  endfunction
+
+  function automatic int unsigned fwd_shift();
+    return (now >= StFwd) ? int'(issue_line[(now-StFwd)%Depth].cfg.bm_shift) : 0;
   endfunction
 
   // Results of the issue cycle StBm cycles back
@@ -308,6 +442,13 @@ module fm_branch_tb;
           expect_equal(bm[index].label, expected.label, {where, " label"});
           expect_equal(bm[index].e.re, expected.e.re, {where, " e.re"});
           expect_equal(bm[index].e.im, expected.e.im, {where, " e.im"});
+          expect_equal(bm[index].ant1_e.re, expected.ant1_e.re, {where, " ant1_e.re"});
+          expect_equal(bm[index].ant1_e.im, expected.ant1_e.im, {where, " ant1_e.im"});
+          if (cycle.cfg.two_antennas && expected.allowed) pair_results++;
+          if (!cycle.cfg.two_antennas && expected.allowed &&
+              fwd_line[(slot+StFwd)%Depth][column].ant1_y_rot != '0) begin
+            ignored_results++;
+          end
         end
       end
       for (int unsigned index = Lanes; index < LanesAll; index++) begin
@@ -331,6 +472,15 @@ module fm_branch_tb;
     allowed_count = 0;
     flip_count = 0;
     flip_ties = 0;
+    pair_results = 0;
+    pair_clamps = 0;
+    pair_wide = 0;
+    pair_carries = 0;
+    pair_edges = 0;
+    pair_moved = 0;
+    pair_flips = 0;
+    ignored_results = 0;
+    pair_shifts = '0;
     issue_live = '{default: 0};
 `ifdef FM_BRANCH_TB_SMALL
     shapes.push_back('{m_log: 2, n: 4, k: 2, z: 2, nu: 0});
@@ -359,7 +509,7 @@ module fm_branch_tb;
 `endif
     issue = random_issue();
     issue.valid = 1'b0;
-    fwd = make_fwd();
+    fwd = make_fwd(fwd_shift());
     rst_n = 1'b1;
     #1;
     rst_n = 1'b0;
@@ -374,14 +524,14 @@ module fm_branch_tb;
       issue_line[now%Depth] = value;
       table_line[now%Depth] = code_table;
       issue_live[now%Depth] = value.valid && value.step != StepFinal && value.step != StepInit;
-      fwd = make_fwd();
+      fwd = make_fwd(fwd_shift());
       fwd_line[now%Depth] = fwd;
       @(posedge clk);
       #1;
     end
     issue.valid = 1'b0;
     repeat (StBm + 2) begin
-      fwd = make_fwd();
+      fwd = make_fwd(fwd_shift());
       fwd_line[now%Depth] = fwd;
       @(posedge clk);
       #1;
@@ -389,8 +539,19 @@ module fm_branch_tb;
     $display("%0d checks, %0d allowed results, %0d saturated errors, %0d clamped metrics", checks,
              allowed_count, saturations, clamps);
     $display("%0d parallel flips, %0d of them tied with a higher index", flip_count, flip_ties);
+    $display("two antennas: %0d allowed results, %0d flips, bm_shift values 0x%04h", pair_results,
+             pair_flips, pair_shifts);
+    $display("two antennas: %0d clamped by the sum only, %0d sums of 2^32 or more", pair_clamps,
+             pair_wide);
+    $display(
+        "two antennas: %0d sums whose shift differs from the shifted parts, %0d at 4095 or 4096",
+        pair_carries, pair_edges);
+    $display("two antennas: %0d subset minima moved by antenna 1", pair_moved);
+    $display("one antenna: %0d allowed results with antenna 1 inputs ignored", ignored_results);
     if (failures == 0 && checks > 0 && saturations > 0 && clamps > 0 && allowed_count > 0 &&
-        flip_count > 0 && flip_ties > 0) begin
+        flip_count > 0 && flip_ties > 0 && pair_results > 0 && pair_flips > 0 &&
+        pair_shifts == '1 && pair_clamps > 0 && pair_wide > 0 && pair_carries > 0 &&
+        pair_edges > 0 && pair_moved > 0 && ignored_results > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("FAIL: %0d failures", failures);
