@@ -50,6 +50,7 @@ module fm_acs_compare
     logic [LabelW-1:0]      p;
     logic [LabelW-1:0]      label;
     fm_cy_t                 e;
+    fm_cy_t                 ant1_e;
     logic [2:0]             flip_valid;
     logic [2:0][MetW-1:0]   flip_metric;
     logic [2:0][LabelW-1:0] flip_label;
@@ -172,6 +173,7 @@ module fm_acs_compare
       result_q[index].p <= bm[index].p;
       result_q[index].label <= bm[index].label;
       result_q[index].e <= bm[index].e;
+      result_q[index].ant1_e <= bm[index].ant1_e;
       for (int unsigned t = 0; t < 3; t++) begin
         result_q[index].flip_valid[t]  <= bm[index].flip_valid[t];
         result_q[index].flip_metric[t] <= source.metric + MetW'(bm[index].flip_bm[t]);
@@ -263,6 +265,7 @@ module fm_acs_compare
         lane.p = pair.win.result.p;
         lane.label = pair.win.result.label;
         lane.e = pair.win.result.e;
+        lane.ant1_e = pair.win.result.ant1_e;
         lane.metric = pair.win.result.metric;
         lane.sv = pair.win.result.valid;
       end

@@ -154,6 +154,7 @@ module fm_acs_tb;
     int unsigned p;
     int unsigned label;
     int unsigned e;
+    int unsigned ant1_e;
     int unsigned subset;
     bit par_allowed[16];
     int unsigned par_bm[16];
@@ -201,6 +202,7 @@ module fm_acs_tb;
         end
         b.subset = subset;
         b.e = $urandom;
+        b.ant1_e = $urandom;
         // A few early steps drop random branches, kept short so the spread stays bounded
         drop = step == StepData && steps_since_init[c] < 3 && !shape[c].r1 && $urandom % 5 == 0;
         for (int unsigned p = 0; p < 16; p++) begin
@@ -398,6 +400,7 @@ module fm_acs_tb;
       lane.p = LabelW'(branch[source][x].p);
       lane.label = LabelW'(branch[source][x].label);
       lane.e = fm_cy_t'(branch[source][x].e);
+      lane.ant1_e = fm_cy_t'(branch[source][x].ant1_e);
       lane.metric = MetW'(metric[win]);
       lane.win_pos = (geom[c].g_log >= 3'(k)) ? LabelW'(column_of(source, c)) : LabelW'(win);
       wide_metric = lane.sv ? wide[win] : 0;
@@ -432,6 +435,7 @@ module fm_acs_tb;
       value[index].p = LabelW'($urandom);
       value[index].label = LabelW'($urandom);
       value[index].e = fm_cy_t'($urandom);
+      value[index].ant1_e = fm_cy_t'($urandom);
     end
     return value;
   endfunction
@@ -584,6 +588,7 @@ module fm_acs_tb;
           results[index].p = LabelW'(b.p);
           results[index].label = LabelW'(b.label);
           results[index].e = fm_cy_t'(b.e);
+          results[index].ant1_e = fm_cy_t'(b.ant1_e);
         end
       end
       issue = value;
@@ -722,6 +727,7 @@ module fm_acs_tb;
     expect_equal(actual.p, expected.p, {where, " p"});
     expect_equal(actual.label, expected.label, {where, " label"});
     expect_equal(actual.e, expected.e, {where, " e"});
+    expect_equal(actual.ant1_e, expected.ant1_e, {where, " ant1_e"});
     expect_equal(actual.metric, expected.metric, {where, " metric"});
     expect_equal(actual.sv, expected.sv, {where, " sv"});
   endfunction
