@@ -372,6 +372,10 @@ module fm_mlse
       fwd[col].y_rot = fwd_y[col];
       fwd[col].isi   = fwd_isi[col];
       fwd[col].f0    = fwd_f0[col];
+      // No unit drives the second antenna's forward values yet
+      fwd[col].ant1_y_rot = '0;
+      fwd[col].ant1_isi = '0;
+      fwd[col].ant1_f0 = '0;
     end
   end
 
