@@ -5,7 +5,8 @@
 // look-ahead sum on the next symbol's pair. After selection the destination gets its
 // winner's taps after one LMS step and its next output from the look-ahead sum (see
 // fm_ffe_update). Mode 2 keeps one filter per context (fm_ffe_shared), and in bypass the
-// step's sample passes through unchanged.
+// step's sample passes through unchanged. A two-antenna context splits the taps into one
+// filter per antenna, each half with its own regressor, output and error.
 module fm_ffe
   import fm_pkg::*;
 #(
@@ -16,8 +17,11 @@ module fm_ffe
     input  fm_issue_t                           issue,
     input  fm_sel_t                             sel,
     input  fm_cy_t      [          GMaxAll-1:0] sel_eps,
+    input  fm_cy_t      [          GMaxAll-1:0] sel_eps1,
     output fm_sample_t  [          GMaxAll-1:0] rot_in,
+    output fm_sample_t  [          GMaxAll-1:0] rot_in1,
     output fm_sample_t  [          BehindW-1:0] tim_behind,
+    output fm_sample_t  [          BehindW-1:0] tim_behind1,
     output fm_ff_taps_t                         final_ff_taps,
     input  logic                                est_sat_valid,
     input  logic        [             CtxW-1:0] est_sat_ctx,
@@ -28,7 +32,9 @@ module fm_ffe
 );
 
   localparam int unsigned Taps = int'(CFG.ff_taps);
-  localparam int unsigned Hist = Taps + 2;
+  localparam int unsigned HalfTaps = Taps / 2;
+  localparam int unsigned Hist = Taps + 4;
+  localparam int unsigned Hist1 = HalfTaps + 2;  // antenna 1's first history sample
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned CtxIdW = $clog2(Contexts);
   localparam int unsigned Slots = int'(CFG.ff_slots);
@@ -48,6 +54,7 @@ module fm_ffe
   typedef struct packed {
     taps_t      taps;
     fm_sample_t z;
+    fm_sample_t z1;
   } slot_t;
 
   // Source state kept for the select stage
@@ -55,6 +62,8 @@ module fm_ffe
     taps_t                 taps;
     logic [1:0][LookW-1:0] look;
     logic [1:0][LagW-1:0]  lag;
+    logic [1:0][LookW-1:0] look1;
+    logic [1:0][LagW-1:0]  lag1;
   } source_t;
 
   function automatic fm_cfg_t one_column(input fm_cfg_t cfg);
@@ -65,6 +74,12 @@ module fm_ffe
   endfunction
 
   localparam fm_cfg_t BufCfg = one_column(CFG);
+
+  // Tap i within the context's length, counted in its antenna's half with two antennas
+  function automatic logic in_filter(input int i, input logic [4:0] len, input logic two);
+    if (two && i >= HalfTaps) return 5'(i - HalfTaps) < len;
+    return 5'(i) < len;
+  endfunction
 
   // Issue stage
   logic                     slot_wr_en;
@@ -102,7 +117,8 @@ module fm_ffe
       .wr_data(slot_wr_data)
   );
 
-  // Sample history, newest first. The select side reads its own copy.
+  // Sample history, newest first. The select side reads its own copy. A two-antenna context
+  // keeps antenna 0 in the first Hist1 samples and antenna 1 in the rest.
   logic                  hist_wr_en;
   logic     [CtxIdW-1:0] hist_wr_ctx;
   history_t              hist_wr_data;
@@ -140,6 +156,7 @@ module fm_ffe
     fm_ff_e            mode;
     logic              timing;
     fm_step_e          step;
+    logic              two;
     logic              step_first;
     logic              step_last;
     logic              src0;
@@ -152,6 +169,8 @@ module fm_ffe
   meta_t      meta1_q;
   fm_pair_t   ahead1_q;
   fm_sample_t sample1_q;
+  fm_pair_t   ant1_ahead1_q;
+  fm_sample_t ant1_sample1_q;
   taps_t      start1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,6 +185,7 @@ module fm_ffe
     meta1_q.mode <= issue.cfg.ff_mode;
     meta1_q.timing <= issue.cfg.tim_on;
     meta1_q.step <= issue.step;
+    meta1_q.two <= issue.cfg.two_antennas;
     meta1_q.step_first <= issue.step_first;
     meta1_q.step_last <= issue.step_last;
     meta1_q.src0 <= issue.src[0].valid;
@@ -174,9 +194,12 @@ module fm_ffe
     meta1_q.alpha <= issue.cfg.ff_mu;
     ahead1_q <= issue.ahead;
     sample1_q <= issue.sample;
+    ant1_ahead1_q <= issue.cfg.two_antennas ? issue.ant1_ahead : '0;
+    ant1_sample1_q <= issue.cfg.two_antennas ? issue.ant1_sample : '0;
     if (filter_on && issue.step == StepInit) begin
       for (int i = 0; i < Taps; i++) begin
-        start1_q[i] <= (LenW'(i) < issue.cfg.ff_len) ? issue.init.ff_taps[i] : '0;
+        start1_q[i] <= in_filter(i, issue.cfg.ff_len, issue.cfg.two_antennas) ?
+            issue.init.ff_taps[i] : '0;
       end
     end
   end
@@ -203,10 +226,15 @@ module fm_ffe
     hist_hold_q <= hist1;
   end
 
-  // Regressors of this symbol, the next and the one before, cut to the context's length
+  // Regressors of this symbol, the next and the one before, cut to the context's length.
+  // Antenna 1's half reads its history two places further on.
   always_comb begin
     for (int i = 0; i < Taps; i++) begin
       fm_sample_t next_sample;
+      fm_sample_t now_sample;
+      fm_sample_t prev_sample;
+      logic       used;
+      used = in_filter(i, meta1_q.len, meta1_q.two);
       if (i == 0) begin
         next_sample = ahead1_q.odd;
       end else if (i == 1) begin
@@ -214,9 +242,22 @@ module fm_ffe
       end else begin
         next_sample = init1 ? '0 : hist1[i-2];
       end
-      x_next1[i] = (LenW'(i) < meta1_q.len) ? next_sample : '0;
-      x_now1[i]  = (LenW'(i) < meta1_q.len && !init1) ? hist1[i] : '0;
-      x_prev1[i] = (LenW'(i) < meta1_q.len && !init1) ? hist1[i+2] : '0;
+      now_sample  = hist1[i];
+      prev_sample = hist1[i+2];
+      if (meta1_q.two && i >= HalfTaps) begin
+        if (i == HalfTaps) begin
+          next_sample = ant1_ahead1_q.odd;
+        end else if (i == HalfTaps + 1) begin
+          next_sample = ant1_ahead1_q.even;
+        end else begin
+          next_sample = init1 ? '0 : hist1[i];
+        end
+        now_sample  = hist1[i+2];
+        prev_sample = hist1[i+4];
+      end
+      x_next1[i] = used ? next_sample : '0;
+      x_now1[i]  = (used && !init1) ? now_sample : '0;
+      x_prev1[i] = (used && !init1) ? prev_sample : '0;
     end
   end
 
@@ -233,7 +274,8 @@ module fm_ffe
   // Samples behind the next pair for the timing epoch, s(2j + 1) first
   always_ff @(posedge clk) begin
     for (int i = 0; i < BehindW; i++) begin
-      tim_behind[i] <= init1 ? '0 : hist1[i];
+      tim_behind[i]  <= init1 ? '0 : hist1[i];
+      tim_behind1[i] <= (init1 || !meta1_q.two) ? '0 : hist1[Hist1+i];
     end
   end
 
@@ -244,11 +286,16 @@ module fm_ffe
     for (int i = 2; i < Hist; i++) begin
       hist_wr_data[i] <= init1 ? '0 : hist1[i-2];
     end
+    if (meta1_q.two) begin
+      hist_wr_data[Hist1]   <= ant1_ahead1_q.odd;
+      hist_wr_data[Hist1+1] <= ant1_ahead1_q.even;
+    end
   end
 
   // Shared filter
   fm_tap_t    [Taps-1:0] rec_taps;
   fm_sample_t            rec_z;
+  fm_sample_t            rec_z1;
   logic                  shared_sat_valid;
   logic       [CtxW-1:0] shared_sat_ctx;
   logic       [     1:0] shared_sat_count;
@@ -261,8 +308,10 @@ module fm_ffe
       .issue    (issue),
       .rec_taps (rec_taps),
       .rec_z    (rec_z),
+      .rec_z1   (rec_z1),
       .run      (valid1_q && meta1_q.mode == FfShared && meta1_q.step_last && (init1 || symbol1)),
       .run_init (init1),
+      .run_two  (meta1_q.two),
       .run_ctx  (meta1_q.ctx),
       .run_alpha(meta1_q.alpha),
       .run_start(start1_q),
@@ -270,6 +319,7 @@ module fm_ffe
       .x_next   (x_next1),
       .sel      (sel),
       .sel_eps  (sel_eps),
+      .sel_eps1 (sel_eps1),
       .sat_valid(shared_sat_valid),
       .sat_ctx  (shared_sat_ctx),
       .sat_count(shared_sat_count)
@@ -278,21 +328,28 @@ module fm_ffe
   // Rotator input: the sample in bypass, the stored output otherwise
   fm_sample_t [GMaxAll-1:0] rot2_q;
   fm_sample_t [GMaxAll-1:0] rot3_q;
+  fm_sample_t [GMaxAll-1:0] rot1_2_q;
+  fm_sample_t [GMaxAll-1:0] rot1_3_q;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < GMaxAll; c++) begin
       if (!filter1) begin
-        rot2_q[c] <= sample1_q;
+        rot2_q[c]   <= sample1_q;
+        rot1_2_q[c] <= ant1_sample1_q;
       end else if (meta1_q.mode == FfShared) begin
-        rot2_q[c] <= rec_z;
+        rot2_q[c]   <= rec_z;
+        rot1_2_q[c] <= meta1_q.two ? rec_z1 : '0;
       end else begin
-        rot2_q[c] <= (c == 0) ? slot_rd_data.z : '0;
+        rot2_q[c]   <= (c == 0) ? slot_rd_data.z : '0;
+        rot1_2_q[c] <= (c == 0 && meta1_q.two) ? slot_rd_data.z1 : '0;
       end
     end
-    rot3_q <= rot2_q;
+    rot3_q   <= rot2_q;
+    rot1_3_q <= rot1_2_q;
   end
 
-  assign rot_in = rot3_q;
+  assign rot_in  = rot3_q;
+  assign rot_in1 = rot1_3_q;
 
   // Filter of a FINAL cycle
   fm_ff_taps_t final_pick;
@@ -322,15 +379,19 @@ module fm_ffe
   taps_t   src_taps2_q;
   window_t x_next2_q;
   window_t x_now2_q;
+  logic    two2_q;
 
   always_ff @(posedge clk) begin
     src_taps2_q <= init1 ? start1_q : slot_rd_data.taps;
     x_next2_q   <= x_next1;
     x_now2_q    <= x_now1;
+    two2_q      <= meta1_q.two;
   end
 
   logic [1:0][LookW-1:0] look6;
   logic [1:0][ LagW-1:0] lag6;
+  logic [1:0][LookW-1:0] look1_6;
+  logic [1:0][ LagW-1:0] lag1_6;
 
   fm_ffe_dot #(
       .Taps(Taps),
@@ -338,10 +399,12 @@ module fm_ffe
       .BW  (SampleW),
       .Conj(1'b0)
   ) u_look (
-      .clk(clk),
-      .a  (src_taps2_q),
-      .b  (x_next2_q),
-      .sum(look6)
+      .clk  (clk),
+      .a    (src_taps2_q),
+      .b    (x_next2_q),
+      .split(two2_q),
+      .sum  (look6),
+      .sum1 (look1_6)
   );
 
   fm_ffe_dot #(
@@ -350,10 +413,12 @@ module fm_ffe
       .BW  (SampleW),
       .Conj(1'b1)
   ) u_lag (
-      .clk(clk),
-      .a  (x_next2_q),
-      .b  (x_now2_q),
-      .sum(lag6)
+      .clk  (clk),
+      .a    (x_next2_q),
+      .b    (x_now2_q),
+      .split(two2_q),
+      .sum  (lag6),
+      .sum1 (lag1_6)
   );
 
   taps_t src_taps_q[BufStage-2];
@@ -380,6 +445,8 @@ module fm_ffe
     buf_src[0].taps = src_taps_q[BufStage-3];
     buf_src[0].look = look6;
     buf_src[0].lag = lag6;
+    buf_src[0].look1 = look1_6;
+    buf_src[0].lag1 = lag1_6;
   end
 
   fm_survivor_buf #(
@@ -402,12 +469,18 @@ module fm_ffe
   logic    [CtxW-1:0] update_sat_ctx;
   logic    [     1:0] update_sat_count;
 
+  logic               sel_two1_q;
+
   assign sel_hist_rd_en = sel.valid && sel.step != StepFinal && sel.step != StepInit &&
       sel.cfg.ff_mode == FfSurvivor;
 
+  always_ff @(posedge clk) begin
+    sel_two1_q <= sel.cfg.two_antennas;
+  end
+
   always_comb begin
     for (int i = 0; i < Taps; i++) begin
-      x_sel[i] = sel_hist_rd_data[i+2];
+      x_sel[i] = (sel_two1_q && i >= HalfTaps) ? sel_hist_rd_data[i+4] : sel_hist_rd_data[i+2];
     end
   end
 
@@ -420,12 +493,16 @@ module fm_ffe
       .win_taps (buf_win[0].taps),
       .win_look (buf_win[0].look),
       .win_lag  (buf_win[0].lag),
+      .win_look1(buf_win[0].look1),
+      .win_lag1 (buf_win[0].lag1),
       .x_now    (x_sel),
       .eps      (sel_eps[0]),
+      .eps1     (sel_eps1[0]),
       .wr_en    (slot_wr_en),
       .wr_addr  (slot_wr_addr),
       .wr_taps  (slot_wr_data.taps),
       .wr_z     (slot_wr_data.z),
+      .wr_z1    (slot_wr_data.z1),
       .sat_valid(update_sat_valid),
       .sat_ctx  (update_sat_ctx),
       .sat_count(update_sat_count)
@@ -491,6 +568,11 @@ module fm_ffe
   a_no_bank_race :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_rd_en && slot_wr_en |-> slot_rd_addr != slot_wr_addr);
+
+  // A one-antenna context gives antenna 1's ports nothing, whatever its inputs hold
+  a_one_antenna_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid1_q && !meta1_q.two |=> rot1_2_q == '0 && tim_behind1 == '0);
 
   a_history_known :
   assert property (@(posedge clk) disable iff (!rst_n) hist_wr_en |-> !$isunknown(hist_wr_data));

@@ -1,4 +1,5 @@
-// Complex dot product of two tap vectors, exact, four cycles from input to output
+// Complex dot product of two tap vectors, exact, four cycles from input to output. With split
+// set, sum is the lower half of the taps and sum1 the upper half, as two antennas need.
 module fm_ffe_dot #(
     parameter int unsigned Taps = 16,
     parameter int unsigned AW = 16,
@@ -9,12 +10,14 @@ module fm_ffe_dot #(
     input  logic                              clk,
     input  logic [Taps-1:0][     1:0][AW-1:0] a,
     input  logic [Taps-1:0][     1:0][BW-1:0] b,
-    output logic [     1:0][SumW-1:0]         sum
+    input  logic                              split,
+    output logic [     1:0][SumW-1:0]         sum,
+    output logic [     1:0][SumW-1:0]         sum1
 );
 
   localparam int unsigned ProdW = AW + BW;
   localparam int unsigned Pairs = Taps / 2;
-  localparam int unsigned Quads = Taps / 8;
+  localparam int unsigned HalfPairs = Pairs / 2;
 
   typedef logic signed [ProdW-1:0] prod_t;
   typedef logic signed [SumW-1:0] sum_t;
@@ -54,29 +57,43 @@ module fm_ffe_dot #(
     end
   end
 
-  // Groups of four pairs
-  sum_t [Quads-1:0] quad_re_q;
-  sum_t [Quads-1:0] quad_im_q;
+  // Halves of the taps
+  sum_t [1:0] half_re_q;
+  sum_t [1:0] half_im_q;
 
   always_ff @(posedge clk) begin
-    for (int q = 0; q < Quads; q++) begin
-      quad_re_q[q] <= pair_re_q[4*q] + pair_re_q[4*q+1] + pair_re_q[4*q+2] + pair_re_q[4*q+3];
-      quad_im_q[q] <= pair_im_q[4*q] + pair_im_q[4*q+1] + pair_im_q[4*q+2] + pair_im_q[4*q+3];
+    for (int h = 0; h < 2; h++) begin
+      sum_t total_re;
+      sum_t total_im;
+      total_re = '0;
+      total_im = '0;
+      for (int p = 0; p < HalfPairs; p++) begin
+        total_re = total_re + pair_re_q[h*HalfPairs+p];
+        total_im = total_im + pair_im_q[h*HalfPairs+p];
+      end
+      half_re_q[h] <= total_re;
+      half_im_q[h] <= total_im;
     end
   end
 
-  // Final sum
+  logic [2:0] split_q;
+
   always_ff @(posedge clk) begin
-    sum_t total_re;
-    sum_t total_im;
-    total_re = '0;
-    total_im = '0;
-    for (int q = 0; q < Quads; q++) begin
-      total_re = total_re + quad_re_q[q];
-      total_im = total_im + quad_im_q[q];
+    split_q <= {split_q[1:0], split};
+  end
+
+  // Final sum, or the two halves apart
+  always_ff @(posedge clk) begin
+    if (split_q[2]) begin
+      sum[0]  <= half_re_q[0];
+      sum[1]  <= half_im_q[0];
+      sum1[0] <= half_re_q[1];
+      sum1[1] <= half_im_q[1];
+    end else begin
+      sum[0] <= half_re_q[0] + half_re_q[1];
+      sum[1] <= half_im_q[0] + half_im_q[1];
+      sum1   <= '0;
     end
-    sum[0] <= total_re;
-    sum[1] <= total_im;
   end
 
   // Assertions

@@ -4,12 +4,15 @@
 // every column. The step's last issue cycle starts the update: the taps take one LMS step
 // with the best survivor's filter-frame error of two steps back, and the new taps give the
 // output of the next symbol. The best survivor is found by the same order as the ACS, from
-// the select lanes and the errors that fm_phase returns two cycles after them.
+// the select lanes and the errors that fm_phase returns two cycles after them. A two-antenna
+// context keeps antenna 1's filter in the upper half of the taps with its own output, and
+// steps it with antenna 1's error of the same best survivor.
 module fm_ffe_shared
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned Taps = int'(CFG.ff_taps),
+    localparam int unsigned HalfTaps = Taps / 2,
     localparam int unsigned Contexts = int'(CFG.contexts),
     localparam int unsigned CtxIdW = $clog2(Contexts)
 ) (
@@ -18,8 +21,10 @@ module fm_ffe_shared
     input  fm_issue_t                issue,
     output fm_tap_t    [   Taps-1:0] rec_taps,
     output fm_sample_t               rec_z,
+    output fm_sample_t               rec_z1,
     input  logic                     run,
     input  logic                     run_init,
+    input  logic                     run_two,
     input  logic       [ CtxIdW-1:0] run_ctx,
     input  logic       [  GainW-1:0] run_alpha,
     input  fm_tap_t    [   Taps-1:0] run_start,
@@ -27,6 +32,7 @@ module fm_ffe_shared
     input  fm_sample_t [   Taps-1:0] x_next,
     input  fm_sel_t                  sel,
     input  fm_cy_t     [GMaxAll-1:0] sel_eps,
+    input  fm_cy_t     [GMaxAll-1:0] sel_eps1,
     output logic                     sat_valid,
     output logic       [   CtxW-1:0] sat_ctx,
     output logic       [        1:0] sat_count
@@ -51,6 +57,7 @@ module fm_ffe_shared
   typedef struct packed {
     fm_tap_t [Taps-1:0] taps;
     fm_sample_t         z;
+    fm_sample_t         z1;
   } record_t;
 
   typedef struct packed {
@@ -61,8 +68,13 @@ module fm_ffe_shared
   } key_t;
 
   typedef struct packed {
-    key_t   key;
     fm_cy_t eps;
+    fm_cy_t eps1;
+  } errors_t;
+
+  typedef struct packed {
+    key_t    key;
+    errors_t eps;
   } best_t;
 
   function automatic logic best_before(input key_t first, input key_t second);
@@ -115,10 +127,10 @@ module fm_ffe_shared
   logic    [  CtxIdW-1:0] rec_wr_ctx;
   record_t                rec_wr_data;
   logic                   eps_rd_en;
-  fm_cy_t                 eps_rd_data;
+  errors_t                eps_rd_data;
   logic                   eps_wr_en;
   logic    [  CtxIdW-1:0] eps_wr_ctx;
-  fm_cy_t                 eps_wr_data;
+  errors_t                eps_wr_data;
   logic    [Contexts-1:0] eps_valid_q;
 
   assign mode2_issue = issue.valid && issue.cfg.ff_mode == FfShared;
@@ -141,7 +153,7 @@ module fm_ffe_shared
 
   fm_ram_1r1w #(
       .Depth (Contexts),
-      .data_t(fm_cy_t)
+      .data_t(errors_t)
   ) u_best_error (
       .clk    (clk),
       .rd_en  (eps_rd_en),
@@ -154,12 +166,15 @@ module fm_ffe_shared
 
   assign rec_taps = rec_rd_data.taps;
   assign rec_z = rec_rd_data.z;
+  assign rec_z1 = rec_rd_data.z1;
 
   // Update: taps, error and regressors of the step
   logic                    valid2_q;
   logic       [CtxIdW-1:0] ctx2_q;
   logic       [ GainW-1:0] alpha2_q;
+  logic                    two2_q;
   fm_cy_t                  eps2_q;
+  fm_cy_t                  eps_high2_q;
   fm_tap_t    [  Taps-1:0] taps2_q;
   fm_sample_t [  Taps-1:0] prev2_q;
   fm_sample_t [  Taps-1:0] next2_q;
@@ -174,12 +189,16 @@ module fm_ffe_shared
 
   always_ff @(posedge clk) begin
     if (run) begin
-      ctx2_q   <= run_ctx;
+      ctx2_q <= run_ctx;
       alpha2_q <= run_init ? '0 : run_alpha;
-      eps2_q   <= (run_init || !eps_valid_q[run_ctx]) ? '0 : eps_rd_data;
-      taps2_q  <= run_init ? run_start : rec_rd_data.taps;
-      prev2_q  <= x_prev;
-      next2_q  <= x_next;
+      two2_q <= run_two;
+      eps2_q <= (run_init || !eps_valid_q[run_ctx]) ? '0 : eps_rd_data.eps;
+      // the upper half of the taps is antenna 1's filter in a two-antenna context
+      eps_high2_q <= (run_init || !eps_valid_q[run_ctx]) ? '0 :
+          run_two ? eps_rd_data.eps1 : eps_rd_data.eps;
+      taps2_q <= run_init ? run_start : rec_rd_data.taps;
+      prev2_q <= x_prev;
+      next2_q <= x_next;
     end
   end
 
@@ -188,6 +207,9 @@ module fm_ffe_shared
   logic       [CtxIdW-1:0] ctx3_q;
   step_t                   step_re3_q;
   step_t                   step_im3_q;
+  step_t                   step_high_re3_q;
+  step_t                   step_high_im3_q;
+  logic                    two3_q;
   fm_tap_t    [  Taps-1:0] taps3_q;
   fm_sample_t [  Taps-1:0] prev3_q;
   fm_sample_t [  Taps-1:0] next3_q;
@@ -205,6 +227,9 @@ module fm_ffe_shared
       ctx3_q <= ctx2_q;
       step_re3_q <= step_t'($signed({1'b0, alpha2_q})) * step_t'(eps2_q.re);
       step_im3_q <= step_t'($signed({1'b0, alpha2_q})) * step_t'(eps2_q.im);
+      step_high_re3_q <= step_t'($signed({1'b0, alpha2_q})) * step_t'(eps_high2_q.re);
+      step_high_im3_q <= step_t'($signed({1'b0, alpha2_q})) * step_t'(eps_high2_q.im);
+      two3_q <= two2_q;
       taps3_q <= taps2_q;
       prev3_q <= prev2_q;
       next3_q <= next2_q;
@@ -218,6 +243,7 @@ module fm_ffe_shared
   tap_prod_t  [  Taps-1:0] ii4_q;
   tap_prod_t  [  Taps-1:0] ir4_q;
   tap_prod_t  [  Taps-1:0] ri4_q;
+  logic                    two4_q;
   fm_tap_t    [  Taps-1:0] taps4_q;
   fm_sample_t [  Taps-1:0] next4_q;
 
@@ -233,11 +259,16 @@ module fm_ffe_shared
     if (valid3_q) begin
       ctx4_q <= ctx3_q;
       for (int i = 0; i < Taps; i++) begin
-        rr4_q[i] <= tap_prod_t'(step_re3_q) * tap_prod_t'(prev3_q[i].re);
-        ii4_q[i] <= tap_prod_t'(step_im3_q) * tap_prod_t'(prev3_q[i].im);
-        ir4_q[i] <= tap_prod_t'(step_im3_q) * tap_prod_t'(prev3_q[i].re);
-        ri4_q[i] <= tap_prod_t'(step_re3_q) * tap_prod_t'(prev3_q[i].im);
+        step_t re;
+        step_t im;
+        re = (i >= HalfTaps) ? step_high_re3_q : step_re3_q;
+        im = (i >= HalfTaps) ? step_high_im3_q : step_im3_q;
+        rr4_q[i] <= tap_prod_t'(re) * tap_prod_t'(prev3_q[i].re);
+        ii4_q[i] <= tap_prod_t'(im) * tap_prod_t'(prev3_q[i].im);
+        ir4_q[i] <= tap_prod_t'(im) * tap_prod_t'(prev3_q[i].re);
+        ri4_q[i] <= tap_prod_t'(re) * tap_prod_t'(prev3_q[i].im);
       end
+      two4_q  <= two3_q;
       taps4_q <= taps3_q;
       next4_q <= next3_q;
     end
@@ -248,6 +279,7 @@ module fm_ffe_shared
   logic       [CtxIdW-1:0] ctx5_q;
   shift_t     [  Taps-1:0] step_re5_q;
   shift_t     [  Taps-1:0] step_im5_q;
+  logic                    two5_q;
   fm_tap_t    [  Taps-1:0] taps5_q;
   fm_sample_t [  Taps-1:0] next5_q;
 
@@ -270,6 +302,7 @@ module fm_ffe_shared
         step_re5_q[i] <= shift_t'(sum_re >>> TapShift);
         step_im5_q[i] <= shift_t'(sum_im >>> TapShift);
       end
+      two5_q  <= two4_q;
       taps5_q <= taps4_q;
       next5_q <= next4_q;
     end
@@ -280,6 +313,7 @@ module fm_ffe_shared
   logic       [CtxIdW-1:0] ctx6_q;
   fm_tap_t    [  Taps-1:0] taps6_q;
   fm_sample_t [  Taps-1:0] next6_q;
+  logic                    two6_q;
   logic                    tap_sat6_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -311,11 +345,13 @@ module fm_ffe_shared
     if (valid5_q) begin
       ctx6_q  <= ctx5_q;
       next6_q <= next5_q;
+      two6_q  <= two5_q;
     end
   end
 
   // Output of the next symbol from the new taps
   logic [1:0][LookW-1:0] look;
+  logic [1:0][LookW-1:0] look1;
 
   fm_ffe_dot #(
       .Taps(Taps),
@@ -323,15 +359,18 @@ module fm_ffe_shared
       .BW  (SampleW),
       .Conj(1'b0)
   ) u_dot (
-      .clk(clk),
-      .a  (taps6_q),
-      .b  (next6_q),
-      .sum(look)
+      .clk  (clk),
+      .a    (taps6_q),
+      .b    (next6_q),
+      .split(two6_q),
+      .sum  (look),
+      .sum1 (look1)
   );
 
   logic    [DotDelay-1:0]             dot_valid_q;
   logic    [DotDelay-1:0][CtxIdW-1:0] dot_ctx_q;
   logic    [DotDelay-1:0]             dot_sat_q;
+  logic    [DotDelay-1:0]             dot_two_q;
   fm_tap_t [DotDelay-1:0][  Taps-1:0] dot_taps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -345,6 +384,7 @@ module fm_ffe_shared
   always_ff @(posedge clk) begin
     dot_ctx_q  <= {dot_ctx_q[DotDelay-2:0], ctx6_q};
     dot_sat_q  <= {dot_sat_q[DotDelay-2:0], tap_sat6_q};
+    dot_two_q  <= {dot_two_q[DotDelay-2:0], two6_q};
     dot_taps_q <= {dot_taps_q[DotDelay-2:0], taps6_q};
   end
 
@@ -352,20 +392,32 @@ module fm_ffe_shared
   fm_sample_t            z_next;
   logic                  z_hit_re;
   logic                  z_hit_im;
+  fm_sample_t            z1_next;
+  logic                  z1_hit_re;
+  logic                  z1_hit_im;
   logic signed [LookW:0] look_re_half;
   logic signed [LookW:0] look_im_half;
+  logic signed [LookW:0] look1_re_half;
+  logic signed [LookW:0] look1_im_half;
+  logic                  two_out;
 
+  assign two_out = dot_two_q[DotDelay-1];
   assign look_re_half = (LookW + 1)'($signed(look[0])) + (LookW + 1)'(2 ** (OutShift - 1));
   assign look_im_half = (LookW + 1)'($signed(look[1])) + (LookW + 1)'(2 ** (OutShift - 1));
+  assign look1_re_half = (LookW + 1)'($signed(look1[0])) + (LookW + 1)'(2 ** (OutShift - 1));
+  assign look1_im_half = (LookW + 1)'($signed(look1[1])) + (LookW + 1)'(2 ** (OutShift - 1));
 
   always_comb begin
-    z_next.re = sat_out(look_re_half, z_hit_re);
-    z_next.im = sat_out(look_im_half, z_hit_im);
+    z_next.re  = sat_out(look_re_half, z_hit_re);
+    z_next.im  = sat_out(look_im_half, z_hit_im);
+    z1_next.re = sat_out(look1_re_half, z1_hit_re);
+    z1_next.im = sat_out(look1_im_half, z1_hit_im);
   end
 
   logic [1:0] step_sat;
 
-  assign step_sat = 2'(dot_sat_q[DotDelay-1]) + 2'(z_hit_re || z_hit_im);
+  assign step_sat = 2'(dot_sat_q[DotDelay-1]) +
+      2'(z_hit_re || z_hit_im || (two_out && (z1_hit_re || z1_hit_im)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,6 +432,7 @@ module fm_ffe_shared
       rec_wr_ctx <= dot_ctx_q[DotDelay-1];
       rec_wr_data.taps <= dot_taps_q[DotDelay-1];
       rec_wr_data.z <= z_next;
+      rec_wr_data.z1 <= two_out ? z1_next : '0;
     end
   end
 
@@ -449,7 +502,8 @@ module fm_ffe_shared
       lane.key.valid = lane_q[EpsDelay-1][c].sv;
       lane.key.metric = lane_q[EpsDelay-1][c].metric;
       lane.key.state = lane_q[EpsDelay-1][c].state;
-      lane.eps = sel_eps[c];
+      lane.eps.eps = sel_eps[c];
+      lane.eps.eps1 = sel_eps1[c];
       if (c < Half || Columns == 1) begin
         low_best = best_merge(low_best, lane);
       end else begin

@@ -3,12 +3,15 @@
 // Each destination of a mode-1 step takes its winner's taps and look-ahead sum from the
 // survivor buffer. One product α·ε serves both the LMS step on conj(x_j) and the correction
 // of the look-ahead output by the step's lag product, and the new taps and next output are
-// written to the other bank one cycle after the other units' writes.
+// written to the other bank one cycle after the other units' writes. With two antennas the
+// upper half of the taps is antenna 1's filter, stepped with its own error, and the second
+// look-ahead sum and lag product give its own next output.
 module fm_ffe_update
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     localparam int unsigned Taps = int'(CFG.ff_taps),
+    localparam int unsigned HalfTaps = Taps / 2,
     localparam int unsigned LookW = TapW + SampleW + 1 + $clog2(Taps),
     localparam int unsigned LagW = 2 * SampleW + 1 + $clog2(Taps),
     localparam int unsigned SlotAddrW = $clog2(2 * int'(CFG.ff_slots))
@@ -19,12 +22,16 @@ module fm_ffe_update
     input  fm_tap_t    [     Taps-1:0]            win_taps,
     input  logic       [          1:0][LookW-1:0] win_look,
     input  logic       [          1:0][ LagW-1:0] win_lag,
+    input  logic       [          1:0][LookW-1:0] win_look1,
+    input  logic       [          1:0][ LagW-1:0] win_lag1,
     input  fm_sample_t [     Taps-1:0]            x_now,
     input  fm_cy_t                                eps,
+    input  fm_cy_t                                eps1,
     output logic                                  wr_en,
     output logic       [SlotAddrW-1:0]            wr_addr,
     output fm_tap_t    [     Taps-1:0]            wr_taps,
     output fm_sample_t                            wr_z,
+    output fm_sample_t                            wr_z1,
     output logic                                  sat_valid,
     output logic       [     CtxW-1:0]            sat_ctx,
     output logic       [          1:0]            sat_count
@@ -53,6 +60,7 @@ module fm_ffe_update
   typedef struct packed {
     logic [CtxW-1:0]      ctx;
     logic [SlotAddrW-1:0] addr;
+    logic                 two;
   } ctl_t;
 
   function automatic logic signed [TapW-1:0] sat_tap(input logic signed [ShiftW:0] value,
@@ -105,6 +113,7 @@ module fm_ffe_update
     if (writes) begin
       ctl1_q.ctx <= sel.ctx;
       ctl1_q.addr <= {sel.bank, sel.cfg.ff_base[BlockW-1:0], sel.lane[0].state[FfBlockW-1:0]};
+      ctl1_q.two <= sel.cfg.two_antennas;
       alpha1_q <= (sel.step == StepInit) ? '0 : sel.cfg.ff_mu;
       len1_q <= sel.cfg.ff_len;
     end
@@ -118,12 +127,19 @@ module fm_ffe_update
   logic        [      1:0][LookW-1:0] look2_q;
   logic signed [   CW-1:0]            lag_re2_q;
   logic signed [   CW-1:0]            lag_im2_q;
+  logic        [      1:0][LookW-1:0] look1_2_q;
+  logic signed [   CW-1:0]            lag1_re2_q;
+  logic signed [   CW-1:0]            lag1_im2_q;
   fm_sample_t  [ Taps-1:0]            x2_q;
   logic signed [   LagW:0]            lag_re_half;
   logic signed [   LagW:0]            lag_im_half;
+  logic signed [   LagW:0]            lag1_re_half;
+  logic signed [   LagW:0]            lag1_im_half;
 
-  assign lag_re_half = (LagW + 1)'($signed(win_lag[0])) + (LagW + 1)'(128);
-  assign lag_im_half = (LagW + 1)'($signed(win_lag[1])) + (LagW + 1)'(128);
+  assign lag_re_half  = (LagW + 1)'($signed(win_lag[0])) + (LagW + 1)'(128);
+  assign lag_im_half  = (LagW + 1)'($signed(win_lag[1])) + (LagW + 1)'(128);
+  assign lag1_re_half = (LagW + 1)'($signed(win_lag1[0])) + (LagW + 1)'(128);
+  assign lag1_im_half = (LagW + 1)'($signed(win_lag1[1])) + (LagW + 1)'(128);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,13 +153,20 @@ module fm_ffe_update
     if (valid1_q) begin
       ctl2_q.ctx  <= ctl1_q.ctx;
       ctl2_q.addr <= ctl1_q.addr;
+      ctl2_q.two  <= ctl1_q.two;
       alpha2_q    <= alpha1_q;
       taps2_q     <= win_taps;
       look2_q     <= win_look;
       lag_re2_q   <= CW'(lag_re_half >>> 8);
       lag_im2_q   <= CW'(lag_im_half >>> 8);
+      look1_2_q   <= ctl1_q.two ? win_look1 : '0;
+      lag1_re2_q  <= ctl1_q.two ? CW'(lag1_re_half >>> 8) : '0;
+      lag1_im2_q  <= ctl1_q.two ? CW'(lag1_im_half >>> 8) : '0;
       for (int i = 0; i < Taps; i++) begin
-        x2_q[i] <= (LenW'(i) < len1_q) ? x_now[i] : '0;
+        logic used;
+        if (ctl1_q.two && i >= HalfTaps) used = LenW'(i - HalfTaps) < len1_q;
+        else used = LenW'(i) < len1_q;
+        x2_q[i] <= used ? x_now[i] : '0;
       end
     end
   end
@@ -157,6 +180,10 @@ module fm_ffe_update
   scaled_lag_t            ac_im3_q;
   out_t                   base_re3_q;
   out_t                   base_im3_q;
+  scaled_lag_t            ac1_re3_q;
+  scaled_lag_t            ac1_im3_q;
+  out_t                   base1_re3_q;
+  out_t                   base1_im3_q;
   fm_tap_t     [Taps-1:0] taps3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -171,6 +198,7 @@ module fm_ffe_update
     if (valid2_q) begin
       ctl3_q.ctx  <= ctl2_q.ctx;
       ctl3_q.addr <= ctl2_q.addr;
+      ctl3_q.two  <= ctl2_q.two;
       for (int i = 0; i < Taps; i++) begin
         ax_re3_q[i] <= scaled_t'($signed({1'b0, alpha2_q})) * scaled_t'(x2_q[i].re);
         ax_im3_q[i] <= scaled_t'($signed({1'b0, alpha2_q})) * scaled_t'(x2_q[i].im);
@@ -180,6 +208,10 @@ module fm_ffe_update
       // P·2^8 plus the half LSB of the output rounding
       base_re3_q <= (out_t'($signed(look2_q[0])) <<< 8) + (out_t'(1) <<< (OutShift - 1));
       base_im3_q <= (out_t'($signed(look2_q[1])) <<< 8) + (out_t'(1) <<< (OutShift - 1));
+      ac1_re3_q <= scaled_lag_t'($signed({1'b0, alpha2_q})) * scaled_lag_t'(lag1_re2_q);
+      ac1_im3_q <= scaled_lag_t'($signed({1'b0, alpha2_q})) * scaled_lag_t'(lag1_im2_q);
+      base1_re3_q <= (out_t'($signed(look1_2_q[0])) <<< 8) + (out_t'(1) <<< (OutShift - 1));
+      base1_im3_q <= (out_t'($signed(look1_2_q[1])) <<< 8) + (out_t'(1) <<< (OutShift - 1));
       taps3_q <= taps2_q;
     end
   end
@@ -197,7 +229,21 @@ module fm_ffe_update
   corr_t                cir4_q;
   out_t                 base_re4_q;
   out_t                 base_im4_q;
+  corr_t                crr1_4_q;
+  corr_t                cii1_4_q;
+  corr_t                cri1_4_q;
+  corr_t                cir1_4_q;
+  out_t                 base1_re4_q;
+  out_t                 base1_im4_q;
   fm_tap_t   [Taps-1:0] taps4_q;
+  fm_cy_t    [Taps-1:0] tap_eps;
+
+  // Antenna 1's half of the taps takes its own error
+  always_comb begin
+    for (int i = 0; i < Taps; i++) begin
+      tap_eps[i] = (ctl3_q.two && i >= HalfTaps) ? eps1 : eps;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,11 +257,12 @@ module fm_ffe_update
     if (valid3_q) begin
       ctl4_q.ctx  <= ctl3_q.ctx;
       ctl4_q.addr <= ctl3_q.addr;
+      ctl4_q.two  <= ctl3_q.two;
       for (int i = 0; i < Taps; i++) begin
-        rr4_q[i] <= tap_prod_t'(eps.re) * tap_prod_t'(ax_re3_q[i]);
-        ii4_q[i] <= tap_prod_t'(eps.im) * tap_prod_t'(ax_im3_q[i]);
-        ir4_q[i] <= tap_prod_t'(eps.im) * tap_prod_t'(ax_re3_q[i]);
-        ri4_q[i] <= tap_prod_t'(eps.re) * tap_prod_t'(ax_im3_q[i]);
+        rr4_q[i] <= tap_prod_t'(tap_eps[i].re) * tap_prod_t'(ax_re3_q[i]);
+        ii4_q[i] <= tap_prod_t'(tap_eps[i].im) * tap_prod_t'(ax_im3_q[i]);
+        ir4_q[i] <= tap_prod_t'(tap_eps[i].im) * tap_prod_t'(ax_re3_q[i]);
+        ri4_q[i] <= tap_prod_t'(tap_eps[i].re) * tap_prod_t'(ax_im3_q[i]);
       end
       crr4_q <= corr_t'(eps.re) * corr_t'(ac_re3_q);
       cii4_q <= corr_t'(eps.im) * corr_t'(ac_im3_q);
@@ -223,6 +270,12 @@ module fm_ffe_update
       cir4_q <= corr_t'(eps.im) * corr_t'(ac_re3_q);
       base_re4_q <= base_re3_q;
       base_im4_q <= base_im3_q;
+      crr1_4_q <= corr_t'(eps1.re) * corr_t'(ac1_re3_q);
+      cii1_4_q <= corr_t'(eps1.im) * corr_t'(ac1_im3_q);
+      cri1_4_q <= corr_t'(eps1.re) * corr_t'(ac1_im3_q);
+      cir1_4_q <= corr_t'(eps1.im) * corr_t'(ac1_re3_q);
+      base1_re4_q <= base1_re3_q;
+      base1_im4_q <= base1_im3_q;
       taps4_q <= taps3_q;
     end
   end
@@ -234,6 +287,8 @@ module fm_ffe_update
   shift_t  [Taps-1:0] step_im5_q;
   out_t               out_re5_q;
   out_t               out_im5_q;
+  out_t               out1_re5_q;
+  out_t               out1_im5_q;
   fm_tap_t [Taps-1:0] taps5_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,6 +303,7 @@ module fm_ffe_update
     if (valid4_q) begin
       ctl5_q.ctx  <= ctl4_q.ctx;
       ctl5_q.addr <= ctl4_q.addr;
+      ctl5_q.two  <= ctl4_q.two;
       for (int i = 0; i < Taps; i++) begin
         tap_sum_t sum_re;
         tap_sum_t sum_im;
@@ -258,7 +314,9 @@ module fm_ffe_update
       end
       out_re5_q <= base_re4_q - out_t'(crr4_q) + out_t'(cii4_q);
       out_im5_q <= base_im4_q - out_t'(cri4_q) - out_t'(cir4_q);
-      taps5_q   <= taps4_q;
+      out1_re5_q <= base1_re4_q - out_t'(crr1_4_q) + out_t'(cii1_4_q);
+      out1_im5_q <= base1_im4_q - out_t'(cri1_4_q) - out_t'(cir1_4_q);
+      taps5_q <= taps4_q;
     end
   end
 
@@ -268,6 +326,10 @@ module fm_ffe_update
   fm_sample_t            z_next;
   logic                  z_hit_re;
   logic                  z_hit_im;
+  fm_sample_t            z1_next;
+  logic                  z1_hit_re;
+  logic                  z1_hit_im;
+  logic                  z_hit;
 
   always_comb begin
     for (int i = 0; i < Taps; i++) begin
@@ -281,6 +343,9 @@ module fm_ffe_update
     end
     z_next.re = sat_out(out_re5_q, z_hit_re);
     z_next.im = sat_out(out_im5_q, z_hit_im);
+    z1_next.re = sat_out(out1_re5_q, z1_hit_re);
+    z1_next.im = sat_out(out1_im5_q, z1_hit_im);
+    z_hit = z_hit_re || z_hit_im || (ctl5_q.two && (z1_hit_re || z1_hit_im));
   end
 
   logic            tap_sat6_q;
@@ -295,7 +360,7 @@ module fm_ffe_update
     end else begin
       wr_en <= valid5_q;
       tap_sat6_q <= valid5_q && tap_hit != '0;
-      z_sat6_q <= valid5_q && (z_hit_re || z_hit_im);
+      z_sat6_q <= valid5_q && z_hit;
     end
   end
 
@@ -304,6 +369,7 @@ module fm_ffe_update
       wr_addr <= ctl5_q.addr;
       wr_taps <= taps_next;
       wr_z    <= z_next;
+      wr_z1   <= ctl5_q.two ? z1_next : '0;
       ctx6_q  <= ctl5_q.ctx;
     end
   end
@@ -344,10 +410,17 @@ module fm_ffe_update
       wr_taps
   ) && !$isunknown(
       wr_z
+  ) && !$isunknown(
+      wr_z1
   ));
 
   a_eps_known :
   assert property (@(posedge clk) disable iff (!rst_n) valid3_q |-> !$isunknown(eps));
+
+  a_eps1_known :
+  assert property (@(posedge clk) disable iff (!rst_n) valid3_q && ctl3_q.two |-> !$isunknown(
+      eps1
+  ));
 `endif
 
 endmodule

@@ -121,6 +121,14 @@ module fm_mlse
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
+  // Second antenna between fm_ffe, fm_phase and fm_timing, of which only fm_ffe has its ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+  fm_sample_t     [          GMaxAll-1:0]             rot_in1;
+  fm_sample_t     [          BehindW-1:0]             tim_behind1;
+  fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
+  /* verilator lint_on UNDRIVEN */
+  /* verilator lint_on UNUSEDSIGNAL */
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
@@ -288,8 +296,11 @@ module fm_mlse
       .issue        (issue),
       .sel          (sel),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_behind   (tim_behind),
+      .tim_behind1  (tim_behind1),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(est_sat_valid),
       .est_sat_ctx  (est_sat_ctx),

@@ -54,6 +54,7 @@ module fm_ffe_formal
     fm_init_t                          init;
     fm_sel_lane_t [GMaxAll-1:0]        lane;
     fm_cy_t [GMaxAll-1:0]              eps;
+    fm_cy_t [GMaxAll-1:0]              eps1;
   } choice_t;
 
   choice_t pick;
@@ -125,8 +126,10 @@ module fm_ffe_formal
 
   // Design under proof
   fm_sample_t  [          GMaxAll-1:0] rot_in;
+  fm_sample_t  [          GMaxAll-1:0] rot_in1;
   fm_ff_taps_t                         final_ff_taps;
   fm_sample_t  [          BehindW-1:0] tim_behind;
+  fm_sample_t  [          BehindW-1:0] tim_behind1;
   logic                                sat_valid;
   logic        [             CtxW-1:0] sat_ctx;
   logic        [$clog2(GMaxAll+1)-1:0] sat_count;
@@ -139,8 +142,11 @@ module fm_ffe_formal
       .issue        (issue),
       .sel          (sel),
       .sel_eps      (pick.eps),
+      .sel_eps1     (pick.eps1),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_behind   (tim_behind),
+      .tim_behind1  (tim_behind1),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(1'b0),
       .est_sat_ctx  ('0),

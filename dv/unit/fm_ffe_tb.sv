@@ -9,6 +9,7 @@ module fm_ffe_tb;
 `endif
 
   localparam int Taps = int'(CFG.ff_taps);
+  localparam int HalfTaps = Taps / 2;
   localparam int Columns = int'(CFG.g_max);
   localparam int LanesLog = $clog2(int'(CFG.lanes));
   localparam int GMaxLog = $clog2(int'(CFG.g_max));
@@ -36,8 +37,11 @@ module fm_ffe_tb;
   fm_issue_t                           issue;
   fm_sel_t                             sel;
   fm_cy_t      [          GMaxAll-1:0] sel_eps;
+  fm_cy_t      [          GMaxAll-1:0] sel_eps1;
   fm_sample_t  [          GMaxAll-1:0] rot_in;
+  fm_sample_t  [          GMaxAll-1:0] rot_in1;
   fm_sample_t  [          BehindW-1:0] tim_behind;
+  fm_sample_t  [          BehindW-1:0] tim_behind1;
   fm_ff_taps_t                         final_ff_taps;
   logic                                est_sat_valid;
   logic        [             CtxW-1:0] est_sat_ctx;
@@ -54,8 +58,11 @@ module fm_ffe_tb;
       .issue        (issue),
       .sel          (sel),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_behind   (tim_behind),
+      .tim_behind1  (tim_behind1),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(est_sat_valid),
       .est_sat_ctx  (est_sat_ctx),
@@ -74,6 +81,8 @@ module fm_ffe_tb;
   int unsigned saturations_seen;
   int unsigned bound_landings[2][2];
   int unsigned mode_steps[3];
+  int unsigned two_steps[3];
+  int unsigned second_only_saturations;
   longint now;
 
   function automatic void check(bit condition, string what);
@@ -125,26 +134,42 @@ module fm_ffe_tb;
     return r;
   endfunction
 
-  // Samples of each context's burst, s(m) with s(m) = 0 for m < 0
-  cpx_t samples[Contexts][MaxSamples];
+  // Samples of each context's burst per antenna, s_a(m) with s_a(m) = 0 for m < 0
+  cpx_t samples[Contexts][2][MaxSamples];
 
-  function automatic cpx_t sample_at(int m, int index);
+  function automatic cpx_t sample_at(int m, int a, int index);
     if (index < 0) return '{re: 0, im: 0};
-    return samples[m][index];
+    return samples[m][a][index];
   endfunction
 
-  // x_j[i] = s(2j + 1 - i), cut to the context's length
-  function automatic cpx_t regressor(int m, int j, int i, int len);
+  // x_{a,j}[i] = s_a(2j + 1 - i), cut to the context's length
+  function automatic cpx_t regressor(int m, int a, int j, int i, int len);
     if (i >= len) return '{re: 0, im: 0};
-    return sample_at(m, 2 * j + 1 - i);
+    return sample_at(m, a, 2 * j + 1 - i);
   endfunction
 
-  function automatic cpx_t dot_next(filter_t b, int m, int j, int len);
+  // Filter tap i of antenna a: the upper half of the taps belongs to antenna 1
+  function automatic int tap_of(int a, int i);
+    return a * HalfTaps + i;
+  endfunction
+
+  // Start taps, with the taps beyond N_f of each antenna's half cleared
+  function automatic filter_t start_taps(fm_ff_taps_t start, int len, bit two);
+    filter_t b;
+    for (int t = 0; t < FfTapsAll; t++) begin
+      bit used;
+      used = two ? (t < Taps && t % HalfTaps < len) : t < len;
+      b[t] = used ? '{re: start[t].re, im: start[t].im} : '{re: 0, im: 0};
+    end
+    return b;
+  endfunction
+
+  function automatic cpx_t dot_next(filter_t b, int m, int a, int j, int len);
     cpx_t sum;
     sum = '{re: 0, im: 0};
     for (int i = 0; i < len; i++) begin
       cpx_t t;
-      t = mul(b[i], regressor(m, j, i, len), 1'b0);
+      t = mul(b[tap_of(a, i)], regressor(m, a, j, i, len), 1'b0);
       sum.re += t.re;
       sum.im += t.im;
     end
@@ -170,26 +195,44 @@ module fm_ffe_tb;
     return sum;
   endfunction
 
-  // One LMS step with error eps on regressor j; returns whether a component saturated
+  // One LMS step of antenna a's filter with error eps on regressor j; returns whether a
+  // component saturated
   function automatic bit lms_step(ref filter_t b, input cpx_t eps, input int alpha, input int m,
-                                  input int j, input int len);
+                                  input int a, input int j, input int len);
     bit hit;
     hit = 1'b0;
     for (int i = 0; i < len; i++) begin
       cpx_t g;
-      g = mul(eps, regressor(m, j, i, len), 1'b1);
-      b[i].re = clamp(tap_sum(b[i].re, rnd(longint'(alpha) * g.re, 16)), 16, hit);
-      b[i].im = clamp(tap_sum(b[i].im, rnd(longint'(alpha) * g.im, 16)), 16, hit);
+      int   t;
+      t = tap_of(a, i);
+      g = mul(eps, regressor(m, a, j, i, len), 1'b1);
+      b[t].re = clamp(tap_sum(b[t].re, rnd(longint'(alpha) * g.re, 16)), 16, hit);
+      b[t].im = clamp(tap_sum(b[t].im, rnd(longint'(alpha) * g.im, 16)), 16, hit);
     end
     return hit;
   endfunction
 
+  // Lag product c_{a,j} of antenna a
+  function automatic cpx_t lag_of(int m, int a, int j, int len);
+    cpx_t lag;
+    lag = '{re: 0, im: 0};
+    for (int i = 0; i < len; i++) begin
+      cpx_t t;
+      t = mul(regressor(m, a, j + 1, i, len), regressor(m, a, j, i, len), 1'b1);
+      lag.re += t.re;
+      lag.im += t.im;
+    end
+    lag.re = rnd(lag.re, 8);
+    lag.im = rnd(lag.im, 8);
+    return lag;
+  endfunction
+
   // Filter state of the model
   filter_t model_taps[Contexts][2][MaxStates];
-  cpx_t model_z[Contexts][2][MaxStates];
+  cpx_t model_z[Contexts][2][MaxStates][2];
   filter_t shared_taps[Contexts];
-  cpx_t shared_z[Contexts];
-  cpx_t shared_best_eps[Contexts];
+  cpx_t shared_z[Contexts][2];
+  cpx_t shared_best_eps[Contexts][2];
   bit shared_best_known[Contexts];
   int shared_pending[Contexts];
 
@@ -250,6 +293,7 @@ module fm_ffe_tb;
   typedef struct {
     bit   known[GMaxAll];
     cpx_t value[GMaxAll];
+    cpx_t value1[GMaxAll];
   } rot_expect_t;
 
   typedef struct {
@@ -258,6 +302,7 @@ module fm_ffe_tb;
     logic [$clog2(2*int'(CFG.ff_slots))-1:0] addr;
     filter_t taps;
     cpx_t z;
+    cpx_t z1;
   } write_expect_t;
 
   typedef struct {
@@ -274,9 +319,11 @@ module fm_ffe_tb;
   fm_issue_t issue_at[longint];
   fm_sel_t sel_at[longint];
   fm_cy_t [GMaxAll-1:0] eps_at[longint];
+  fm_cy_t [GMaxAll-1:0] eps1_at[longint];
   est_event_t est_at[longint];
   rot_expect_t rot_at[longint];
   fm_sample_t [BehindW-1:0] behind_at[longint];
+  fm_sample_t [BehindW-1:0] behind1_at[longint];
   filter_t final_at[longint];
   sat_expect_t sat_at[longint];
   write_expect_t write_queue[$];
@@ -373,8 +420,16 @@ module fm_ffe_tb;
     cfg.k = 3'(set.k);
     cfg.z = 3'(set.z);
     cfg.nu = 4'(set.nu);
-    cfg.ff_len = 5'($urandom_range(Taps, 2));
-    if (ctx_bursts[m] < 2) cfg.ff_len = 5'(Taps);
+    // Half of the bursts have two antennas, with at most half the filter taps each. The others
+    // get random antenna-1 inputs that must not change anything.
+    cfg.two_antennas = ctx_edge[m] == 0 && $urandom_range(1) == 1;
+    if (cfg.two_antennas) begin
+      cfg.ff_len = 5'($urandom_range(HalfTaps, 2));
+      if (ctx_bursts[m] < 2) cfg.ff_len = 5'(HalfTaps);
+    end else begin
+      cfg.ff_len = 5'($urandom_range(Taps, 2));
+      if (ctx_bursts[m] < 2) cfg.ff_len = 5'(Taps);
+    end
     case ($urandom_range(
         7
     ))
@@ -423,9 +478,10 @@ module fm_ffe_tb;
     ctx_steps_left[m] = (set.n >= 7) ? 3 : $urandom_range(12, 4);
     ctx_symbol[m] = 0;
     ctx_next[m] = StepInit;
-    $display("ctx %0d burst %0d: mode %s, %0d states, U %0d, taps %0d, alpha %0d, G %0d%s",
+    $display("ctx %0d burst %0d: mode %s, %0d states, U %0d, taps %0d, alpha %0d, G %0d%s%s",
              ctx_id[m], ctx_bursts[m], cfg.ff_mode.name(), 1 << set.n, 1 << set.k, cfg.ff_len,
-             cfg.ff_mu, 1 << geometry_of(cfg).g_log, (ctx_edge[m] != 0) ? ", edge" : "");
+             cfg.ff_mu, 1 << geometry_of(cfg).g_log, cfg.two_antennas ? ", two antennas" : "",
+             (ctx_edge[m] != 0) ? ", edge" : "");
   endfunction
 
   // Plan one step of context m starting at c0; 0 when a select cycle is taken
@@ -446,22 +502,27 @@ module fm_ffe_tb;
     longint sel_cycle;
     int col;
     bit used_col[GMaxAll];
-    cpx_t ahead_odd;
-    cpx_t ahead_even;
-    cpx_t lag;
-    cpx_t look[MaxStates];
+    cpx_t ahead_odd[2];
+    cpx_t ahead_even[2];
+    cpx_t lag[2];
+    cpx_t look[MaxStates][2];
     bit best_found;
     bit best_valid;
     int best_metric;
     int best_state;
-    cpx_t best_eps;
+    cpx_t best_eps[2];
     rot_expect_t rot;
     fm_cy_t [GMaxAll-1:0] eps_lanes;
+    fm_cy_t [GMaxAll-1:0] eps1_lanes;
     filter_t new_taps;
-    cpx_t new_z;
+    cpx_t new_z[2];
     int metric_base;
+    bit two;
+    int antennas;
 
     cfg = ctx_cfg[m];
+    two = cfg.two_antennas;
+    antennas = two ? 2 : 1;
     geom = geometry_of(cfg);
     step = ctx_next[m];
     n = cfg.n;
@@ -492,35 +553,31 @@ module fm_ffe_tb;
       end
     end
 
-    // Samples: INIT brings s(0) and s(1), symbol step j brings s(2j + 2) and s(2j + 3)
-    if (step == StepInit) begin
-      samples[m][0] = next_sample(m, 0);
-      samples[m][1] = next_sample(m, 1);
-      ahead_even = samples[m][0];
-      ahead_odd = samples[m][1];
-    end else if (step != StepFinal) begin
-      if (ctx_steps_left[m] == 1 && $urandom_range(1) == 0) begin
-        samples[m][2*j+2] = '{re: 0, im: 0};
-        samples[m][2*j+3] = '{re: 0, im: 0};
-      end else begin
-        samples[m][2*j+2] = next_sample(m, 2 * j + 2);
-        samples[m][2*j+3] = next_sample(m, 2 * j + 3);
+    // Samples: INIT brings s(0) and s(1), symbol step j brings s(2j + 2) and s(2j + 3), of
+    // both antennas
+    for (int a = 0; a < 2; a++) begin
+      if (step == StepInit) begin
+        samples[m][a][0] = next_sample(m, 0);
+        samples[m][a][1] = next_sample(m, 1);
+        ahead_even[a] = samples[m][a][0];
+        ahead_odd[a] = samples[m][a][1];
+      end else if (step != StepFinal) begin
+        if (ctx_steps_left[m] == 1 && $urandom_range(1) == 0) begin
+          samples[m][a][2*j+2] = '{re: 0, im: 0};
+          samples[m][a][2*j+3] = '{re: 0, im: 0};
+        end else begin
+          samples[m][a][2*j+2] = next_sample(m, 2 * j + 2);
+          samples[m][a][2*j+3] = next_sample(m, 2 * j + 3);
+        end
+        ahead_even[a] = samples[m][a][2*j+2];
+        ahead_odd[a]  = samples[m][a][2*j+3];
       end
-      ahead_even = samples[m][2*j+2];
-      ahead_odd  = samples[m][2*j+3];
     end
 
     // Step quantities of the model
-    lag = '{re: 0, im: 0};
-    if (step != StepInit && step != StepFinal) begin
-      for (int i = 0; i < len; i++) begin
-        cpx_t t;
-        t = mul(regressor(m, j + 1, i, len), regressor(m, j, i, len), 1'b1);
-        lag.re += t.re;
-        lag.im += t.im;
-      end
-      lag.re = rnd(lag.re, 8);
-      lag.im = rnd(lag.im, 8);
+    for (int a = 0; a < 2; a++) begin
+      lag[a] = '{re: 0, im: 0};
+      if (step != StepInit && step != StepFinal && a < antennas) lag[a] = lag_of(m, a, j, len);
     end
 
     // Metrics of the step stay within a small spread, sometimes across the modulo wrap
@@ -532,31 +589,34 @@ module fm_ffe_tb;
     best_valid = 1'b0;
     best_metric = 0;
     best_state = 0;
-    best_eps = '{re: 0, im: 0};
+    best_eps = '{'{re: 0, im: 0}, '{re: 0, im: 0}};
 
     // Mode 2 update of the step: taps with the best error of the step before, next output
     if (cfg.ff_mode == FfShared && step != StepFinal) begin
-      bit tap_hit;
-      bit z_hit;
-      tap_hit = 1'b0;
-      z_hit   = 1'b0;
+      bit tap_hit[2];
+      bit z_hit  [2];
+      new_z[1] = '{re: 0, im: 0};
       if (step == StepInit) begin
-        for (int i = 0; i < FfTapsAll; i++) begin
-          new_taps[i] = (i < len) ?
-          '{re: ctx_start[m][i].re, im: ctx_start[m][i].im}
-          :
-          '{re: 0, im: 0};
-        end
-        new_z = output_of(dot_next(new_taps, m, 0, len), z_hit);
+        new_taps = start_taps(ctx_start[m], len, two);
         shared_best_known[m] = 1'b0;
       end else begin
         new_taps = shared_taps[m];
-        if (shared_best_known[m]) begin
-          tap_hit = lms_step(new_taps, shared_best_eps[m], alpha, m, j - 1, len);
-        end
-        new_z = output_of(dot_next(new_taps, m, j + 1, len), z_hit);
       end
-      shared_pending[m] = int'(tap_hit) + int'(z_hit);
+      for (int a = 0; a < antennas; a++) begin
+        tap_hit[a] = 1'b0;
+        z_hit[a]   = 1'b0;
+        if (step != StepInit && shared_best_known[m]) begin
+          tap_hit[a] = lms_step(new_taps, shared_best_eps[m][a], alpha, m, a, j - 1, len);
+        end
+        new_z[a] =
+            output_of(dot_next(new_taps, m, a, (step == StepInit) ? 0 : j + 1, len), z_hit[a]);
+      end
+      if (two && !tap_hit[0] && !z_hit[0] && (tap_hit[1] || z_hit[1])) second_only_saturations++;
+      if (two) begin
+        tap_hit[0] = tap_hit[0] || tap_hit[1];
+        z_hit[0]   = z_hit[0] || z_hit[1];
+      end
+      shared_pending[m] = int'(tap_hit[0]) + int'(z_hit[0]);
     end
 
     for (int gi = 0; gi < groups; gi++) begin
@@ -581,14 +641,19 @@ module fm_ffe_tb;
         iss.geom = geom;
         iss.init.ff_taps = ctx_start[m];
         if (step != StepFinal) begin
-          iss.ahead.even = to_sample(ahead_even);
-          iss.ahead.odd  = to_sample(ahead_odd);
+          iss.ahead.even = to_sample(ahead_even[0]);
+          iss.ahead.odd  = to_sample(ahead_odd[0]);
+          if (two) begin
+            iss.ant1_ahead.even = to_sample(ahead_even[1]);
+            iss.ant1_ahead.odd  = to_sample(ahead_odd[1]);
+          end
         end
         for (int c = 0; c < GMaxAll; c++) begin
           iss.src[c].valid = 1'b0;
           used_col[c] = 1'b0;
           rot.known[c] = 1'b0;
           rot.value[c] = '{re: 0, im: 0};
+          rot.value1[c] = '{re: 0, im: 0};
         end
         for (int pos = 0; pos < ((step == StepFinal) ? 1 : size_g); pos++) begin
           int s;
@@ -601,22 +666,27 @@ module fm_ffe_tb;
           iss.src[col].row = fm_row(StateW'(s), cfg.slot_base, geom.g_log);
           if (step != StepFinal && step != StepInit) begin
             rot.known[col] = 1'b1;
-            if (cfg.ff_mode == FfSurvivor) rot.value[col] = model_z[m][p][s];
-            else if (cfg.ff_mode == FfShared) rot.value[col] = shared_z[m];
-            else rot.value[col] = '{re: iss.sample.re, im: iss.sample.im};
+            if (cfg.ff_mode == FfSurvivor) begin
+              rot.value[col] = model_z[m][p][s][0];
+              if (two) rot.value1[col] = model_z[m][p][s][1];
+            end else if (cfg.ff_mode == FfShared) begin
+              rot.value[col] = shared_z[m][0];
+              if (two) rot.value1[col] = shared_z[m][1];
+            end else begin
+              rot.value[col] = '{re: iss.sample.re, im: iss.sample.im};
+              if (two) rot.value1[col] = '{re: iss.ant1_sample.re, im: iss.ant1_sample.im};
+            end
           end
           if (cfg.ff_mode == FfSurvivor && step != StepFinal) begin
             filter_t b;
-            if (step == StepInit) begin
-              for (int i = 0; i < FfTapsAll; i++) begin
-                b[i] = (i < len) ?
-                '{re: ctx_start[m][i].re, im: ctx_start[m][i].im}
-                :
-                '{re: 0, im: 0};
+            for (int a = 0; a < 2; a++) look[s][a] = '{re: 0, im: 0};
+            for (int a = 0; a < antennas; a++) begin
+              if (step == StepInit) begin
+                b = start_taps(ctx_start[m], len, two);
+                look[s][a] = dot_next(b, m, a, 0, len);
+              end else begin
+                look[s][a] = dot_next(model_taps[m][p][s], m, a, j + 1, len);
               end
-              look[s] = dot_next(b, m, 0, len);
-            end else begin
-              look[s] = dot_next(model_taps[m][p][s], m, j + 1, len);
             end
           end
         end
@@ -624,16 +694,24 @@ module fm_ffe_tb;
           for (int c = 0; c < Columns; c++) begin
             rot.known[c] = 1'b1;
             rot.value[c] = '{re: iss.sample.re, im: iss.sample.im};
+            rot.value1[c] = two ?
+            '{re: iss.ant1_sample.re, im: iss.ant1_sample.im}
+            :
+            '{re: 0, im: 0};
           end
         end
         issue_at[c0+cyc] = iss;
         rot_at[c0+cyc+StRotIn] = rot;
         if (step != StepFinal && (cfg.ff_mode != FfBypass || cfg.tim_on)) begin
           fm_sample_t [BehindW-1:0] history;
+          fm_sample_t [BehindW-1:0] history1;
           for (int i = 0; i < BehindW; i++) begin
-            history[i] = (step == StepInit) ? '0 : to_sample(sample_at(m, 2 * j + 1 - i));
+            history[i] = (step == StepInit) ? '0 : to_sample(sample_at(m, 0, 2 * j + 1 - i));
+            history1[i] = (step == StepInit || !two) ? '0 :
+                to_sample(sample_at(m, 1, 2 * j + 1 - i));
           end
-          behind_at[c0+cyc+StBehind] = history;
+          behind_at[c0+cyc+StBehind]  = history;
+          behind1_at[c0+cyc+StBehind] = history1;
         end
         if (step == StepFinal) begin
           filter_t f;
@@ -670,17 +748,19 @@ module fm_ffe_tb;
         for (int c = 0; c < GMaxAll; c++) begin
           sl.lane[c].valid = 1'b0;
           eps_lanes[c] = fm_cy_t'(random_word());
+          eps1_lanes[c] = fm_cy_t'(random_word());
         end
         for (int i = 0; i < size_g; i++) begin
           int d, y, src, metric;
           bit sv;
-          cpx_t eps;
+          cpx_t eps[2];
           write_expect_t wr;
           d = dest_list[o*size_g+i];
           col = int'(fm_column(StateW'(d), cfg.n, cfg.k, geom.g_log));
           y = (step == StepInit) ? 0 : $urandom_range(size_u - 1);
           src = int'(fm_pred(StateW'(d), cfg.n, cfg.k, LabelW'(y)));
-          eps = next_eps(m);
+          eps[0] = next_eps(m);
+          eps[1] = next_eps(m);
           sv = $urandom_range(5) != 0;
           metric = (metric_base + $urandom_range(300)) % (1 << MetW);
           lane = fm_sel_lane_t'({4{random_word()}});
@@ -693,8 +773,10 @@ module fm_ffe_tb;
           lane.sv = sv;
           lane.metric = MetW'(metric);
           sl.lane[col] = lane;
-          eps_lanes[col].re = YW'(eps.re);
-          eps_lanes[col].im = YW'(eps.im);
+          eps_lanes[col].re = YW'(eps[0].re);
+          eps_lanes[col].im = YW'(eps[0].im);
+          eps1_lanes[col].re = YW'(eps[1].re);
+          eps1_lanes[col].im = YW'(eps[1].im);
 
           // Best state of the step for mode 2
           if (!best_found || best_before(sv, metric, d, best_valid, best_metric, best_state)) begin
@@ -708,35 +790,42 @@ module fm_ffe_tb;
           // Copy on select for mode 1
           if (cfg.ff_mode == FfSurvivor) begin
             filter_t b;
-            cpx_t z;
+            cpx_t z[2];
             cpx_t corr;
-            bit tap_hit;
-            bit z_hit;
-            tap_hit = 1'b0;
-            z_hit   = 1'b0;
-            if (step == StepInit) begin
-              for (int t = 0; t < FfTapsAll; t++) begin
-                b[t] = (t < len) ?
-                '{re: ctx_start[m][t].re, im: ctx_start[m][t].im}
-                :
-                '{re: 0, im: 0};
+            bit tap_hit[2];
+            bit z_hit[2];
+            b = (step == StepInit) ? start_taps(ctx_start[m], len, two) : model_taps[m][p][src];
+            z[1] = '{re: 0, im: 0};
+            for (int a = 0; a < antennas; a++) begin
+              tap_hit[a] = 1'b0;
+              z_hit[a]   = 1'b0;
+              if (step == StepInit) begin
+                z[a] = output_of(look[src][a], z_hit[a]);
+              end else begin
+                tap_hit[a] = lms_step(b, eps[a], alpha, m, a, j, len);
+                corr = mul(eps[a], lag[a], 1'b0);
+                z[a].re = clamp(rnd((look[src][a].re <<< 8) - longint'(alpha) * corr.re, 22), 12,
+                                z_hit[a]);
+                z[a].im = clamp(rnd((look[src][a].im <<< 8) - longint'(alpha) * corr.im, 22), 12,
+                                z_hit[a]);
               end
-              z = output_of(look[src], z_hit);
-            end else begin
-              b = model_taps[m][p][src];
-              tap_hit = lms_step(b, eps, alpha, m, j, len);
-              corr = mul(eps, lag, 1'b0);
-              z.re = clamp(rnd((look[src].re <<< 8) - longint'(alpha) * corr.re, 22), 12, z_hit);
-              z.im = clamp(rnd((look[src].im <<< 8) - longint'(alpha) * corr.im, 22), 12, z_hit);
+            end
+            if (two && !tap_hit[0] && !z_hit[0] && (tap_hit[1] || z_hit[1])) begin
+              second_only_saturations++;
+            end
+            if (two) begin
+              tap_hit[0] = tap_hit[0] || tap_hit[1];
+              z_hit[0]   = z_hit[0] || z_hit[1];
             end
             model_taps[m][!p[0]][d] = b;
             model_z[m][!p[0]][d] = z;
-            sat_in_cycle += int'(tap_hit) + int'(z_hit);
+            sat_in_cycle += int'(tap_hit[0]) + int'(z_hit[0]);
             wr.deadline = sel_cycle + WriteDelay;
             wr.state = d;
             wr.addr = {!p[0], BlockW'(ctx_block[m]), 4'(d)};
             wr.taps = b;
-            wr.z = z;
+            wr.z = z[0];
+            wr.z1 = z[1];
             write_queue.push_back(wr);
           end
         end
@@ -750,6 +839,7 @@ module fm_ffe_tb;
         sat_at[sel_cycle+SatDelay] = '{count: sat_in_cycle + est_event.count, ctx: ctx_id[m]};
         sel_at[sel_cycle] = sl;
         eps_at[sel_cycle+StEps-StSel] = eps_lanes;
+        eps1_at[sel_cycle+StEps-StSel] = eps1_lanes;
       end
     end
 
@@ -771,6 +861,7 @@ module fm_ffe_tb;
     ctx_bank[m] = (step == StepFinal) ? p : 1 - p;
     ctx_ready_at[m] = c0 + cycles + StWriteFf + outs;
     mode_steps[int'(cfg.ff_mode)]++;
+    if (two) two_steps[int'(cfg.ff_mode)]++;
     if ($test$plusargs("trace")) $display("ready at %0d", ctx_ready_at[m]);
     if (step == StepInit) begin
       ctx_next[m] = StepData;
@@ -811,6 +902,19 @@ module fm_ffe_tb;
                   rot_at[now].value[c].re, rot_at[now].value[c].im
               )
               ));
+          check(
+              rot_in1[c].re == SampleW'(rot_at[now].value1[c].re) &&
+                rot_in1[c].im == SampleW'(rot_at[now].value1[c].im),
+              $sformatf(
+              "column %0d antenna 1 rotator input %s, expected %s",
+              c,
+              cpx_text(
+                  rot_in1[c].re, rot_in1[c].im
+              ),
+              cpx_text(
+                  rot_at[now].value1[c].re, rot_at[now].value1[c].im
+              )
+              ));
         end
       end
       rot_at.delete(now);
@@ -831,6 +935,23 @@ module fm_ffe_tb;
               ));
       end
       behind_at.delete(now);
+    end
+
+    if (behind1_at.exists(now)) begin
+      for (int i = 0; i < BehindW; i++) begin
+        behind_checks++;
+        check(tim_behind1[i] == behind1_at[now][i], $sformatf(
+              "antenna 1 history sample %0d for the timing epoch %s, expected %s",
+              i,
+              cpx_text(
+                  tim_behind1[i].re, tim_behind1[i].im
+              ),
+              cpx_text(
+                  behind1_at[now][i].re, behind1_at[now][i].im
+              )
+              ));
+      end
+      behind1_at.delete(now);
     end
 
     if (final_at.exists(now)) begin
@@ -888,6 +1009,16 @@ module fm_ffe_tb;
                   wr.z.re, wr.z.im
               )
               ));
+        check(dut.slot_wr_data.z1 == to_sample(wr.z1), $sformatf(
+              "state %0d antenna 1 next output %s, expected %s",
+              wr.state,
+              cpx_text(
+                  dut.slot_wr_data.z1.re, dut.slot_wr_data.z1.im
+              ),
+              cpx_text(
+                  wr.z1.re, wr.z1.im
+              )
+              ));
       end
     end
     while (write_queue.size() > 0 && write_queue[0].deadline < now) begin
@@ -919,6 +1050,8 @@ module fm_ffe_tb;
     sel_at.delete(now);
     sel_eps = eps_at.exists(now) ? eps_at[now] : fm_cy_t'(random_word());
     eps_at.delete(now);
+    sel_eps1 = eps1_at.exists(now) ? eps1_at[now] : fm_cy_t'(random_word());
+    eps1_at.delete(now);
     est_sat_valid = 1'b0;
     est_sat_ctx   = CtxW'(random_word());
     est_sat_count = '0;
@@ -933,8 +1066,8 @@ module fm_ffe_tb;
   function automatic bit schedule_empty();
     return issue_at.size() == 0 && sel_at.size() == 0 && rot_at.size() == 0 &&
         final_at.size() == 0 && sat_at.size() == 0 && write_queue.size() == 0 &&
-        behind_at.size() == 0 &&
-        eps_at.size() == 0 && est_at.size() == 0;
+        behind_at.size() == 0 && behind1_at.size() == 0 &&
+        eps_at.size() == 0 && eps1_at.size() == 0 && est_at.size() == 0;
   endfunction
 
   // Reset in mid-traffic: everything in flight is lost and every context starts a new burst
@@ -942,9 +1075,11 @@ module fm_ffe_tb;
     issue_at.delete();
     sel_at.delete();
     eps_at.delete();
+    eps1_at.delete();
     est_at.delete();
     rot_at.delete();
     behind_at.delete();
+    behind1_at.delete();
     final_at.delete();
     sat_at.delete();
     write_queue.delete();
@@ -964,6 +1099,7 @@ module fm_ffe_tb;
     issue = '0;
     sel = '0;
     sel_eps = '0;
+    sel_eps1 = '0;
     est_sat_valid = 1'b0;
     est_sat_ctx = '0;
     est_sat_count = '0;
@@ -1044,9 +1180,15 @@ module fm_ffe_tb;
     for (int md = 0; md < 3; md++) begin
       check(mode_steps[md] > 20, $sformatf("only %0d steps in filter mode %0d", mode_steps[md], md
             ));
+      check(two_steps[md] > 10, $sformatf(
+            "only %0d two-antenna steps in filter mode %0d", two_steps[md], md));
     end
+    check(second_only_saturations > 0, "no saturation came from antenna 1 alone");
     $display("fm_ffe_tb: %0d checks, %0d slot writes, %0d rotator inputs, %0d saturation events",
              checks, write_checks, rot_checks, saturations_seen);
+    $display("fm_ffe_tb: two-antenna steps %0d bypass, %0d mode 1, %0d mode 2, %0d %s",
+             two_steps[int'(FfBypass)], two_steps[int'(FfSurvivor)], two_steps[int'(FfShared)],
+             second_only_saturations, "steps or destinations saturated by antenna 1 alone");
     $display(
         "fm_ffe_tb: tap updates ending on +32767 %0d (%0d stepped), on -32768 %0d (%0d stepped)",
         bound_landings[1][0] + bound_landings[1][1], bound_landings[1][1],
