@@ -123,12 +123,10 @@ module fm_mlse
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
   // Second antenna between fm_ffe, fm_phase and fm_timing, of which only fm_ffe has its ports
   /* verilator lint_off UNUSEDSIGNAL */
-  /* verilator lint_off UNDRIVEN */
   fm_sample_t     [          GMaxAll-1:0]             rot_in1;
   fm_sample_t     [          BehindW-1:0]             tim_behind1;
-  fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
-  /* verilator lint_on UNDRIVEN */
   /* verilator lint_on UNUSEDSIGNAL */
+  fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
@@ -287,6 +285,10 @@ module fm_mlse
       .status_wr_data  (status_wr_data),
       .status_room     (status_room)
   );
+
+  // Antenna 1's filter-frame error stays zero until fm_phase drives it, and fm_ffe reads it in
+  // two-antenna contexts only
+  assign sel_eps1 = '0;
 
   fm_ffe #(
       .CFG(CFG)
