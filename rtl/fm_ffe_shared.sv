@@ -370,7 +370,6 @@ module fm_ffe_shared
   logic    [DotDelay-1:0]             dot_valid_q;
   logic    [DotDelay-1:0][CtxIdW-1:0] dot_ctx_q;
   logic    [DotDelay-1:0]             dot_sat_q;
-  logic    [DotDelay-1:0]             dot_two_q;
   fm_tap_t [DotDelay-1:0][  Taps-1:0] dot_taps_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -384,7 +383,6 @@ module fm_ffe_shared
   always_ff @(posedge clk) begin
     dot_ctx_q  <= {dot_ctx_q[DotDelay-2:0], ctx6_q};
     dot_sat_q  <= {dot_sat_q[DotDelay-2:0], tap_sat6_q};
-    dot_two_q  <= {dot_two_q[DotDelay-2:0], two6_q};
     dot_taps_q <= {dot_taps_q[DotDelay-2:0], taps6_q};
   end
 
@@ -399,11 +397,9 @@ module fm_ffe_shared
   logic signed [LookW:0] look_im_half;
   logic signed [LookW:0] look1_re_half;
   logic signed [LookW:0] look1_im_half;
-  logic                  two_out;
 
-  assign two_out = dot_two_q[DotDelay-1];
-  assign look_re_half = (LookW + 1)'($signed(look[0])) + (LookW + 1)'(2 ** (OutShift - 1));
-  assign look_im_half = (LookW + 1)'($signed(look[1])) + (LookW + 1)'(2 ** (OutShift - 1));
+  assign look_re_half  = (LookW + 1)'($signed(look[0])) + (LookW + 1)'(2 ** (OutShift - 1));
+  assign look_im_half  = (LookW + 1)'($signed(look[1])) + (LookW + 1)'(2 ** (OutShift - 1));
   assign look1_re_half = (LookW + 1)'($signed(look1[0])) + (LookW + 1)'(2 ** (OutShift - 1));
   assign look1_im_half = (LookW + 1)'($signed(look1[1])) + (LookW + 1)'(2 ** (OutShift - 1));
 
@@ -416,8 +412,7 @@ module fm_ffe_shared
 
   logic [1:0] step_sat;
 
-  assign step_sat = 2'(dot_sat_q[DotDelay-1]) +
-      2'(z_hit_re || z_hit_im || (two_out && (z1_hit_re || z1_hit_im)));
+  assign step_sat = 2'(dot_sat_q[DotDelay-1]) + 2'(z_hit_re || z_hit_im || z1_hit_re || z1_hit_im);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,7 +427,7 @@ module fm_ffe_shared
       rec_wr_ctx <= dot_ctx_q[DotDelay-1];
       rec_wr_data.taps <= dot_taps_q[DotDelay-1];
       rec_wr_data.z <= z_next;
-      rec_wr_data.z1 <= two_out ? z1_next : '0;
+      rec_wr_data.z1 <= z1_next;
     end
   end
 

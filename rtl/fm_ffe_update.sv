@@ -60,7 +60,6 @@ module fm_ffe_update
   typedef struct packed {
     logic [CtxW-1:0]      ctx;
     logic [SlotAddrW-1:0] addr;
-    logic                 two;
   } ctl_t;
 
   function automatic logic signed [TapW-1:0] sat_tap(input logic signed [ShiftW:0] value,
@@ -98,6 +97,7 @@ module fm_ffe_update
 
   logic             valid1_q;
   ctl_t             ctl1_q;
+  logic             two1_q;
   logic [GainW-1:0] alpha1_q;
   logic [ LenW-1:0] len1_q;
 
@@ -113,7 +113,7 @@ module fm_ffe_update
     if (writes) begin
       ctl1_q.ctx <= sel.ctx;
       ctl1_q.addr <= {sel.bank, sel.cfg.ff_base[BlockW-1:0], sel.lane[0].state[FfBlockW-1:0]};
-      ctl1_q.two <= sel.cfg.two_antennas;
+      two1_q <= sel.cfg.two_antennas;
       alpha1_q <= (sel.step == StepInit) ? '0 : sel.cfg.ff_mu;
       len1_q <= sel.cfg.ff_len;
     end
@@ -122,6 +122,7 @@ module fm_ffe_update
   // Winner's state, the regressor of this step and the rounded lag product
   logic                               valid2_q;
   ctl_t                               ctl2_q;
+  logic                               two2_q;
   logic        [GainW-1:0]            alpha2_q;
   fm_tap_t     [ Taps-1:0]            taps2_q;
   logic        [      1:0][LookW-1:0] look2_q;
@@ -153,18 +154,18 @@ module fm_ffe_update
     if (valid1_q) begin
       ctl2_q.ctx  <= ctl1_q.ctx;
       ctl2_q.addr <= ctl1_q.addr;
-      ctl2_q.two  <= ctl1_q.two;
+      two2_q      <= two1_q;
       alpha2_q    <= alpha1_q;
       taps2_q     <= win_taps;
       look2_q     <= win_look;
       lag_re2_q   <= CW'(lag_re_half >>> 8);
       lag_im2_q   <= CW'(lag_im_half >>> 8);
-      look1_2_q   <= ctl1_q.two ? win_look1 : '0;
-      lag1_re2_q  <= ctl1_q.two ? CW'(lag1_re_half >>> 8) : '0;
-      lag1_im2_q  <= ctl1_q.two ? CW'(lag1_im_half >>> 8) : '0;
+      look1_2_q   <= win_look1;
+      lag1_re2_q  <= CW'(lag1_re_half >>> 8);
+      lag1_im2_q  <= CW'(lag1_im_half >>> 8);
       for (int i = 0; i < Taps; i++) begin
         logic used;
-        if (ctl1_q.two && i >= HalfTaps) used = LenW'(i - HalfTaps) < len1_q;
+        if (two1_q && i >= HalfTaps) used = LenW'(i - HalfTaps) < len1_q;
         else used = LenW'(i) < len1_q;
         x2_q[i] <= used ? x_now[i] : '0;
       end
@@ -174,6 +175,7 @@ module fm_ffe_update
   // The step size goes on the regressor and the lag product first, because ε comes last
   logic                   valid3_q;
   ctl_t                   ctl3_q;
+  logic                   two3_q;
   scaled_t     [Taps-1:0] ax_re3_q;
   scaled_t     [Taps-1:0] ax_im3_q;
   scaled_lag_t            ac_re3_q;
@@ -196,9 +198,9 @@ module fm_ffe_update
 
   always_ff @(posedge clk) begin
     if (valid2_q) begin
-      ctl3_q.ctx  <= ctl2_q.ctx;
+      ctl3_q.ctx <= ctl2_q.ctx;
       ctl3_q.addr <= ctl2_q.addr;
-      ctl3_q.two  <= ctl2_q.two;
+      two3_q <= two2_q;
       for (int i = 0; i < Taps; i++) begin
         ax_re3_q[i] <= scaled_t'($signed({1'b0, alpha2_q})) * scaled_t'(x2_q[i].re);
         ax_im3_q[i] <= scaled_t'($signed({1'b0, alpha2_q})) * scaled_t'(x2_q[i].im);
@@ -241,7 +243,7 @@ module fm_ffe_update
   // Antenna 1's half of the taps takes its own error
   always_comb begin
     for (int i = 0; i < Taps; i++) begin
-      tap_eps[i] = (ctl3_q.two && i >= HalfTaps) ? eps1 : eps;
+      tap_eps[i] = (two3_q && i >= HalfTaps) ? eps1 : eps;
     end
   end
 
@@ -257,7 +259,6 @@ module fm_ffe_update
     if (valid3_q) begin
       ctl4_q.ctx  <= ctl3_q.ctx;
       ctl4_q.addr <= ctl3_q.addr;
-      ctl4_q.two  <= ctl3_q.two;
       for (int i = 0; i < Taps; i++) begin
         rr4_q[i] <= tap_prod_t'(tap_eps[i].re) * tap_prod_t'(ax_re3_q[i]);
         ii4_q[i] <= tap_prod_t'(tap_eps[i].im) * tap_prod_t'(ax_im3_q[i]);
@@ -303,7 +304,6 @@ module fm_ffe_update
     if (valid4_q) begin
       ctl5_q.ctx  <= ctl4_q.ctx;
       ctl5_q.addr <= ctl4_q.addr;
-      ctl5_q.two  <= ctl4_q.two;
       for (int i = 0; i < Taps; i++) begin
         tap_sum_t sum_re;
         tap_sum_t sum_im;
@@ -345,7 +345,7 @@ module fm_ffe_update
     z_next.im = sat_out(out_im5_q, z_hit_im);
     z1_next.re = sat_out(out1_re5_q, z1_hit_re);
     z1_next.im = sat_out(out1_im5_q, z1_hit_im);
-    z_hit = z_hit_re || z_hit_im || (ctl5_q.two && (z1_hit_re || z1_hit_im));
+    z_hit = z_hit_re || z_hit_im || z1_hit_re || z1_hit_im;
   end
 
   logic            tap_sat6_q;
@@ -369,7 +369,7 @@ module fm_ffe_update
       wr_addr <= ctl5_q.addr;
       wr_taps <= taps_next;
       wr_z    <= z_next;
-      wr_z1   <= ctl5_q.two ? z1_next : '0;
+      wr_z1   <= z1_next;
       ctx6_q  <= ctl5_q.ctx;
     end
   end
@@ -418,9 +418,7 @@ module fm_ffe_update
   assert property (@(posedge clk) disable iff (!rst_n) valid3_q |-> !$isunknown(eps));
 
   a_eps1_known :
-  assert property (@(posedge clk) disable iff (!rst_n) valid3_q && ctl3_q.two |-> !$isunknown(
-      eps1
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) valid3_q && two3_q |-> !$isunknown(eps1));
 `endif
 
 endmodule
