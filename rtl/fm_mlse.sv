@@ -121,6 +121,12 @@ module fm_mlse
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
+  // Second antenna between fm_ffe, fm_phase and fm_timing, of which only fm_ffe has its ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  fm_sample_t     [          GMaxAll-1:0]             rot_in1;
+  fm_sample_t     [          BehindW-1:0]             tim_behind1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
@@ -280,6 +286,10 @@ module fm_mlse
       .status_room     (status_room)
   );
 
+  // Antenna 1's filter-frame error stays zero until fm_phase drives it, and fm_ffe reads it in
+  // two-antenna contexts only
+  assign sel_eps1 = '0;
+
   fm_ffe #(
       .CFG(CFG)
   ) u_ffe (
@@ -288,8 +298,11 @@ module fm_mlse
       .issue        (issue),
       .sel          (sel),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_behind   (tim_behind),
+      .tim_behind1  (tim_behind1),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(est_sat_valid),
       .est_sat_ctx  (est_sat_ctx),
