@@ -88,6 +88,7 @@ module fm_mlse
   fm_issue_t                                          issue;
   fm_tail_t       [          GMaxAll-1:0]             tail;
   fm_cy_t         [          GMaxAll-1:0]             fwd_y;
+  fm_cy_t         [          GMaxAll-1:0]             fwd_y1;
   fm_isi_t        [          GMaxAll-1:0]             fwd_isi;
   fm_tap_t        [          GMaxAll-1:0]             fwd_f0;
   fm_fwd_t        [          GMaxAll-1:0]             fwd;
@@ -112,6 +113,8 @@ module fm_mlse
   fm_sample_t     [          BehindW-1:0]             tim_behind;
   logic           [          GMaxAll-1:0]             tim_rot_valid;
   fm_sample_t     [          GMaxAll-1:0]             tim_rot;
+  fm_sample_t     [          GMaxAll-1:0]             rot_in1;
+  fm_sample_t     [          GMaxAll-1:0]             tim_rot1;
   logic signed    [           EpochW-1:0]             final_epoch;
   logic signed    [           EpochW-1:0]             final_drift;
   logic                                               tim_sat_valid;
@@ -121,6 +124,9 @@ module fm_mlse
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
+  /* verilator lint_off UNUSEDSIGNAL */
+  fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
+  /* verilator lint_on UNUSEDSIGNAL */
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
@@ -299,6 +305,11 @@ module fm_mlse
       .sat_count    (sat_count)
   );
 
+  // Second antenna's filter output, zero until the front filter drives it, and its
+  // interpolated sample, zero until the timing unit drives it
+  assign rot_in1  = '0;
+  assign tim_rot1 = '0;
+
   fm_phase #(
       .CFG(CFG)
   ) u_phase (
@@ -306,11 +317,15 @@ module fm_mlse
       .rst_n        (rst_sync_n),
       .issue        (issue),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_rot_valid(tim_rot_valid),
       .tim_rot      (tim_rot),
+      .tim_rot1     (tim_rot1),
       .sel          (sel),
       .fwd_y        (fwd_y),
+      .fwd_y1       (fwd_y1),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .final_phase  (final_phase),
       .final_freq   (final_freq)
   );
@@ -370,6 +385,7 @@ module fm_mlse
   always_comb begin
     for (int col = 0; col < GMaxAll; col++) begin
       fwd[col].y_rot = fwd_y[col];
+      fwd[col].ant1_y_rot = fwd_y1[col];
       fwd[col].isi   = fwd_isi[col];
       fwd[col].f0    = fwd_f0[col];
     end

@@ -3,6 +3,8 @@
 // the step's sample is rotated by -theta for the branch lanes, and the source values travel
 // with y' to the select stage. There each destination takes its winner's values, runs one
 // step of the second-order loop on the winning error and writes the result to the other bank.
+// A two-antenna context rotates the second antenna's sample by the same theta, and its
+// detector sums both antennas' terms before the one rounding.
 module fm_phase
   import fm_pkg::*;
 #(
@@ -12,11 +14,15 @@ module fm_phase
     input  logic                      rst_n,
     input  fm_issue_t                 issue,
     input  fm_sample_t  [GMaxAll-1:0] rot_in,
+    input  fm_sample_t  [GMaxAll-1:0] rot_in1,
     input  logic        [GMaxAll-1:0] tim_rot_valid,
     input  fm_sample_t  [GMaxAll-1:0] tim_rot,
+    input  fm_sample_t  [GMaxAll-1:0] tim_rot1,
     input  fm_sel_t                   sel,
     output fm_cy_t      [GMaxAll-1:0] fwd_y,
+    output fm_cy_t      [GMaxAll-1:0] fwd_y1,
     output fm_cy_t      [GMaxAll-1:0] sel_eps,
+    output fm_cy_t      [GMaxAll-1:0] sel_eps1,
     output logic        [ PhaseW-1:0] final_phase,
     output logic signed [  FreqW-1:0] final_freq
 );
@@ -29,6 +35,7 @@ module fm_phase
   localparam int unsigned ProdW = SampleW + TrigW;
   localparam int unsigned RotShift = 12;
   localparam int unsigned PhiProdW = 2 * YW;
+  localparam int unsigned DetectorW = PhiProdW + 2;  // four products
   localparam int unsigned PhiShift = 6;
   localparam int unsigned GainProdW = GainW + 1 + PhiW;
   localparam int unsigned ThetaShift = 2;
@@ -46,14 +53,16 @@ module fm_phase
     phase_t                  loop;
     logic signed [TrigW-1:0] cos_value;
     logic signed [TrigW-1:0] sin_value;
+    logic                    two;         // two-antenna context
+    fm_cy_t                  ant1_y_rot;
   } source_t;
 
   typedef logic [AddrW-1:0] addr_t;
 
-  function automatic logic signed [PhiW-1:0] sat_phi(input logic signed [PhiProdW:0] value);
-    logic signed [PhiProdW:0] high;
-    logic signed [PhiProdW:0] low;
-    high = (PhiProdW + 1)'(2 ** (PhiW - 1) - 1);
+  function automatic logic signed [PhiW-1:0] sat_phi(input logic signed [DetectorW-1:0] value);
+    logic signed [DetectorW-1:0] high;
+    logic signed [DetectorW-1:0] low;
+    high = DetectorW'(2 ** (PhiW - 1) - 1);
     low  = -high - 1;
     if (value > high) return PhiW'(high);
     if (value < low) return PhiW'(low);
@@ -91,6 +100,9 @@ module fm_phase
   logic   [Cols-1:0] valid_s3;
   logic   [Cols-1:0] valid_s4;
   logic   [Cols-1:0] valid_s5;
+  logic              two_s1;
+  logic              two_s2;
+  logic              two_s3;
 
   always_comb begin
     for (int c = 0; c < Cols; c++) begin
@@ -106,12 +118,18 @@ module fm_phase
       valid_s3 <= '0;
       valid_s4 <= '0;
       valid_s5 <= '0;
+      two_s1   <= 1'b0;
+      two_s2   <= 1'b0;
+      two_s3   <= 1'b0;
     end else begin
       valid_s1 <= rd_en;
       valid_s2 <= valid_s1;
       valid_s3 <= valid_s2;
       valid_s4 <= valid_s3;
       valid_s5 <= valid_s4;
+      two_s1   <= issue.cfg.two_antennas;
+      two_s2   <= two_s1;
+      two_s3   <= two_s2;
     end
   end
 
@@ -145,6 +163,7 @@ module fm_phase
   lane_ctl_t [   Cols-1:0] lane_s17;
   lane_ctl_t [   Cols-1:0] lane_s18;
   fm_cy_t    [   Cols-1:0] error_s15;
+  fm_cy_t    [   Cols-1:0] error1_s15;
   source_t   [GMaxAll-1:0] win_state;
   logic      [   Cols-1:0] wr_en;
   addr_t     [   Cols-1:0] wr_addr;
@@ -171,6 +190,16 @@ module fm_phase
     logic signed [     ProdW:0] rot_im;
     fm_sample_t                 sample_s3;
     fm_cy_t                     y_s5;
+    logic signed [   ProdW-1:0] re1_cos_s4;
+    logic signed [   ProdW-1:0] im1_sin_s4;
+    logic signed [   ProdW-1:0] im1_cos_s4;
+    logic signed [   ProdW-1:0] re1_sin_s4;
+    logic signed [     ProdW:0] rot1_re;
+    logic signed [     ProdW:0] rot1_im;
+    fm_sample_t                 sample1_s3;
+    fm_cy_t                     y1_s5;
+    logic                       two_s4;
+    logic                       two_s5;
 
     fm_ram_1r1w #(
         .Depth (Depth),
@@ -206,6 +235,12 @@ module fm_phase
     // Products, on the interpolated sample in timing mode
     assign sample_s3 = tim_rot_valid[c] ? tim_rot[c] : rot_in[c];
 
+    // The second antenna reads as zero in a one-antenna context
+    always_comb begin
+      sample1_s3 = '0;
+      if (two_s3) sample1_s3 = tim_rot_valid[c] ? tim_rot1[c] : rot_in1[c];
+    end
+
     always_ff @(posedge clk) begin
       re_cos_s4 <= sample_s3.re * cos_s3;
       im_sin_s4 <= sample_s3.im * sin_s3;
@@ -216,9 +251,19 @@ module fm_phase
       sin_s4    <= sin_s3;
     end
 
+    always_ff @(posedge clk) begin
+      re1_cos_s4 <= sample1_s3.re * cos_s3;
+      im1_sin_s4 <= sample1_s3.im * sin_s3;
+      im1_cos_s4 <= sample1_s3.im * cos_s3;
+      re1_sin_s4 <= sample1_s3.re * sin_s3;
+      two_s4     <= two_s3;
+    end
+
     // Sums, rounded by 12 bits
-    assign rot_re = re_cos_s4 + im_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
-    assign rot_im = im_cos_s4 - re_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
+    assign rot_re  = re_cos_s4 + im_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
+    assign rot_im  = im_cos_s4 - re_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
+    assign rot1_re = re1_cos_s4 + im1_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
+    assign rot1_im = im1_cos_s4 - re1_sin_s4 + (ProdW + 1)'(2 ** (RotShift - 1));
 
     always_ff @(posedge clk) begin
       y_s5.re     <= YW'(rot_re >>> RotShift);
@@ -226,23 +271,31 @@ module fm_phase
       state_s5[c] <= state_s4;
       cos_s5      <= cos_s4;
       sin_s5      <= sin_s4;
+      y1_s5.re    <= YW'(rot1_re >>> RotShift);
+      y1_s5.im    <= YW'(rot1_im >>> RotShift);
+      two_s5      <= two_s4;
     end
 
     always_ff @(posedge clk) begin
-      source_s6[c].y_rot     <= y_s5;
-      source_s6[c].loop      <= state_s5[c];
-      source_s6[c].cos_value <= cos_s5;
-      source_s6[c].sin_value <= sin_s5;
+      source_s6[c].y_rot      <= y_s5;
+      source_s6[c].loop       <= state_s5[c];
+      source_s6[c].cos_value  <= cos_s5;
+      source_s6[c].sin_value  <= sin_s5;
+      source_s6[c].two        <= two_s5;
+      source_s6[c].ant1_y_rot <= y1_s5;
     end
 
-    assign fwd_y[c] = source_s6[c].y_rot;
+    assign fwd_y[c]  = source_s6[c].y_rot;
+    assign fwd_y1[c] = source_s6[c].ant1_y_rot;
   end
 
   for (genvar c = Cols; c < GMaxAll; c++) begin : g_unused_col
     logic unused_rot_in;
-    assign unused_rot_in = ^{rot_in[c], tim_rot_valid[c], tim_rot[c]};
+    assign unused_rot_in = ^{rot_in[c], rot_in1[c], tim_rot_valid[c], tim_rot[c], tim_rot1[c]};
     assign fwd_y[c] = '0;
+    assign fwd_y1[c] = '0;
     assign sel_eps[c] = '0;
+    assign sel_eps1[c] = '0;
   end
 
   // Terminal survivor of a FINAL cycle
@@ -326,18 +379,22 @@ module fm_phase
     init_s17     <= init_s16;
     init_s18     <= init_s17;
     for (int c = 0; c < Cols; c++) begin
-      error_s15[c] <= sel.lane[c].e;
+      error_s15[c]  <= sel.lane[c].e;
+      error1_s15[c] <= sel.lane[c].ant1_e;
     end
   end
 
   // Loop update. The detector uses Im{y' conj(s_hat)} = y'.re e.im - y'.im e.re, which equals
-  // the specification's form exactly and saves the subtraction stage for s_hat.
+  // the specification's form exactly and saves the subtraction stage for s_hat. The second
+  // antenna's y' is zero in a one-antenna context, so its two products vanish there.
   for (genvar c = 0; c < Cols; c++) begin : g_update
     logic signed [ PhiProdW-1:0] cross_re_s16;
     logic signed [ PhiProdW-1:0] cross_im_s16;
+    logic signed [ PhiProdW-1:0] cross1_re_s16;
+    logic signed [ PhiProdW-1:0] cross1_im_s16;
     logic        [   PhaseW-1:0] base_s16;
     logic signed [    FreqW-1:0] omega_s16;
-    logic signed [   PhiProdW:0] detector;
+    logic signed [DetectorW-1:0] detector;
     logic signed [     PhiW-1:0] phi_s17;
     logic        [   PhaseW-1:0] base_s17;
     logic signed [    FreqW-1:0] omega_s17;
@@ -353,14 +410,17 @@ module fm_phase
 
     // Detector products and theta + omega
     always_ff @(posedge clk) begin
-      cross_re_s16 <= win_state[c].y_rot.re * error_s15[c].im;
-      cross_im_s16 <= win_state[c].y_rot.im * error_s15[c].re;
-      base_s16     <= win_state[c].loop.theta + PhaseW'(win_state[c].loop.omega);
-      omega_s16    <= win_state[c].loop.omega;
+      cross_re_s16  <= win_state[c].y_rot.re * error_s15[c].im;
+      cross_im_s16  <= win_state[c].y_rot.im * error_s15[c].re;
+      cross1_re_s16 <= win_state[c].ant1_y_rot.re * error1_s15[c].im;
+      cross1_im_s16 <= win_state[c].ant1_y_rot.im * error1_s15[c].re;
+      base_s16      <= win_state[c].loop.theta + PhaseW'(win_state[c].loop.omega);
+      omega_s16     <= win_state[c].loop.omega;
     end
 
-    // Phase error
-    assign detector = cross_re_s16 - cross_im_s16 + (PhiProdW + 1)'(2 ** (PhiShift - 1));
+    // Phase error, both antennas summed in one carry-save tree ahead of the rounding
+    assign detector = DetectorW'(cross_re_s16) - DetectorW'(cross_im_s16) +
+        DetectorW'(cross1_re_s16) - DetectorW'(cross1_im_s16) + DetectorW'(2 ** (PhiShift - 1));
 
     always_ff @(posedge clk) begin
       phi_s17   <= sat_phi(detector >>> PhiShift);
@@ -405,7 +465,8 @@ module fm_phase
     end
   end
 
-  // Winning error in the frame ahead of the rotator, e·(C + jS), for the front filter
+  // Winning errors in the frame ahead of the rotator, e·(C + jS), for the front filter and the
+  // timing loop
   for (genvar c = 0; c < Cols; c++) begin : g_eps
     logic signed [2*TrigW-1:0] e_cos_re_s16;
     logic signed [2*TrigW-1:0] e_sin_im_s16;
@@ -413,6 +474,13 @@ module fm_phase
     logic signed [2*TrigW-1:0] e_sin_re_s16;
     logic signed [  2*TrigW:0] eps_re;
     logic signed [  2*TrigW:0] eps_im;
+    logic signed [2*TrigW-1:0] e1_cos_re_s16;
+    logic signed [2*TrigW-1:0] e1_sin_im_s16;
+    logic signed [2*TrigW-1:0] e1_cos_im_s16;
+    logic signed [2*TrigW-1:0] e1_sin_re_s16;
+    logic signed [  2*TrigW:0] eps1_re;
+    logic signed [  2*TrigW:0] eps1_im;
+    logic                      two_s16;
 
     always_ff @(posedge clk) begin
       e_cos_re_s16 <= error_s15[c].re * win_state[c].cos_value;
@@ -421,12 +489,28 @@ module fm_phase
       e_sin_re_s16 <= error_s15[c].re * win_state[c].sin_value;
     end
 
-    assign eps_re = e_cos_re_s16 - e_sin_im_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
-    assign eps_im = e_cos_im_s16 + e_sin_re_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
+    always_ff @(posedge clk) begin
+      e1_cos_re_s16 <= error1_s15[c].re * win_state[c].cos_value;
+      e1_sin_im_s16 <= error1_s15[c].im * win_state[c].sin_value;
+      e1_cos_im_s16 <= error1_s15[c].im * win_state[c].cos_value;
+      e1_sin_re_s16 <= error1_s15[c].re * win_state[c].sin_value;
+      two_s16       <= win_state[c].two;
+    end
+
+    assign eps_re  = e_cos_re_s16 - e_sin_im_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
+    assign eps_im  = e_cos_im_s16 + e_sin_re_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
+    assign eps1_re = e1_cos_re_s16 - e1_sin_im_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
+    assign eps1_im = e1_cos_im_s16 + e1_sin_re_s16 + (2 * TrigW + 1)'(2 ** (TrigFrac - 1));
 
     always_ff @(posedge clk) begin
       sel_eps[c].re <= sat_eps(eps_re >>> TrigFrac);
       sel_eps[c].im <= sat_eps(eps_im >>> TrigFrac);
+    end
+
+    // The select bus does not carry the antenna count, so the source's own flag zeroes it
+    always_ff @(posedge clk) begin
+      sel_eps1[c].re <= two_s16 ? sat_eps(eps1_re >>> TrigFrac) : '0;
+      sel_eps1[c].im <= two_s16 ? sat_eps(eps1_im >>> TrigFrac) : '0;
     end
   end
 

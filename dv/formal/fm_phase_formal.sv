@@ -117,17 +117,23 @@ module fm_phase_formal
 
   // Samples at the rotator, as the bypassed front filter hands them over at stage 3
   fm_sample_t [2:0] sample_q;
+  fm_sample_t [2:0] sample1_q;
   fm_sample_t [GMaxAll-1:0] rot_in;
+  fm_sample_t [GMaxAll-1:0] rot_in1;
 
   always_ff @(posedge clk) begin
-    sample_q <= {sample_q[1:0], issue.sample};
+    sample_q  <= {sample_q[1:0], issue.sample};
+    sample1_q <= {sample1_q[1:0], issue.ant1_sample};
   end
 
-  assign rot_in = {GMaxAll{sample_q[2]}};
+  assign rot_in  = {GMaxAll{sample_q[2]}};
+  assign rot_in1 = {GMaxAll{sample1_q[2]}};
 
   // Design under proof
   fm_cy_t      [GMaxAll-1:0] fwd_y;
+  fm_cy_t      [GMaxAll-1:0] fwd_y1;
   fm_cy_t      [GMaxAll-1:0] sel_eps;
+  fm_cy_t      [GMaxAll-1:0] sel_eps1;
   logic        [ PhaseW-1:0] final_phase;
   logic signed [  FreqW-1:0] final_freq;
 
@@ -139,10 +145,14 @@ module fm_phase_formal
       .issue        (issue),
       .sel          (sel),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_rot_valid('0),
       .tim_rot      ('0),
+      .tim_rot1     ('0),
       .fwd_y        (fwd_y),
+      .fwd_y1       (fwd_y1),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .final_phase  (final_phase),
       .final_freq   (final_freq)
   );

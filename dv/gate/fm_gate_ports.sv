@@ -228,11 +228,15 @@ module fm_gate_ports;
     sel_held.valid = 1'b1;
     port("input", "issue", $bits(issue_held), mask_t'(issue_held));
     port("input", "rot_in", $bits(fm_sample_t) * GMaxAll, '0);
+    port("input", "rot_in1", $bits(fm_sample_t) * GMaxAll, '0);
     port("input", "tim_rot_valid", GMaxAll, {GMaxAll{1'b1}});
     port("input", "tim_rot", $bits(fm_sample_t) * GMaxAll, '0);
+    port("input", "tim_rot1", $bits(fm_sample_t) * GMaxAll, '0);
     port("input", "sel", $bits(sel_held), mask_t'(sel_held));
     port("output", "fwd_y", $bits(fm_cy_t) * GMaxAll, '0);
+    port("output", "fwd_y1", $bits(fm_cy_t) * GMaxAll, '0);
     port("output", "sel_eps", $bits(fm_cy_t) * GMaxAll, '0);
+    port("output", "sel_eps1", $bits(fm_cy_t) * GMaxAll, '0);
     port("output", "final_phase", PhaseW, '0);
     port("output", "final_freq", FreqW, '0);
   endtask

@@ -1,4 +1,5 @@
-// Rotation and phase loop of fm_phase against an integer model of the specification
+// Rotation and phase loop of fm_phase against an integer model of the specification, with one
+// and two antennas
 module fm_phase_tb;
   import fm_pkg::*;
 
@@ -27,10 +28,14 @@ module fm_phase_tb;
   fm_issue_t issue;
   fm_sel_t sel;
   fm_cy_t [GMaxAll-1:0] fwd_y;
+  fm_cy_t [GMaxAll-1:0] fwd_y1;
   fm_sample_t [GMaxAll-1:0] rot_in;
+  fm_sample_t [GMaxAll-1:0] rot_in1;
   logic [GMaxAll-1:0] tim_rot_valid;
   fm_sample_t [GMaxAll-1:0] tim_rot;
+  fm_sample_t [GMaxAll-1:0] tim_rot1;
   fm_cy_t [GMaxAll-1:0] sel_eps;
+  fm_cy_t [GMaxAll-1:0] sel_eps1;
   logic [PhaseW-1:0] final_phase;
   logic signed [FreqW-1:0] final_freq;
 
@@ -41,24 +46,34 @@ module fm_phase_tb;
       .rst_n        (rst_n),
       .issue        (issue),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_rot_valid(tim_rot_valid),
       .tim_rot      (tim_rot),
+      .tim_rot1     (tim_rot1),
       .sel          (sel),
       .fwd_y        (fwd_y),
+      .fwd_y1       (fwd_y1),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .final_phase  (final_phase),
       .final_freq   (final_freq)
   );
 
-  // Rotator input as the front filter gives it in bypass: the step's sample, three cycles on
+  // Rotator inputs as the front filter gives them in bypass: the step's samples, three cycles on.
+  // The issue bus carries random second-antenna samples in every cycle.
   fm_sample_t [2:0] sample_line;
+  fm_sample_t [2:0] sample1_line;
 
   always_ff @(posedge clk) begin
-    sample_line <= {sample_line[1:0], issue.sample};
+    sample_line  <= {sample_line[1:0], issue.sample};
+    sample1_line <= {sample1_line[1:0], issue.ant1_sample};
   end
 
   always_comb begin
-    for (int c = 0; c < GMaxAll; c++) rot_in[c] = sample_line[2];
+    for (int c = 0; c < GMaxAll; c++) begin
+      rot_in[c]  = sample_line[2];
+      rot_in1[c] = sample1_line[2];
+    end
   end
 
   // A reset edge at time 1 clears every flop before the first clock edge.
@@ -77,6 +92,8 @@ module fm_phase_tb;
   int unsigned checks;
   int unsigned failures;
   int unsigned eps_checks;
+  int unsigned two_fwd_checks;
+  int unsigned two_eps_checks;
 
   function automatic void fail(string what);
     failures++;
@@ -135,21 +152,47 @@ module fm_phase_tb;
   int unsigned index_wrap;
   int unsigned phi_saturated;
   int unsigned freq_saturated;
+  int unsigned two_phi_saturated;
+  int unsigned two_sum_only_saturated;
 
-  function automatic void loop_update(input longint theta, input longint omega, input fm_cy_t y,
-                                      input fm_cy_t e, input longint g1, input longint g2,
-                                      output longint theta_next, output longint omega_next);
+  // Detector term of one antenna, Im{y' conj(s_hat)} with s_hat = y' - e
+  function automatic longint cross_term(fm_cy_t y, fm_cy_t e);
     longint s_re;
     longint s_im;
+    s_re = longint'(y.re) - longint'(e.re);
+    s_im = longint'(y.im) - longint'(e.im);
+    return longint'(y.im) * s_re - longint'(y.re) * s_im;
+  endfunction
+
+  // Both antennas' terms are summed exactly before the one rounding in a two-antenna context
+  function automatic void loop_update(input longint theta, input longint omega, input fm_cy_t y,
+                                      input fm_cy_t e, input bit two, input fm_cy_t y1,
+                                      input fm_cy_t e1, input longint g1, input longint g2,
+                                      output longint theta_next, output longint omega_next);
     longint detector;
     longint phi;
     longint theta_sum;
     longint omega_sum;
-    s_re = longint'(y.re) - longint'(e.re);
-    s_im = longint'(y.im) - longint'(e.im);
-    detector = rnd(longint'(y.im) * s_re - longint'(y.re) * s_im, 6);
+    if (two) begin
+      detector = rnd(cross_term(y, e) + cross_term(y1, e1), 6);
+      if (sat(
+              rnd(cross_term(y, e), 6), 16
+          ) == rnd(
+              cross_term(y, e), 6
+          ) && sat(
+              rnd(cross_term(y1, e1), 6), 16
+          ) == rnd(
+              cross_term(y1, e1), 6
+          ) && sat(
+              detector, 16
+          ) != detector)
+        two_sum_only_saturated++;
+    end else begin
+      detector = rnd(cross_term(y, e), 6);
+    end
     phi = sat(detector, 16);
     if (phi != detector) phi_saturated++;
+    if (two && phi != detector) two_phi_saturated++;
     theta_sum  = theta + omega + rnd(g1 * phi, 2);
     theta_next = ((theta_sum % TurnMod) + TurnMod) % TurnMod;
     omega_sum  = omega + rnd(g2 * phi, 10);
@@ -182,6 +225,7 @@ module fm_phase_tb;
     int          probes_left;
     longint      init_phase;
     longint      init_freq;
+    bit          two;
   } context_t;
 
   context_t contexts[$];
@@ -192,6 +236,7 @@ module fm_phase_tb;
   typedef struct packed {
     logic [GMaxAll-1:0]   mask;
     fm_cy_t [GMaxAll-1:0] y;
+    fm_cy_t [GMaxAll-1:0] y1;
   } fwd_expect_t;
 
   typedef struct packed {
@@ -203,6 +248,7 @@ module fm_phase_tb;
   typedef struct packed {
     logic [GMaxAll-1:0]               valid;
     fm_sample_t [GMaxAll-1:0] sample;
+    fm_sample_t [GMaxAll-1:0]         sample1;
   } tim_drive_t;
 
   fm_issue_t issue_at[int];
@@ -284,9 +330,12 @@ module fm_phase_tb;
     fm_issue_t one;
     fm_sel_t sel_one;
     fm_sample_t sample;
+    fm_sample_t sample1;
     fm_sample_t own_sample[MaxStates];
+    fm_sample_t own_sample1[MaxStates];
     bit timing;
     fm_cy_t y_src[MaxStates];
+    fm_cy_t y1_src[MaxStates];
     longint theta_next[MaxStates];
     longint omega_next[MaxStates];
     bit group_src[MaxStates];
@@ -305,6 +354,8 @@ module fm_phase_tb;
     base.x_base = '0;
     sample = random_sample();
     base.sample = sample;
+    sample1 = random_sample();
+    base.ant1_sample = sample1;
     cycles = (step == StepFinal) ? 1 : cx.cycles;
     positions = (cx.geom.r_log != 0) ? 1 : (1 << cx.geom.g_log);
 
@@ -328,6 +379,7 @@ module fm_phase_tb;
       fwd_at[t0+StFwd] = '0;
       fwd_at[t0+StFwd].mask[col] = 1'b1;
       fwd_at[t0+StFwd].y[col] = rotate(sample, theta_model[cx.ctx][state]);
+      fwd_at[t0+StFwd].y1[col] = cx.two ? rotate(sample1, theta_model[cx.ctx][state]) : '0;
       cx.next_time = t0 + 1;
       return 1;
     end
@@ -337,6 +389,8 @@ module fm_phase_tb;
     for (int s = 0; s < cx.states; s++) begin
       own_sample[s] = timing ? random_sample() : sample;
       y_src[s] = rotate(own_sample[s], theta_model[cx.ctx][s]);
+      own_sample1[s] = timing ? random_sample() : sample1;
+      y1_src[s] = cx.two ? rotate(own_sample1[s], theta_model[cx.ctx][s]) : '0;
     end
 
     for (int cyc = 0; cyc < cycles; cyc++) begin
@@ -348,7 +402,10 @@ module fm_phase_tb;
       one.grp_last = cyc % cx.group_cycles == cx.group_cycles - 1;
       if (step != StepInit) fwd_at[t0+cyc+StFwd] = '0;
       tim_at[t0+cyc+StRotIn] = '0;
-      for (int c = 0; c < GMaxAll; c++) tim_at[t0+cyc+StRotIn].sample[c] = random_sample();
+      for (int c = 0; c < GMaxAll; c++) begin
+        tim_at[t0+cyc+StRotIn].sample[c]  = random_sample();
+        tim_at[t0+cyc+StRotIn].sample1[c] = random_sample();
+      end
       for (int pos = 0; pos < positions; pos++) begin
         state = int'(fm_source(cx.cfg, cx.geom, CycleW'(cyc), 4'(pos)));
         col = column_of(cx, state);
@@ -358,10 +415,12 @@ module fm_phase_tb;
         if (step != StepInit) begin
           fwd_at[t0+cyc+StFwd].mask[col] = 1'b1;
           fwd_at[t0+cyc+StFwd].y[col] = y_src[state];
+          fwd_at[t0+cyc+StFwd].y1[col] = y1_src[state];
         end
         if (timing) begin
-          tim_at[t0+cyc+StRotIn].valid[col]  = 1'b1;
-          tim_at[t0+cyc+StRotIn].sample[col] = own_sample[state];
+          tim_at[t0+cyc+StRotIn].valid[col]   = 1'b1;
+          tim_at[t0+cyc+StRotIn].sample[col]  = own_sample[state];
+          tim_at[t0+cyc+StRotIn].sample1[col] = own_sample1[state];
         end
       end
       issue_at[t0+cyc] = one;
@@ -393,6 +452,7 @@ module fm_phase_tb;
               int y;
               int pred;
               fm_cy_t e;
+              fm_cy_t e1;
               dest = ((s << cx.k) | x) % cx.states;
               // Each destination once, from its digit-0 predecessor's pass
               if (int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), '0)) != s) continue;
@@ -401,11 +461,13 @@ module fm_phase_tb;
               y = $urandom_range(cx.labels - 1);
               pred = int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), LabelW'(y)));
               e = random_error();
+              e1 = random_error();
               sel_one.lane[col].valid = 1'b1;
               sel_one.lane[col].state = StateW'(dest);
               sel_one.lane[col].row = RowW'(row_of(cx, dest));
               sel_one.lane[col].y = LabelW'(y);
               sel_one.lane[col].e = e;
+              sel_one.lane[col].ant1_e = e1;
               sel_one.lane[col].sv = 1'b1;
               if (step == StepInit) begin
                 sel_one.lane[col].win_pos = LabelW'($urandom);
@@ -417,9 +479,11 @@ module fm_phase_tb;
                 if (!eps_at.exists(last_issue + StEps + j)) eps_at[last_issue+StEps+j] = '0;
                 eps_at[last_issue+StEps+j].mask[col] = 1'b1;
                 eps_at[last_issue+StEps+j].y[col] = derotate(e, theta_model[cx.ctx][pred]);
+                eps_at[last_issue+StEps+j].y1[col] = cx.two ?
+                    derotate(e1, theta_model[cx.ctx][pred]) : '0;
                 loop_update(theta_model[cx.ctx][pred], omega_model[cx.ctx][pred], y_src[pred], e,
-                            longint'(cx.cfg.g1), longint'(cx.cfg.g2), theta_next[dest],
-                            omega_next[dest]);
+                            cx.two, y1_src[pred], e1, longint'(cx.cfg.g1), longint'(cx.cfg.g2),
+                            theta_next[dest], omega_next[dest]);
               end
             end
           end
@@ -441,7 +505,8 @@ module fm_phase_tb;
   endfunction
 
   function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base,
-                                      longint init_phase, longint init_freq, int g1, int g2);
+                                      longint init_phase, longint init_freq, int g1, int g2,
+                                      bit two = 1'b0);
     context_t cx;
     cx.cfg = '0;
     cx.cfg.m_log = 3'(m_log);
@@ -454,6 +519,7 @@ module fm_phase_tb;
     cx.cfg.g1 = GainW'(g1);
     cx.cfg.g2 = GainW'(g2);
     cx.cfg.slot_base = RowW'(slot_base);
+    cx.cfg.two_antennas = two;
     cx.geom = fm_geometry(cx.cfg, LanesLog, GmaxLog);
     cx.ctx = contexts.size();
     cx.n = n;
@@ -470,6 +536,7 @@ module fm_phase_tb;
     cx.probes_left = 0;
     cx.init_phase = init_phase;
     cx.init_freq = init_freq;
+    cx.two = two;
     contexts.push_back(cx);
   endfunction
 
@@ -489,12 +556,15 @@ module fm_phase_tb;
           longint'($floor(16384.0 * $sin(2.0 * 3.14159265358979323846 * real'(i) / 1024.0) + 0.5));
     end
 
-    // Geometries of the build, with phase and frequency starts near the wrap points
+    // Geometries of the build, with phase and frequency starts near the wrap points. The
+    // one-antenna contexts see random second-antenna samples and errors, which must not matter.
     if (Build.g_max == 1) begin
       add_context(4, 2, 2, 2, 0, 0, 64'h7FF000, 64'sd3000, 9000, 30000);
       add_context(2, 1, 3, 2, 2, 16, 64'h000400, -64'sd4000, 7417, 20000);
       add_context(3, 3, 3, 3, 0, 20, 64'hFFE800, 64'sd500, 30000, 60000);
       add_context(4, 1, 1, 1, 0, 28, 64'h800200, 64'sh7FFF00, 1000, 65535);
+      add_context(4, 2, 2, 2, 0, 48, 64'hFFF000, -64'sd3000, 9000, 30000, 1'b1);
+      add_context(3, 3, 3, 3, 0, 64, 64'h7FE800, 64'sh7FFF00, 30000, 65535, 1'b1);
     end else begin
       add_context(6, 2, 2, 2, 0, 0, 64'h7FF000, 64'sd3000, 9000, 30000);
       add_context(2, 1, 3, 2, 2, 8, 64'h000400, -64'sd4000, 7417, 20000);
@@ -502,6 +572,8 @@ module fm_phase_tb;
       add_context(4, 1, 1, 1, 0, 11, 64'h800200, 64'sh7FFF00, 1000, 65535);
       add_context(4, 4, 4, 2, 4, 13, 64'h400000, -64'sh7FFFF0, 20000, 65535);
       add_context(8, 4, 4, 4, 0, 29, 64'hC00000, 64'sd70000, 4000, 8000);
+      add_context(6, 2, 2, 2, 0, 64, 64'hFFF000, -64'sd3000, 9000, 30000, 1'b1);
+      add_context(3, 3, 3, 3, 0, 80, 64'h7FE800, 64'sh7FFF00, 30000, 65535, 1'b1);
     end
 
     checks = 0;
@@ -510,6 +582,7 @@ module fm_phase_tb;
     sel = idle_sel();
     tim_rot_valid = '0;
     tim_rot = '0;
+    tim_rot1 = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -567,10 +640,14 @@ module fm_phase_tb;
       if (tim_at.exists(cycle)) begin
         tim_rot_valid = tim_at[cycle].valid;
         tim_rot = tim_at[cycle].sample;
+        tim_rot1 = tim_at[cycle].sample1;
         tim_at.delete(cycle);
       end else begin
         tim_rot_valid = '0;
-        for (int c = 0; c < GMaxAll; c++) tim_rot[c] = random_sample();
+        for (int c = 0; c < GMaxAll; c++) begin
+          tim_rot[c]  = random_sample();
+          tim_rot1[c] = random_sample();
+        end
       end
 
       if (fwd_at.exists(cycle)) begin
@@ -587,6 +664,20 @@ module fm_phase_tb;
                    int'(fwd_y[c].im),
                    int'(fwd_at[cycle].y[c].re),
                    int'(fwd_at[cycle].y[c].im)
+                   ));
+            end
+            checks++;
+            if (fwd_at[cycle].y1[c] != '0) two_fwd_checks++;
+            if (fwd_y1[c] !== fwd_at[cycle].y1[c]) begin
+              fail($sformatf(
+                   "%s cycle %0d column %0d: second antenna y' (%0d, %0d), expected (%0d, %0d)",
+                   BuildName,
+                   cycle,
+                   c,
+                   int'(fwd_y1[c].re),
+                   int'(fwd_y1[c].im),
+                   int'(fwd_at[cycle].y1[c].re),
+                   int'(fwd_at[cycle].y1[c].im)
                    ));
             end
           end
@@ -608,6 +699,20 @@ module fm_phase_tb;
                    int'(sel_eps[c].im),
                    int'(eps_at[cycle].y[c].re),
                    int'(eps_at[cycle].y[c].im)
+                   ));
+            end
+            checks++;
+            if (eps_at[cycle].y1[c] != '0) two_eps_checks++;
+            if (sel_eps1[c] !== eps_at[cycle].y1[c]) begin
+              fail($sformatf(
+                   "%s cycle %0d lane %0d: second antenna filter-frame error (%0d, %0d), expected (%0d, %0d)",
+                   BuildName,
+                   cycle,
+                   c,
+                   int'(sel_eps1[c].re),
+                   int'(sel_eps1[c].im),
+                   int'(eps_at[cycle].y1[c].re),
+                   int'(eps_at[cycle].y1[c].im)
                    ));
             end
           end
@@ -653,6 +758,15 @@ module fm_phase_tb;
     if (eps_checks < 100) fail($sformatf("only %0d filter-frame errors checked", eps_checks));
     if (phi_saturated == 0) fail("coverage: phase detector never saturated");
     if (freq_saturated == 0) fail("coverage: frequency never saturated");
+    $display(
+        "%s: second antenna y' %0d and errors %0d nonzero, detector sum saturated %0d (%0d only as a sum)",
+        BuildName, two_fwd_checks, two_eps_checks, two_phi_saturated, two_sum_only_saturated);
+    if (two_fwd_checks < 100)
+      fail($sformatf("only %0d second-antenna samples checked", two_fwd_checks));
+    if (two_eps_checks < 100)
+      fail($sformatf("only %0d second-antenna errors checked", two_eps_checks));
+    if (two_sum_only_saturated == 0)
+      fail("coverage: no two-antenna detector saturated only as a sum");
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
