@@ -114,6 +114,7 @@ module fm_mlse
   logic           [          GMaxAll-1:0]             tim_rot_valid;
   fm_sample_t     [          GMaxAll-1:0]             tim_rot;
   fm_sample_t     [          GMaxAll-1:0]             rot_in1;
+  fm_sample_t     [          BehindW-1:0]             tim_behind1;
   fm_sample_t     [          GMaxAll-1:0]             tim_rot1;
   logic signed    [           EpochW-1:0]             final_epoch;
   logic signed    [           EpochW-1:0]             final_drift;
@@ -124,9 +125,7 @@ module fm_mlse
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
-  /* verilator lint_off UNUSEDSIGNAL */
   fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
-  /* verilator lint_on UNUSEDSIGNAL */
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
@@ -305,10 +304,9 @@ module fm_mlse
       .sat_count    (sat_count)
   );
 
-  // Second antenna's filter output, zero until the front filter drives it, and its
-  // interpolated sample, zero until the timing unit drives it
-  assign rot_in1  = '0;
-  assign tim_rot1 = '0;
+  // Second antenna's filter output and history, zero until the front filter drives them
+  assign rot_in1     = '0;
+  assign tim_behind1 = '0;
 
   fm_phase #(
       .CFG(CFG)
@@ -337,10 +335,13 @@ module fm_mlse
       .rst_n      (rst_sync_n),
       .issue      (issue),
       .behind     (tim_behind),
+      .behind1    (tim_behind1),
       .sel        (sel),
       .sel_eps    (sel_eps),
+      .sel_eps1   (sel_eps1),
       .rot_valid  (tim_rot_valid),
       .rot_sample (tim_rot),
+      .rot_sample1(tim_rot1),
       .final_epoch(final_epoch),
       .final_drift(final_drift),
       .sat_valid  (tim_sat_valid),

@@ -4,7 +4,8 @@
 // sample goes to the rotator, and the forward side applies the last step's loop correction,
 // predicts the next epoch and interpolates the next sample there. After selection each
 // destination takes its winner's prediction and forms its detector from the winner's
-// derivative and the winning error in the filter frame.
+// derivative and the winning error in the filter frame. A two-antenna context interpolates
+// both antennas at the same epoch and sums their detector terms before the rounding.
 module fm_timing
   import fm_pkg::*;
 #(
@@ -14,10 +15,13 @@ module fm_timing
     input  logic                                rst_n,
     input  fm_issue_t                           issue,
     input  fm_sample_t  [          BehindW-1:0] behind,
+    input  fm_sample_t  [          BehindW-1:0] behind1,
     input  fm_sel_t                             sel,
     input  fm_cy_t      [          GMaxAll-1:0] sel_eps,
+    input  fm_cy_t      [          GMaxAll-1:0] sel_eps1,
     output logic        [          GMaxAll-1:0] rot_valid,
     output fm_sample_t  [          GMaxAll-1:0] rot_sample,
+    output fm_sample_t  [          GMaxAll-1:0] rot_sample1,
     output logic signed [           EpochW-1:0] final_epoch,
     output logic signed [           EpochW-1:0] final_drift,
     output logic                                sat_valid,
@@ -36,6 +40,7 @@ module fm_timing
   localparam int unsigned DriftSumW = EpochW + 2;
   localparam int unsigned EpochSumW = GainProdW + 2;
   localparam int unsigned DotW = 2 * DerivW;
+  localparam int unsigned DetectorW = DotW + 2;  // four products
   localparam int unsigned BufStage = 11;
   localparam int unsigned NextStage = 4;  // predicted epoch
 
@@ -50,15 +55,20 @@ module fm_timing
     logic signed [TimPhiW-1:0] phi;
     fm_sample_t sample;
     deriv_t                    deriv;
+    fm_sample_t                sample1;  // second antenna
+    deriv_t                    deriv1;
   } slot_t;
 
   // Source values kept with the survivor until the select stage
   typedef struct packed {
     logic signed [EpochW-1:0] epoch;
     logic signed [EpochW-1:0] drift;
-    deriv_t                   own_deriv;  // came with the sample rotated in this step
+    deriv_t                   own_deriv;   // came with the sample rotated in this step
     fm_sample_t sample;
     deriv_t                   deriv;
+    deriv_t                   own_deriv1;  // second antenna
+    fm_sample_t               sample1;
+    deriv_t                   deriv1;
   } source_t;
 
   typedef struct packed {
@@ -71,6 +81,8 @@ module fm_timing
     loop_t              loop;
     fm_sample_t sample;
     deriv_t             deriv;
+    fm_sample_t         sample1;
+    deriv_t             deriv1;
   } kept_t;
 
   // Per issue cycle
@@ -80,6 +92,7 @@ module fm_timing
     logic            init;
     logic            last;       // FINAL
     logic            first_rep;  // first of the cycles that repeat a source
+    logic            two;        // two-antenna context
     logic [CtxW-1:0] ctx;
   } meta_t;
 
@@ -106,10 +119,10 @@ module fm_timing
     return EpochW'(value);
   endfunction
 
-  function automatic logic signed [TimPhiW-1:0] sat_phi(input logic signed [DotW:0] value);
-    logic signed [DotW:0] high;
-    logic signed [DotW:0] low;
-    high = (DotW + 1)'(2 ** (TimPhiW - 1) - 1);
+  function automatic logic signed [TimPhiW-1:0] sat_phi(input logic signed [DetectorW-1:0] value);
+    logic signed [DetectorW-1:0] high;
+    logic signed [DetectorW-1:0] low;
+    high = DetectorW'(2 ** (TimPhiW - 1) - 1);
     low  = -high - 1;
     if (value > high) return TimPhiW'(high);
     if (value < low) return TimPhiW'(low);
@@ -135,6 +148,7 @@ module fm_timing
     issue_meta.init = issue.step == StepInit;
     issue_meta.last = issue.step == StepFinal;
     issue_meta.first_rep = (issue.cycle & rep_mask) == '0;
+    issue_meta.two = issue.cfg.two_antennas;
     issue_meta.ctx = issue.ctx;
   end
 
@@ -174,6 +188,8 @@ module fm_timing
   loop_t                start_s3;
   fm_pair_t [      1:0] ahead_s1;
   fm_pair_t [      1:0] ahead_s2;
+  fm_pair_t [      1:0] ahead1_s1;
+  fm_pair_t [      1:0] ahead1_s2;
 
   always_ff @(posedge clk) begin
     g1_s1    <= issue.cfg.tim_g1;
@@ -183,11 +199,15 @@ module fm_timing
     start_s3 <= start_s2;
     ahead_s1 <= {issue.ahead2, issue.ahead};
     ahead_s2 <= ahead_s1;
+    ahead1_s1 <= {issue.ant1_ahead2, issue.ant1_ahead};
+    ahead1_s2 <= ahead1_s1;
   end
 
   // Seven samples around the next pair, oldest first
   logic signed [Window-1:0][SampleW-1:0] window_re;
   logic signed [Window-1:0][SampleW-1:0] window_im;
+  logic signed [Window-1:0][SampleW-1:0] window1_re;
+  logic signed [Window-1:0][SampleW-1:0] window1_im;
 
   always_comb begin
     for (int i = 0; i < BehindW; i++) begin
@@ -202,6 +222,24 @@ module fm_timing
     end
   end
 
+  // Second antenna, all zero in a one-antenna context so that its slot values stay zero
+  always_comb begin
+    window1_re = '0;
+    window1_im = '0;
+    if (meta_s2.two) begin
+      for (int i = 0; i < BehindW; i++) begin
+        window1_re[i] = behind1[BehindW-1-i].re;
+        window1_im[i] = behind1[BehindW-1-i].im;
+      end
+      for (int p = 0; p < 2; p++) begin
+        window1_re[BehindW+2*p]   = ahead1_s2[p].even.re;
+        window1_im[BehindW+2*p]   = ahead1_s2[p].even.im;
+        window1_re[BehindW+2*p+1] = ahead1_s2[p].odd.re;
+        window1_im[BehindW+2*p+1] = ahead1_s2[p].odd.im;
+      end
+    end
+  end
+
   // Column memories, loop prediction and the source delay line
   logic    [Cols-1:0] wr_en;
   addr_t   [Cols-1:0] wr_addr;
@@ -211,6 +249,8 @@ module fm_timing
   logic    [Cols-1:0] event_s4;
   deriv_t  [Cols-1:0] own_deriv_s3;
   fm_sample_t [Cols-1:0] sample_s3;
+  deriv_t  [Cols-1:0] own_deriv1_s3;
+  fm_sample_t [Cols-1:0] sample1_s3;
 
   for (genvar c = 0; c < Cols; c++) begin : g_col
     logic signed [GainProdW-1:0] gain1_s2;
@@ -218,6 +258,8 @@ module fm_timing
     loop_t                       stored_s2;
     fm_sample_t                  sample_s2;
     deriv_t                      deriv_s2;
+    fm_sample_t                  sample1_s2;
+    deriv_t                      deriv1_s2;
     logic signed [DriftSumW-1:0] drift_sum;
     logic                        drift_sat_s3;
     logic signed [EpochSumW-1:0] base_s3;
@@ -239,11 +281,13 @@ module fm_timing
 
     // Loop gains on the last detector
     always_ff @(posedge clk) begin
-      gain1_s2  <= $signed({1'b0, g1_s1}) * rd_data[c].phi;
-      gain2_s2  <= $signed({1'b0, g2_s1}) * rd_data[c].phi;
-      stored_s2 <= {rd_data[c].epoch, rd_data[c].drift};
-      sample_s2 <= rd_data[c].sample;
-      deriv_s2  <= rd_data[c].deriv;
+      gain1_s2   <= $signed({1'b0, g1_s1}) * rd_data[c].phi;
+      gain2_s2   <= $signed({1'b0, g2_s1}) * rd_data[c].phi;
+      stored_s2  <= {rd_data[c].epoch, rd_data[c].drift};
+      sample_s2  <= rd_data[c].sample;
+      deriv_s2   <= rd_data[c].deriv;
+      sample1_s2 <= rd_data[c].sample1;
+      deriv1_s2  <= rd_data[c].deriv1;
     end
 
     // Drift, rounded as a shift plus the carry of the half LSB, and epoch less the gain step
@@ -251,11 +295,13 @@ module fm_timing
         DriftSumW'({1'b0, gain2_s2[TimDriftShift-1]});
 
     always_ff @(posedge clk) begin
-      stored_s3[c]    <= {stored_s2.epoch, sat_drift(drift_sum)};
-      drift_sat_s3    <= DriftSumW'(sat_drift(drift_sum)) != drift_sum;
-      base_s3         <= EpochSumW'(stored_s2.epoch) - EpochSumW'(gain1_s2);
-      sample_s3[c]    <= sample_s2;
-      own_deriv_s3[c] <= meta_s2.init ? '0 : deriv_s2;
+      stored_s3[c]     <= {stored_s2.epoch, sat_drift(drift_sum)};
+      drift_sat_s3     <= DriftSumW'(sat_drift(drift_sum)) != drift_sum;
+      base_s3          <= EpochSumW'(stored_s2.epoch) - EpochSumW'(gain1_s2);
+      sample_s3[c]     <= sample_s2;
+      own_deriv_s3[c]  <= meta_s2.init ? '0 : deriv_s2;
+      sample1_s3[c]    <= sample1_s2;
+      own_deriv1_s3[c] <= meta_s2.init ? '0 : deriv1_s2;
     end
 
     // Predicted epoch, or the start values at INIT
@@ -279,13 +325,15 @@ module fm_timing
       end
     end
 
-    assign rot_valid[c]  = valid_s3[c] && meta_s3.timing && meta_s3.symbol;
-    assign rot_sample[c] = sample_s3[c];
+    assign rot_valid[c]   = valid_s3[c] && meta_s3.timing && meta_s3.symbol;
+    assign rot_sample[c]  = sample_s3[c];
+    assign rot_sample1[c] = sample1_s3[c];
   end
 
   for (genvar c = Cols; c < GMaxAll; c++) begin : g_unused_col
-    assign rot_valid[c]  = 1'b0;
-    assign rot_sample[c] = '0;
+    assign rot_valid[c]   = 1'b0;
+    assign rot_sample[c]  = '0;
+    assign rot_sample1[c] = '0;
   end
 
   // Saturation events, one per source and step
@@ -331,6 +379,10 @@ module fm_timing
   logic signed [Cols-1:0][SampleW-1:0] next_im;
   logic signed [Cols-1:0][ DerivW-1:0] next_deriv_re;
   logic signed [Cols-1:0][ DerivW-1:0] next_deriv_im;
+  logic signed [Cols-1:0][SampleW-1:0] next1_re;
+  logic signed [Cols-1:0][SampleW-1:0] next1_im;
+  logic signed [Cols-1:0][ DerivW-1:0] next1_deriv_re;
+  logic signed [Cols-1:0][ DerivW-1:0] next1_deriv_im;
 
   always_comb begin
     for (int c = 0; c < Cols; c++) begin
@@ -358,18 +410,41 @@ module fm_timing
       .deriv (next_deriv_im)
   );
 
+  fm_timing_interp #(
+      .CFG(CFG)
+  ) u_interp1_re (
+      .clk   (clk),
+      .window(window1_re),
+      .epoch (interp_epoch),
+      .sample(next1_re),
+      .deriv (next1_deriv_re)
+  );
+
+  fm_timing_interp #(
+      .CFG(CFG)
+  ) u_interp1_im (
+      .clk   (clk),
+      .window(window1_im),
+      .epoch (interp_epoch),
+      .sample(next1_im),
+      .deriv (next1_deriv_im)
+  );
+
   // Loop values and the source's own derivative wait for the interpolator
-  loop_t  [Cols-1:0] next_line [  BufStage-NextStage];
-  deriv_t [Cols-1:0] deriv_line[BufStage-NextStage+1];
+  loop_t  [Cols-1:0] next_line  [  BufStage-NextStage];
+  deriv_t [Cols-1:0] deriv_line [BufStage-NextStage+1];
+  deriv_t [Cols-1:0] deriv1_line[BufStage-NextStage+1];
 
   always_ff @(posedge clk) begin
-    next_line[0]  <= next_s4;
-    deriv_line[0] <= own_deriv_s3;
+    next_line[0]   <= next_s4;
+    deriv_line[0]  <= own_deriv_s3;
+    deriv1_line[0] <= own_deriv1_s3;
     for (int s = 1; s < BufStage - NextStage; s++) begin
       next_line[s] <= next_line[s-1];
     end
     for (int s = 1; s <= BufStage - NextStage; s++) begin
-      deriv_line[s] <= deriv_line[s-1];
+      deriv_line[s]  <= deriv_line[s-1];
+      deriv1_line[s] <= deriv1_line[s-1];
     end
   end
 
@@ -380,13 +455,18 @@ module fm_timing
   always_comb begin
     src_state = '0;
     for (int c = 0; c < Cols; c++) begin
-      src_state[c].epoch     = next_line[BufStage-NextStage-1][c].epoch;
-      src_state[c].drift     = next_line[BufStage-NextStage-1][c].drift;
-      src_state[c].own_deriv = deriv_line[BufStage-NextStage][c];
-      src_state[c].sample.re = next_re[c];
-      src_state[c].sample.im = next_im[c];
-      src_state[c].deriv.re  = next_deriv_re[c];
-      src_state[c].deriv.im  = next_deriv_im[c];
+      src_state[c].epoch      = next_line[BufStage-NextStage-1][c].epoch;
+      src_state[c].drift      = next_line[BufStage-NextStage-1][c].drift;
+      src_state[c].own_deriv  = deriv_line[BufStage-NextStage][c];
+      src_state[c].sample.re  = next_re[c];
+      src_state[c].sample.im  = next_im[c];
+      src_state[c].deriv.re   = next_deriv_re[c];
+      src_state[c].deriv.im   = next_deriv_im[c];
+      src_state[c].own_deriv1 = deriv1_line[BufStage-NextStage][c];
+      src_state[c].sample1.re = next1_re[c];
+      src_state[c].sample1.im = next1_im[c];
+      src_state[c].deriv1.re  = next1_deriv_re[c];
+      src_state[c].deriv1.im  = next1_deriv_im[c];
     end
   end
 
@@ -439,15 +519,18 @@ module fm_timing
     end
   end
 
-  // Detector Re{conj(eps)·r'} from the winner's derivative
+  // Detector Re{conj(eps)·r'} from the winner's derivatives, summed over the antennas. The
+  // second antenna's derivative is zero in a one-antenna context.
   for (genvar c = 0; c < Cols; c++) begin : g_update
-    source_t                   win_s16;
-    source_t                   win_s17;
-    kept_t                     win_s18;
-    logic signed [   DotW-1:0] dot_re_s18;
-    logic signed [   DotW-1:0] dot_im_s18;
-    logic signed [     DotW:0] detector;
-    logic signed [TimPhiW-1:0] phi;
+    source_t                     win_s16;
+    source_t                     win_s17;
+    kept_t                       win_s18;
+    logic signed [     DotW-1:0] dot_re_s18;
+    logic signed [     DotW-1:0] dot_im_s18;
+    logic signed [     DotW-1:0] dot1_re_s18;
+    logic signed [     DotW-1:0] dot1_im_s18;
+    logic signed [DetectorW-1:0] detector;
+    logic signed [  TimPhiW-1:0] phi;
 
     always_ff @(posedge clk) begin
       win_s16 <= win_state[c];
@@ -455,14 +538,19 @@ module fm_timing
       win_s18 <= '{
           loop: '{epoch: win_s17.epoch, drift: win_s17.drift},
           sample : win_s17.sample,
-          deriv: win_s17.deriv
+          deriv: win_s17.deriv,
+          sample1: win_s17.sample1,
+          deriv1: win_s17.deriv1
       };
       dot_re_s18 <= sel_eps[c].re * win_s17.own_deriv.re;
       dot_im_s18 <= sel_eps[c].im * win_s17.own_deriv.im;
+      dot1_re_s18 <= sel_eps1[c].re * win_s17.own_deriv1.re;
+      dot1_im_s18 <= sel_eps1[c].im * win_s17.own_deriv1.im;
     end
 
-    assign detector = (DotW + 1)'(dot_re_s18) + (DotW + 1)'(dot_im_s18) +
-        (DotW + 1)'(2 ** (TimPhiShift - 1));
+    // One carry-save sum of the four products and the rounding half
+    assign detector = DetectorW'(dot_re_s18) + DetectorW'(dot_im_s18) + DetectorW'(dot1_re_s18) +
+        DetectorW'(dot1_im_s18) + DetectorW'(2 ** (TimPhiShift - 1));
     // INIT stores a zero detector even where the error is unknown
     assign phi = lane_s18[c].init ? '0 : sat_phi(detector >>> TimPhiShift);
 
@@ -475,17 +563,19 @@ module fm_timing
     end
 
     always_ff @(posedge clk) begin
-      wr_addr[c]        <= {lane_s18[c].bank, lane_s18[c].row};
-      wr_data[c].epoch  <= win_s18.loop.epoch;
-      wr_data[c].drift  <= win_s18.loop.drift;
-      wr_data[c].phi    <= phi;
-      wr_data[c].sample <= win_s18.sample;
-      wr_data[c].deriv  <= win_s18.deriv;
+      wr_addr[c]         <= {lane_s18[c].bank, lane_s18[c].row};
+      wr_data[c].epoch   <= win_s18.loop.epoch;
+      wr_data[c].drift   <= win_s18.loop.drift;
+      wr_data[c].phi     <= phi;
+      wr_data[c].sample  <= win_s18.sample;
+      wr_data[c].deriv   <= win_s18.deriv;
+      wr_data[c].sample1 <= win_s18.sample1;
+      wr_data[c].deriv1  <= win_s18.deriv1;
     end
   end
 
   logic unused_bits;
-  assign unused_bits = ^{sel_eps, win_state};
+  assign unused_bits = ^{sel_eps, sel_eps1, win_state, meta_s3.two};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -49,6 +49,8 @@ module fm_timing_formal
     fm_sel_lane_t [GMaxAll-1:0]        lane;
     fm_sample_t [BehindW-1:0]          behind;
     fm_cy_t [GMaxAll-1:0]              eps;
+    fm_sample_t [BehindW-1:0]          behind1;
+    fm_cy_t [GMaxAll-1:0]              eps1;
   } choice_t;
 
   choice_t pick;
@@ -124,18 +126,27 @@ module fm_timing_formal
   fm_sample_t [BehindW-1:0] behind_hold_q;
   fm_sample_t [BehindW-1:0] behind_s1;
   fm_sample_t [BehindW-1:0] behind_s2;
+  fm_sample_t [BehindW-1:0] behind1_now;
+  fm_sample_t [BehindW-1:0] behind1_hold_q;
+  fm_sample_t [BehindW-1:0] behind1_s1;
+  fm_sample_t [BehindW-1:0] behind1_s2;
 
-  assign behind_now = issue.step_first ? pick.behind : behind_hold_q;
+  assign behind_now  = issue.step_first ? pick.behind : behind_hold_q;
+  assign behind1_now = issue.step_first ? pick.behind1 : behind1_hold_q;
 
   always_ff @(posedge clk) begin
     behind_hold_q <= behind_now;
     behind_s1 <= (issue.step == StepInit) ? '0 : behind_now;
     behind_s2 <= behind_s1;
+    behind1_hold_q <= behind1_now;
+    behind1_s1 <= (issue.step == StepInit) ? '0 : behind1_now;
+    behind1_s2 <= behind1_s1;
   end
 
   // Design under proof. The filter-frame errors of fm_phase are free.
   logic        [          GMaxAll-1:0] rot_valid;
   fm_sample_t  [          GMaxAll-1:0] rot_sample;
+  fm_sample_t  [          GMaxAll-1:0] rot_sample1;
   logic signed [           EpochW-1:0] final_epoch;
   logic signed [           EpochW-1:0] final_drift;
   logic                                sat_valid;
@@ -149,10 +160,13 @@ module fm_timing_formal
       .rst_n      (rst_n),
       .issue      (issue),
       .behind     (behind_s2),
+      .behind1    (behind1_s2),
       .sel        (sel),
       .sel_eps    (pick.eps),
+      .sel_eps1   (pick.eps1),
       .rot_valid  (rot_valid),
       .rot_sample (rot_sample),
+      .rot_sample1(rot_sample1),
       .final_epoch(final_epoch),
       .final_drift(final_drift),
       .sat_valid  (sat_valid),

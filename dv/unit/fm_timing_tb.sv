@@ -1,4 +1,5 @@
-// Timing epoch of fm_timing against an integer model of the specification
+// Timing epoch of fm_timing against an integer model of the specification, with one and two
+// antennas
 module fm_timing_tb;
   import fm_pkg::*;
 
@@ -32,10 +33,13 @@ module fm_timing_tb;
   logic rst_n;
   fm_issue_t issue;
   fm_sample_t [BehindW-1:0] behind;
+  fm_sample_t [BehindW-1:0] behind1;
   fm_sel_t sel;
   fm_cy_t [GMaxAll-1:0] sel_eps;
+  fm_cy_t [GMaxAll-1:0] sel_eps1;
   logic [GMaxAll-1:0] rot_valid;
   fm_sample_t [GMaxAll-1:0] rot_sample;
+  fm_sample_t [GMaxAll-1:0] rot_sample1;
   logic signed [EpochW-1:0] final_epoch;
   logic signed [EpochW-1:0] final_drift;
   logic sat_valid;
@@ -49,10 +53,13 @@ module fm_timing_tb;
       .rst_n      (rst_n),
       .issue      (issue),
       .behind     (behind),
+      .behind1    (behind1),
       .sel        (sel),
       .sel_eps    (sel_eps),
+      .sel_eps1   (sel_eps1),
       .rot_valid  (rot_valid),
       .rot_sample (rot_sample),
+      .rot_sample1(rot_sample1),
       .final_epoch(final_epoch),
       .final_drift(final_drift),
       .sat_valid  (sat_valid),
@@ -78,6 +85,7 @@ module fm_timing_tb;
   int unsigned rot_checks;
   int unsigned final_checks;
   int unsigned sat_windows;
+  int unsigned two_rot_checks;
 
   function automatic void fail(string what);
     failures++;
@@ -109,20 +117,24 @@ module fm_timing_tb;
   int unsigned sample_sat;
   int unsigned phi_sat;
   int unsigned spanning_groups;
+  int unsigned two_sample_sat;
+  int unsigned two_sum_only_sat;
 
-  // Burst samples, s(m) = 0 outside 0 .. 2N - 1
-  longint samples_re[MaxContexts][MaxSamples];
-  longint samples_im[MaxContexts][MaxSamples];
+  // Burst samples of both antennas, s(m) = 0 outside 0 .. 2N - 1. Every context gets second
+  // antenna samples, which a one-antenna context must ignore.
+  longint samples_re[2][MaxContexts][MaxSamples];
+  longint samples_im[2][MaxContexts][MaxSamples];
   int symbol_count[MaxContexts];
 
-  function automatic longint sample_at(int ctx, int m, bit im);
+  function automatic longint sample_at(int ant, int ctx, int m, bit im);
     if (m < 0 || m >= 2 * symbol_count[ctx]) return 0;
-    return im ? samples_im[ctx][m] : samples_re[ctx][m];
+    return im ? samples_im[ant][ctx][m] : samples_re[ant][ctx][m];
   endfunction
 
-  // Catmull-Rom sample and derivative at 2(j + 1) + epoch, one component
-  function automatic void interpolate(input int ctx, input int j, input longint epoch, input bit im,
-                                      output longint value, output longint deriv);
+  // Catmull-Rom sample and derivative at 2(j + 1) + epoch, one component of one antenna
+  function automatic void interpolate(input int ant, input int ctx, input int j,
+                                      input longint epoch, input bit im, output longint value,
+                                      output longint deriv);
     longint whole;
     longint mu;
     longint x[4];
@@ -137,7 +149,7 @@ module fm_timing_tb;
     longint g0;
     whole = 2 * j + 2 + (epoch >>> 22);
     mu = (epoch >>> 10) & 4095;
-    for (int m = 0; m < 4; m++) x[m] = sample_at(ctx, int'(whole) + m - 1, im);
+    for (int m = 0; m < 4; m++) x[m] = sample_at(ant, ctx, int'(whole) + m - 1, im);
     a3 = -x[0] + 3 * x[1] - 3 * x[2] + x[3];
     a2 = 2 * x[0] - 5 * x[1] + 4 * x[2] - x[3];
     a1 = x[2] - x[0];
@@ -147,6 +159,7 @@ module fm_timing_tb;
     h0 = a0 + rnd(h1 * mu, 12);
     value = sat(rnd(h0, 1), 12);
     if (value != rnd(h0, 1)) sample_sat++;
+    if (ant == 1 && value != rnd(h0, 1)) two_sample_sat++;
     g1 = 2 * a2 + rnd(3 * a3 * mu, 12);
     g0 = a1 + rnd(g1 * mu, 12);
     deriv = sat(g0, 16);
@@ -161,6 +174,10 @@ module fm_timing_tb;
     longint r_im;
     longint d_re;
     longint d_im;
+    longint r1_re;  // second antenna
+    longint r1_im;
+    longint d1_re;
+    longint d1_im;
   } survivor_t;
 
   survivor_t model[MaxContexts][MaxStates];
@@ -190,6 +207,7 @@ module fm_timing_tb;
     int          probes_left;
     longint      init_epoch;
     longint      init_drift;
+    bit          two;
   } context_t;
 
   context_t contexts[$];
@@ -202,6 +220,7 @@ module fm_timing_tb;
     logic [GMaxAll-1:0]               mask;
     logic [GMaxAll-1:0]               valid;
     fm_sample_t [GMaxAll-1:0] sample;
+    fm_sample_t [GMaxAll-1:0]         sample1;
   } rot_expect_t;
 
   typedef struct packed {
@@ -218,7 +237,9 @@ module fm_timing_tb;
   fm_issue_t issue_at[int];
   fm_sel_t sel_at[int];
   behind_t behind_at[int];
+  behind_t behind1_at[int];
   eps_t eps_at[int];
+  eps_t eps1_at[int];
   rot_expect_t rot_at[int];
   final_expect_t final_at[int];
   sat_expect_t sat_at[int];
@@ -291,10 +312,10 @@ module fm_timing_tb;
     return value;
   endfunction
 
-  function automatic fm_pair_t pair_of(int ctx, int p);
+  function automatic fm_pair_t pair_of(int ant, int ctx, int p);
     fm_pair_t value;
-    value.even = pack_sample(sample_at(ctx, 2 * p, 0), sample_at(ctx, 2 * p, 1));
-    value.odd  = pack_sample(sample_at(ctx, 2 * p + 1, 0), sample_at(ctx, 2 * p + 1, 1));
+    value.even = pack_sample(sample_at(ant, ctx, 2 * p, 0), sample_at(ant, ctx, 2 * p, 1));
+    value.odd  = pack_sample(sample_at(ant, ctx, 2 * p + 1, 0), sample_at(ant, ctx, 2 * p + 1, 1));
     return value;
   endfunction
 
@@ -308,9 +329,11 @@ module fm_timing_tb;
 
   function automatic void new_burst(int ctx);
     symbol_count[ctx] = SymbolSteps;
-    for (int m = 0; m < MaxSamples; m++) begin
-      samples_re[ctx][m] = random_component();
-      samples_im[ctx][m] = random_component();
+    for (int ant = 0; ant < 2; ant++) begin
+      for (int m = 0; m < MaxSamples; m++) begin
+        samples_re[ant][ctx][m] = random_component();
+        samples_im[ant][ctx][m] = random_component();
+      end
     end
   endfunction
 
@@ -328,6 +351,7 @@ module fm_timing_tb;
     bit group_src[MaxStates];
     bit timing;
     behind_t history;
+    behind_t history1;
     int j;
     int cycles;
     int state;
@@ -348,11 +372,15 @@ module fm_timing_tb;
     if (step == StepInit) begin
       base.init.epoch = EpochW'(cx.init_epoch);
       base.init.drift = EpochW'(cx.init_drift);
-      base.ahead = pair_of(cx.ctx, 0);
-      base.ahead2 = pair_of(cx.ctx, 1);
+      base.ahead = pair_of(0, cx.ctx, 0);
+      base.ahead2 = pair_of(0, cx.ctx, 1);
+      base.ant1_ahead = pair_of(1, cx.ctx, 0);
+      base.ant1_ahead2 = pair_of(1, cx.ctx, 1);
     end else if (step != StepFinal) begin
-      base.ahead  = pair_of(cx.ctx, j + 1);
-      base.ahead2 = pair_of(cx.ctx, j + 2);
+      base.ahead = pair_of(0, cx.ctx, j + 1);
+      base.ahead2 = pair_of(0, cx.ctx, j + 2);
+      base.ant1_ahead = pair_of(1, cx.ctx, j + 1);
+      base.ant1_ahead2 = pair_of(1, cx.ctx, j + 2);
     end
     cycles = (step == StepFinal) ? 1 : cx.cycles;
     positions = (cx.geom.r_log != 0) ? 1 : (1 << cx.geom.g_log);
@@ -414,8 +442,16 @@ module fm_timing_tb;
         end
       end
       if (timing) integer_part_seen[2+int'(epoch_next[s]>>>22)]++;
-      interpolate(cx.ctx, j, epoch_next[s], 0, r_re, d_re);
-      interpolate(cx.ctx, j, epoch_next[s], 1, r_im, d_im);
+      interpolate(0, cx.ctx, j, epoch_next[s], 0, r_re, d_re);
+      interpolate(0, cx.ctx, j, epoch_next[s], 1, r_im, d_im);
+      next[s].r1_re = 0;
+      next[s].r1_im = 0;
+      next[s].d1_re = 0;
+      next[s].d1_im = 0;
+      if (cx.two) begin
+        interpolate(1, cx.ctx, j, epoch_next[s], 0, next[s].r1_re, next[s].d1_re);
+        interpolate(1, cx.ctx, j, epoch_next[s], 1, next[s].r1_im, next[s].d1_im);
+      end
       next[s].epoch = epoch_next[s];
       next[s].drift = drift_next[s];
       next[s].r_re  = r_re;
@@ -434,10 +470,13 @@ module fm_timing_tb;
       one.grp_first = cyc % cx.group_cycles == 0;
       one.grp_last = cyc % cx.group_cycles == cx.group_cycles - 1;
       for (int i = 0; i < BehindW; i++) begin
-        history[i] =
-            pack_sample(sample_at(cx.ctx, 2 * j + 1 - i, 0), sample_at(cx.ctx, 2 * j + 1 - i, 1));
+        history[i] = pack_sample(sample_at(0, cx.ctx, 2 * j + 1 - i, 0),
+                                 sample_at(0, cx.ctx, 2 * j + 1 - i, 1));
+        history1[i] = pack_sample(sample_at(1, cx.ctx, 2 * j + 1 - i, 0),
+                                  sample_at(1, cx.ctx, 2 * j + 1 - i, 1));
       end
       behind_at[t0+cyc+StBehind] = (step == StepInit) ? '0 : history;
+      behind1_at[t0+cyc+StBehind] = (step == StepInit) ? '0 : history1;
       rot_at[t0+cyc+StRotIn] = '0;
       rot_at[t0+cyc+StRotIn].mask = '1;
       for (int pos = 0; pos < positions; pos++) begin
@@ -450,6 +489,8 @@ module fm_timing_tb;
           rot_at[t0+cyc+StRotIn].valid[col] = 1'b1;
           rot_at[t0+cyc+StRotIn].sample[col] =
               pack_sample(model[cx.ctx][state].r_re, model[cx.ctx][state].r_im);
+          rot_at[t0+cyc+StRotIn].sample1[col] =
+              pack_sample(model[cx.ctx][state].r1_re, model[cx.ctx][state].r1_im);
         end
       end
       issue_at[t0+cyc] = one;
@@ -472,7 +513,9 @@ module fm_timing_tb;
       last_issue = t0 + (group + 1) * cx.group_cycles - 1;
       for (int out = 0; out < cx.out_cycles; out++) begin
         eps_t eps;
+        eps_t eps1;
         eps = random_eps();
+        eps1 = random_eps();
         sel_one = idle_sel();
         sel_one.valid = 1'b1;
         sel_one.ctx = CtxW'(cx.ctx);
@@ -491,6 +534,8 @@ module fm_timing_tb;
               int y;
               int pred;
               longint detector;
+              longint term0;
+              longint term1;
               dest = ((s << cx.k) | x) % cx.states;
               if (int'(fm_pred(StateW'(dest), 4'(cx.n), 3'(cx.k), '0)) != s) continue;
               if (cx.geom.g_log < 3'(cx.k) && (x >> cx.geom.g_log) != out) continue;
@@ -505,19 +550,30 @@ module fm_timing_tb;
                   LabelW'(column_of(cx, pred)) : LabelW'(y);
               pred_state = next[pred];
               if (step != StepInit) begin
-                detector = rnd(
-                    longint'(eps[col].re) * model[cx.ctx][pred].d_re +
-                               longint'(eps[col].im) * model[cx.ctx][pred].d_im,
-                    2
-                );
+                term0 = longint'(eps[col].re) * model[cx.ctx][pred].d_re +
+                    longint'(eps[col].im) * model[cx.ctx][pred].d_im;
+                term1 = longint'(eps1[col].re) * model[cx.ctx][pred].d1_re +
+                    longint'(eps1[col].im) * model[cx.ctx][pred].d1_im;
+                detector = cx.two ? rnd(term0 + term1, 2) : rnd(term0, 2);
                 pred_state.phi = sat(detector, 16);
                 if (timing && pred_state.phi != detector) phi_sat++;
+                if (timing && cx.two && pred_state.phi != detector && sat(
+                        rnd(term0, 2), 16
+                    ) == rnd(
+                        term0, 2
+                    ) && sat(
+                        rnd(term1, 2), 16
+                    ) == rnd(
+                        term1, 2
+                    ))
+                  two_sum_only_sat++;
               end
               model_next[dest] = pred_state;
             end
           end
         end
-        eps_at[last_issue+StEps+out] = eps;
+        eps_at[last_issue+StEps+out]  = eps;
+        eps1_at[last_issue+StEps+out] = eps1;
         if (sel_at.exists(last_issue + StSel + out)) fail("testbench: two select cycles collide");
         sel_at[last_issue+StSel+out] = sel_one;
         last_sel = last_issue + StSel + out;
@@ -532,7 +588,7 @@ module fm_timing_tb;
 
   function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base,
                                       bit tim_on, int g1, int g2, longint init_epoch,
-                                      longint init_drift);
+                                      longint init_drift, bit two = 1'b0);
     context_t cx;
     cx.cfg = '0;
     cx.cfg.m_log = 3'(m_log);
@@ -548,6 +604,7 @@ module fm_timing_tb;
     cx.cfg.tim_g1 = GainW'(g1);
     cx.cfg.tim_g2 = GainW'(g2);
     cx.cfg.slot_base = RowW'(slot_base);
+    cx.cfg.two_antennas = two;
     cx.geom = fm_geometry(cx.cfg, LanesLog, GmaxLog);
     cx.ctx = contexts.size();
     cx.n = n;
@@ -564,6 +621,7 @@ module fm_timing_tb;
     cx.probes_left = 0;
     cx.init_epoch = init_epoch;
     cx.init_drift = init_drift;
+    cx.two = two;
     contexts.push_back(cx);
     new_burst(cx.ctx);
   endfunction
@@ -579,13 +637,16 @@ module fm_timing_tb;
 
   initial begin
     // Geometries of the build. Drifts sweep the epoch through every integer part into both
-    // clamps, and large gains saturate the drift.
+    // clamps, and large gains saturate the drift. The one-antenna contexts see random second
+    // antenna samples and errors, which must not matter.
     if (Build.g_max == 1) begin
       add_context(4, 2, 2, 2, 0, 0, 1, 362, 1851, 64'sh0A0000, 0);
       add_context(3, 3, 3, 3, 0, 16, 1, 0, 0, -64'sh7FF000, 64'sh0A0000);
       add_context(4, 1, 1, 1, 0, 24, 1, 0, 0, 64'sh7FFF00, -64'sh0B0000);
       add_context(2, 1, 3, 2, 2, 40, 1, 65535, 65535, -64'sh200000, 64'sh7FFFF0);
       add_context(2, 2, 2, 2, 0, 44, 0, 362, 1851, 0, 0);
+      add_context(4, 2, 2, 2, 0, 48, 1, 362, 1851, -64'sh0A0000, 64'sh080000, 1'b1);
+      add_context(2, 1, 3, 2, 2, 64, 1, 65535, 65535, 64'sh200000, -64'sh7FFFF0, 1'b1);
     end else begin
       add_context(6, 2, 2, 2, 0, 0, 1, 362, 1851, 64'sh0A0000, 0);
       add_context(3, 3, 3, 3, 0, 8, 1, 0, 0, -64'sh7FF000, 64'sh0A0000);
@@ -593,6 +654,8 @@ module fm_timing_tb;
       add_context(4, 4, 4, 2, 4, 12, 1, 65535, 65535, -64'sh200000, 64'sh7FFFF0);
       add_context(2, 1, 3, 2, 2, 28, 0, 362, 1851, 0, 0);
       add_context(8, 4, 4, 4, 0, 29, 1, 2000, 9000, 64'sh100000, -64'sh001000);
+      add_context(6, 2, 2, 2, 0, 300, 1, 362, 1851, -64'sh0A0000, 64'sh080000, 1'b1);
+      add_context(4, 4, 4, 2, 4, 320, 1, 65535, 65535, 64'sh200000, -64'sh7FFFF0, 1'b1);
     end
 
     checks = 0;
@@ -600,7 +663,9 @@ module fm_timing_tb;
     issue = idle_issue();
     sel = idle_sel();
     behind = random_behind();
+    behind1 = random_behind();
     sel_eps = random_eps();
+    sel_eps1 = random_eps();
 
     // No step in reset, so no sample and no event
     repeat (3) begin
@@ -669,10 +734,14 @@ module fm_timing_tb;
       sel    = sel_at.exists(cycle) ? sel_at[cycle] : idle_sel();
       behind = behind_at.exists(cycle) ? behind_at[cycle] : random_behind();
       sel_eps = eps_at.exists(cycle) ? eps_at[cycle] : random_eps();
+      behind1 = behind1_at.exists(cycle) ? behind1_at[cycle] : random_behind();
+      sel_eps1 = eps1_at.exists(cycle) ? eps1_at[cycle] : random_eps();
       issue_at.delete(cycle);
       sel_at.delete(cycle);
       behind_at.delete(cycle);
       eps_at.delete(cycle);
+      behind1_at.delete(cycle);
+      eps1_at.delete(cycle);
 
       // Rotator input
       if (rot_at.exists(cycle)) begin
@@ -701,6 +770,19 @@ module fm_timing_tb;
                    int'(rot_at[cycle].sample[c].im)
                    ));
             end
+            if (rot_at[cycle].sample1[c] != '0) two_rot_checks++;
+            if (rot_sample1[c] !== rot_at[cycle].sample1[c]) begin
+              fail($sformatf(
+                   "%s cycle %0d column %0d: second antenna sample (%0d, %0d), expected (%0d, %0d)",
+                   BuildName,
+                   cycle,
+                   c,
+                   int'(rot_sample1[c].re),
+                   int'(rot_sample1[c].im),
+                   int'(rot_at[cycle].sample1[c].re),
+                   int'(rot_at[cycle].sample1[c].im)
+                   ));
+            end
           end
         end
         rot_at.delete(cycle);
@@ -717,8 +799,12 @@ module fm_timing_tb;
                "%s cycle %0d: final epoch %06h drift %06h, expected %06h %06h",
                BuildName,
                cycle,
-               {final_epoch},
-               {final_drift},
+               {
+                 final_epoch
+               },
+               {
+                 final_drift
+               },
                final_at[cycle].epoch,
                final_at[cycle].drift
                ));
@@ -795,6 +881,13 @@ module fm_timing_tb;
     if (phi_sat == 0) fail("coverage: timing detector never saturated");
     if (spanning_groups == 0) fail("coverage: no butterfly spanned several issue cycles");
     if (rot_checks < 1000) fail($sformatf("only %0d samples checked", rot_checks));
+    $display(
+        "%s: second antenna samples %0d nonzero, saturated %0d, detector saturated only as a sum %0d",
+        BuildName, two_rot_checks, two_sample_sat, two_sum_only_sat);
+    if (two_rot_checks < 500)
+      fail($sformatf("only %0d second-antenna samples checked", two_rot_checks));
+    if (two_sample_sat == 0) fail("coverage: second antenna's sample never saturated");
+    if (two_sum_only_sat == 0) fail("coverage: no two-antenna detector saturated only as a sum");
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
