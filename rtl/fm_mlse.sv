@@ -88,6 +88,7 @@ module fm_mlse
   fm_issue_t                                          issue;
   fm_tail_t       [          GMaxAll-1:0]             tail;
   fm_cy_t         [          GMaxAll-1:0]             fwd_y;
+  fm_cy_t         [          GMaxAll-1:0]             fwd_y1;
   fm_isi_t        [          GMaxAll-1:0]             fwd_isi;
   fm_tap_t        [          GMaxAll-1:0]             fwd_f0;
   fm_fwd_t        [          GMaxAll-1:0]             fwd;
@@ -112,6 +113,9 @@ module fm_mlse
   fm_sample_t     [          BehindW-1:0]             tim_behind;
   logic           [          GMaxAll-1:0]             tim_rot_valid;
   fm_sample_t     [          GMaxAll-1:0]             tim_rot;
+  fm_sample_t     [          GMaxAll-1:0]             rot_in1;
+  fm_sample_t     [          BehindW-1:0]             tim_behind1;
+  fm_sample_t     [          GMaxAll-1:0]             tim_rot1;
   logic signed    [           EpochW-1:0]             final_epoch;
   logic signed    [           EpochW-1:0]             final_drift;
   logic                                               tim_sat_valid;
@@ -121,11 +125,6 @@ module fm_mlse
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
-  // Second antenna between fm_ffe, fm_phase and fm_timing, of which only fm_ffe has its ports
-  /* verilator lint_off UNUSEDSIGNAL */
-  fm_sample_t     [          GMaxAll-1:0]             rot_in1;
-  fm_sample_t     [          BehindW-1:0]             tim_behind1;
-  /* verilator lint_on UNUSEDSIGNAL */
   fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
@@ -286,10 +285,6 @@ module fm_mlse
       .status_room     (status_room)
   );
 
-  // Antenna 1's filter-frame error stays zero until fm_phase drives it, and fm_ffe reads it in
-  // two-antenna contexts only
-  assign sel_eps1 = '0;
-
   fm_ffe #(
       .CFG(CFG)
   ) u_ffe (
@@ -319,11 +314,15 @@ module fm_mlse
       .rst_n        (rst_sync_n),
       .issue        (issue),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_rot_valid(tim_rot_valid),
       .tim_rot      (tim_rot),
+      .tim_rot1     (tim_rot1),
       .sel          (sel),
       .fwd_y        (fwd_y),
+      .fwd_y1       (fwd_y1),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .final_phase  (final_phase),
       .final_freq   (final_freq)
   );
@@ -335,10 +334,13 @@ module fm_mlse
       .rst_n      (rst_sync_n),
       .issue      (issue),
       .behind     (tim_behind),
+      .behind1    (tim_behind1),
       .sel        (sel),
       .sel_eps    (sel_eps),
+      .sel_eps1   (sel_eps1),
       .rot_valid  (tim_rot_valid),
       .rot_sample (tim_rot),
+      .rot_sample1(tim_rot1),
       .final_epoch(final_epoch),
       .final_drift(final_drift),
       .sat_valid  (tim_sat_valid),
@@ -383,10 +385,10 @@ module fm_mlse
   always_comb begin
     for (int col = 0; col < GMaxAll; col++) begin
       fwd[col].y_rot = fwd_y[col];
+      fwd[col].ant1_y_rot = fwd_y1[col];
       fwd[col].isi   = fwd_isi[col];
       fwd[col].f0    = fwd_f0[col];
       // No unit drives the second antenna's forward values yet
-      fwd[col].ant1_y_rot = '0;
       fwd[col].ant1_isi = '0;
       fwd[col].ant1_f0 = '0;
     end
