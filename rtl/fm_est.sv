@@ -3,7 +3,8 @@
 // Every source's taps are read from the current bank when its step issues, give the
 // residual ISI of its tail and f_0 on the forward bus, and travel with the tail through
 // the butterfly buffer to the select stage. There each destination takes its winner's
-// taps, adds the LMS gradient of the winning branch and is written to the other bank.
+// taps, adds the LMS gradient of the winning branch and is written to the other bank. A
+// two-antenna context keeps antenna 1's taps in the upper half of the slot's taps.
 module fm_est
   import fm_pkg::*;
 #(
@@ -18,6 +19,8 @@ module fm_est
     input  logic      [$clog2(CFG.contexts)-1:0] saved_wr_ctx,
     output fm_isi_t   [             GMaxAll-1:0] fwd_isi,
     output fm_tap_t   [             GMaxAll-1:0] fwd_f0,
+    output fm_isi_t   [             GMaxAll-1:0] fwd_ant1_isi,
+    output fm_tap_t   [             GMaxAll-1:0] fwd_ant1_f0,
     output fm_taps_t                             final_taps,
     output logic                                 sat_valid,
     output logic      [                CtxW-1:0] sat_ctx,
@@ -46,6 +49,7 @@ module fm_est
     logic [GMaxAll-1:0] valid;
     logic               final_step;
     logic               rls;
+    logic               two_antennas;
     logic [2:0]         l;
     logic [2:0]         m_log;
   } meta_t;
@@ -64,6 +68,7 @@ module fm_est
     end
     issue_meta.final_step = issue.valid && issue.step == StepFinal;
     issue_meta.rls = issue.cfg.est == EstRls;
+    issue_meta.two_antennas = issue.cfg.two_antennas;
     issue_meta.l = issue.cfg.l;
     issue_meta.m_log = issue.cfg.m_log;
   end
@@ -114,32 +119,36 @@ module fm_est
 
   // RLS contexts keep their taps with P in the RLS memory
   fm_tap_t [RlsLanes-1:0][RlsTaps-1:0] rls_taps;
+  fm_tap_t [RlsLanes-1:0][RlsTaps-1:0] rls_ant1_taps;
   taps_t   [ GMaxAll-1:0]              used_taps;
 
   if (CFG.rls) begin : g_rls
     fm_est_rls #(
         .CFG(CFG)
     ) u_rls (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .issue       (issue),
-        .tail        (tail),
-        .sel         (sel),
-        .saved_wr_en (saved_wr_en),
-        .saved_wr_ctx(saved_wr_ctx),
-        .src_taps    (rls_taps),
-        .sat_valid   (rls_sat_valid),
-        .sat_ctx     (rls_sat_ctx),
-        .sat_count   (rls_sat_count)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .issue        (issue),
+        .tail         (tail),
+        .sel          (sel),
+        .saved_wr_en  (saved_wr_en),
+        .saved_wr_ctx (saved_wr_ctx),
+        .src_taps     (rls_taps),
+        .src_ant1_taps(rls_ant1_taps),
+        .sat_valid    (rls_sat_valid),
+        .sat_ctx      (rls_sat_ctx),
+        .sat_count    (rls_sat_count)
     );
   end else begin : g_no_rls
     assign rls_taps      = '0;
+    assign rls_ant1_taps = '0;
     assign rls_sat_valid = 1'b0;
     assign rls_sat_ctx   = '0;
     assign rls_sat_count = '0;
   end
 
-  // Taps above the RLS taps stay in the tap memory, where the LMS path copies them.
+  // Taps above the RLS taps stay in the tap memory, where the LMS path copies them. Only
+  // a two-antenna context takes antenna 1's taps from the RLS memory.
   always_comb begin
     used_taps = src_taps_q;
     if (meta2_q.rls) begin
@@ -149,21 +158,31 @@ module fm_est
         end
       end
     end
+    if (meta2_q.rls && meta2_q.two_antennas && Taps >= 2 * RlsTaps) begin
+      for (int c = 0; c < RlsLanes; c++) begin
+        for (int i = 0; i < RlsTaps; i++) begin
+          used_taps[c][Taps/2+i] = rls_ant1_taps[c][i];
+        end
+      end
+    end
   end
 
   // Residual ISI and f_0
   fm_est_isi #(
       .CFG(CFG)
   ) u_isi (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .valid(meta2_q.valid),
-      .l    (meta2_q.l),
-      .m_log(meta2_q.m_log),
-      .taps (used_taps),
-      .tail (tail),
-      .isi  (fwd_isi),
-      .f0   (fwd_f0)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .valid       (meta2_q.valid),
+      .l           (meta2_q.l),
+      .m_log       (meta2_q.m_log),
+      .two_antennas(meta2_q.two_antennas),
+      .taps        (used_taps),
+      .tail        (tail),
+      .isi         (fwd_isi),
+      .f0          (fwd_f0),
+      .ant1_isi    (fwd_ant1_isi),
+      .ant1_f0     (fwd_ant1_f0)
   );
 
   // Winner's taps and tail

@@ -4,7 +4,9 @@
 // conjugate regressor once the winner's tail arrives from the butterfly buffer, and add
 // the winner's taps, the rounding constant and the gradient in one three-input sum.
 // Copies (fixed estimator, taps above L) and INIT values run through the same path with
-// a zero gradient, so every destination is written in the same cycle.
+// a zero gradient, so every destination is written in the same cycle. In a two-antenna
+// context the upper half of the taps is antenna 1's, which takes antenna 1's error over
+// the same regressor.
 module fm_est_lms
   import fm_pkg::*;
 #(
@@ -33,6 +35,7 @@ module fm_est_lms
   localparam int unsigned SumW = ProdW + 2;
   localparam int unsigned GradFrac = 14;
   localparam int unsigned ShiftW = SumW - GradFrac;
+  localparam int unsigned Half = Taps / 2;  // antenna 1's tap i is tap Half + i
 
   typedef logic signed [ScaledW-1:0] scaled_t;
   typedef logic signed [ProdW-1:0] prod_t;
@@ -47,10 +50,12 @@ module fm_est_lms
   logic             writes;
   logic             adapt;
   logic [GainW-1:0] step_size;
+  logic [GainW-1:0] ant1_step_size;
 
   assign writes = sel.valid && sel.step != StepFinal;
   assign adapt = sel.step != StepInit && sel.cfg.est == EstLms;
   assign step_size = adapt ? sel.cfg.mu : '0;
+  assign ant1_step_size = (adapt && sel.cfg.two_antennas) ? sel.cfg.mu : '0;
 
   logic  [GMaxAll-1:0] valid1_q;
   logic                bank1_q;
@@ -59,6 +64,7 @@ module fm_est_lms
   logic  [        2:0] l1_q;
   logic  [        2:0] m_log1_q;
   logic                hold_f0_1_q;
+  logic                two1_q;
   taps_t               init_taps1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,6 +86,7 @@ module fm_est_lms
       m_log1_q <= sel.cfg.m_log;
       // f_0 stays put while a front filter adapts, or both would shrink together
       hold_f0_1_q <= sel.cfg.ff_mode != FfBypass && sel.cfg.ff_mu != '0;
+      two1_q <= sel.cfg.two_antennas;
     end
     if (writes && sel.step == StepInit) begin
       for (int i = 0; i < Taps; i++) begin
@@ -135,24 +142,30 @@ module fm_est_lms
       scaled_t               scaled_im;
       scaled_t               scaled_re1_q;
       scaled_t               scaled_im1_q;
+      scaled_t               ant1_scaled_re;
+      scaled_t               ant1_scaled_im;
+      scaled_t               ant1_scaled_re1_q;
+      scaled_t               ant1_scaled_im1_q;
+      scaled_t   [ Taps-1:0] tap_scaled_re;
+      scaled_t   [ Taps-1:0] tap_scaled_im;
       fm_point_t             point0_1_q;
       logic      [RowsW-1:0] row1_q;
       logic      [RowsW-1:0] row2_q;
       logic      [RowsW-1:0] row3_q;
       fm_point_t [ Taps-1:0] regressor;
-      prod_t                 prod_rr      [Taps];
-      prod_t                 prod_ii      [Taps];
-      prod_t                 prod_ir      [Taps];
-      prod_t                 prod_ri      [Taps];
-      prod_t                 prod_rr2_q   [Taps];
-      prod_t                 prod_ii2_q   [Taps];
-      prod_t                 prod_ir2_q   [Taps];
-      prod_t                 prod_ri2_q   [Taps];
+      prod_t                 prod_rr           [Taps];
+      prod_t                 prod_ii           [Taps];
+      prod_t                 prod_ir           [Taps];
+      prod_t                 prod_ri           [Taps];
+      prod_t                 prod_rr2_q        [Taps];
+      prod_t                 prod_ii2_q        [Taps];
+      prod_t                 prod_ir2_q        [Taps];
+      prod_t                 prod_ri2_q        [Taps];
       taps_t                 taps2_q;
-      sum_t                  sum_re       [Taps];
-      sum_t                  sum_im       [Taps];
-      shift_t                shift_re     [Taps];
-      shift_t                shift_im     [Taps];
+      sum_t                  sum_re            [Taps];
+      sum_t                  sum_im            [Taps];
+      shift_t                shift_re          [Taps];
+      shift_t                shift_im          [Taps];
       taps_t                 updated;
       logic      [ Taps-1:0] tap_sat;
       taps_t                 taps3_q;
@@ -160,13 +173,21 @@ module fm_est_lms
       // Step size times error
       assign scaled_re = scaled_t'($signed({1'b0, step_size})) * scaled_t'(sel.lane[c].e.re);
       assign scaled_im = scaled_t'($signed({1'b0, step_size})) * scaled_t'(sel.lane[c].e.im);
+      assign ant1_scaled_re = scaled_t'($signed(
+          {1'b0, ant1_step_size}
+      )) * scaled_t'(sel.lane[c].ant1_e.re);
+      assign ant1_scaled_im = scaled_t'($signed(
+          {1'b0, ant1_step_size}
+      )) * scaled_t'(sel.lane[c].ant1_e.im);
 
       always_ff @(posedge clk) begin
         if (writes && sel.lane[c].valid) begin
-          scaled_re1_q <= scaled_re;
-          scaled_im1_q <= scaled_im;
-          point0_1_q   <= fm_point(sel.cfg.m_log, sel.lane[c].label);
-          row1_q       <= RowsW'(sel.lane[c].row);
+          scaled_re1_q      <= scaled_re;
+          scaled_im1_q      <= scaled_im;
+          ant1_scaled_re1_q <= ant1_scaled_re;
+          ant1_scaled_im1_q <= ant1_scaled_im;
+          point0_1_q        <= fm_point(sel.cfg.m_log, sel.lane[c].label);
+          row1_q            <= RowsW'(sel.lane[c].row);
         end
       end
 
@@ -179,15 +200,34 @@ module fm_est_lms
             regressor[i] = fm_point(m_log1_q, win_tail[c][LabelW*(i-1)+:LabelW]);
           end
         end
+
+        // Antenna 1's half repeats it
+        if (two1_q) begin
+          regressor[Half] = hold_f0_1_q ? '0 : point0_1_q;
+          for (int i = Half + 1; i < Taps; i++) begin
+            regressor[i] = '0;
+            if (3'(i - Half) <= l1_q) begin
+              regressor[i] = fm_point(m_log1_q, win_tail[c][LabelW*(i-Half-1)+:LabelW]);
+            end
+          end
+        end
+      end
+
+      // Error of each tap's antenna
+      always_comb begin
+        for (int i = 0; i < Taps; i++) begin
+          tap_scaled_re[i] = (two1_q && i >= Half) ? ant1_scaled_re1_q : scaled_re1_q;
+          tap_scaled_im[i] = (two1_q && i >= Half) ? ant1_scaled_im1_q : scaled_im1_q;
+        end
       end
 
       // e times conj(a), real and imaginary parts in two products each
       always_comb begin
         for (int i = 0; i < Taps; i++) begin
-          prod_rr[i] = prod_t'(scaled_re1_q) * prod_t'(regressor[i].re);
-          prod_ii[i] = prod_t'(scaled_im1_q) * prod_t'(regressor[i].im);
-          prod_ir[i] = prod_t'(scaled_im1_q) * prod_t'(regressor[i].re);
-          prod_ri[i] = prod_t'(scaled_re1_q) * prod_t'(regressor[i].im);
+          prod_rr[i] = prod_t'(tap_scaled_re[i]) * prod_t'(regressor[i].re);
+          prod_ii[i] = prod_t'(tap_scaled_im[i]) * prod_t'(regressor[i].im);
+          prod_ir[i] = prod_t'(tap_scaled_im[i]) * prod_t'(regressor[i].re);
+          prod_ri[i] = prod_t'(tap_scaled_re[i]) * prod_t'(regressor[i].im);
         end
       end
 
@@ -314,6 +354,10 @@ module fm_est_lms
       wr_bank
   ));
 
+  a_one_antenna_step_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) writes && !sel.cfg.two_antennas |->
+      ant1_step_size == '0);
+
   a_init_taps_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       writes && sel.step == StepInit |-> !$isunknown(
@@ -331,12 +375,15 @@ module fm_est_lms
           sel.lane[c].label
       ) && !$isunknown(
           sel.lane[c].row
-      ));
+      ) && (!sel.cfg.two_antennas || !$isunknown(
+          sel.lane[c].ant1_e
+      )));
 
       a_copy_is_exact :
       assert property (@(posedge clk) disable iff (!rst_n)
           valid1_q[c] && (init1_q || g_lane[c].g_used.scaled_re1_q == '0 &&
-          g_lane[c].g_used.scaled_im1_q == '0) |=>
+          g_lane[c].g_used.scaled_im1_q == '0 && g_lane[c].g_used.ant1_scaled_re1_q == '0 &&
+          g_lane[c].g_used.ant1_scaled_im1_q == '0) |=>
           g_lane[c].g_used.updated == g_lane[c].g_used.taps2_q &&
           g_lane[c].g_used.tap_sat == '0);
     end else begin : g_unused

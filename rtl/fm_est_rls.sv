@@ -4,7 +4,8 @@
 // source entries read at issue travel with their tails through a butterfly buffer of their
 // own, and each destination on the select bus takes its winner's entry, runs it through an
 // update lane and writes it to the other bank 26 cycles after its select cycle. The
-// terminal survivor's P is kept per context as part of the saved state.
+// terminal survivor's P is kept per context as part of the saved state. An entry also holds
+// antenna 1's taps, which a two-antenna context updates with the same gain.
 module fm_est_rls
   import fm_pkg::*;
 #(
@@ -20,6 +21,7 @@ module fm_est_rls
     input  logic                                  saved_wr_en,
     input  logic      [  CtxIdW-1:0]              saved_wr_ctx,
     output fm_tap_t   [RlsLanes-1:0][RlsTaps-1:0] src_taps,
+    output fm_tap_t   [RlsLanes-1:0][RlsTaps-1:0] src_ant1_taps,
     output logic                                  sat_valid,
     output logic      [    CtxW-1:0]              sat_ctx,
     output logic      [  CountW-1:0]              sat_count
@@ -120,6 +122,7 @@ module fm_est_rls
     end
 
     assign src_taps[c] = src_entry_q[c].taps;
+    assign src_ant1_taps[c] = src_entry_q[c].ant1_taps;
   end
 
   always_comb begin
@@ -177,12 +180,26 @@ module fm_est_rls
     end
   end
 
+  // The INIT step's issue says whether its taps come from the saved state. P is restored
+  // only with them, so a saved P never meets restarted taps.
+  logic [Contexts-1:0] taps_saved_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_saved_q <= '0;
+    end else if (issue.valid && issue.step == StepInit) begin
+      taps_saved_q[CtxIdW'(issue.ctx)] <= issue.init.taps_saved;
+    end
+  end
+
   // INIT entry: δ·I or the saved P, with the INIT taps
   logic                  use_saved_q;
   logic    [  GainW-1:0] delta_q;
   fm_tap_t [RlsTaps-1:0] init_taps_q;
+  fm_tap_t [RlsTaps-1:0] init_ant1_taps_q;
 
-  assign use_saved = sel.cfg.from_saved && saved_rls_q[CtxIdW'(sel_ctx)];
+  assign use_saved = sel.cfg.from_saved && saved_rls_q[CtxIdW'(sel_ctx)] &&
+      taps_saved_q[CtxIdW'(sel_ctx)];
 
   always_ff @(posedge clk) begin
     if (init_now) begin
@@ -190,6 +207,7 @@ module fm_est_rls
       delta_q     <= sel.cfg.mu;
       for (int i = 0; i < RlsTaps; i++) begin
         init_taps_q[i] <= sel.init.taps[i];
+        init_ant1_taps_q[i] <= sel.init.taps[RlsTaps+i];
       end
     end
   end
@@ -197,6 +215,7 @@ module fm_est_rls
   always_comb begin
     init_entry = '0;
     init_entry.taps = init_taps_q;
+    init_entry.ant1_taps = init_ant1_taps_q;
     if (use_saved_q) begin
       init_entry.p = saved_p;
     end else begin
@@ -238,6 +257,7 @@ module fm_est_rls
                       sel.cfg.ff_mu != '0),
         .sel_label(sel.lane[c].label),
         .sel_e(sel.lane[c].e),
+        .sel_ant1_e(sel.cfg.two_antennas ? sel.lane[c].ant1_e : '0),
         .sel_addr({sel.bank, dest_row}),
         .win_entry(win_survivor[c].entry),
         .win_tail(win_survivor[c].tail),

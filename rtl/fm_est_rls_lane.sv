@@ -3,9 +3,10 @@
 // The winner's P and taps arrive from the butterfly buffer one cycle after the select
 // cycle. We form u = P·a and aᴴPa with shift-and-add products of the symbol regressor,
 // take the reciprocal of w + aᴴPa, scale u into the gain k, and finish with the rank-one
-// update (P - k·ûᴴ)/w and the tap update f + e·conj(k). The entry itself waits in a small
-// delay RAM, and every entry outside the active set, or of an INIT step, is written back
-// unchanged, so the written state is always the winner's own state.
+// update (P - k·ûᴴ)/w and the tap update f + e·conj(k). Antenna 1's taps take the same
+// gain with antenna 1's error, which is zero in a one-antenna context. The entry itself
+// waits in a small delay RAM, and every entry outside the active set, or of an INIT step,
+// is written back unchanged, so the written state is always the winner's own state.
 module fm_est_rls_lane
   import fm_pkg::*;
 #(
@@ -21,6 +22,7 @@ module fm_est_rls_lane
     input  logic                       sel_ff_adapt,
     input  logic          [LabelW-1:0] sel_label,
     input  fm_cy_t                     sel_e,
+    input  fm_cy_t                     sel_ant1_e,
     input  logic          [ RowsW-1:0] sel_addr,
     // One cycle later
     input  fm_rls_entry_t              win_entry,
@@ -127,16 +129,19 @@ module fm_est_rls_lane
   fm_point_t                   point0_q;
   logic          [        2:0] m_log_q;
   fm_cy_t                      e_q        [20:1];
+  fm_cy_t                      ant1_e_q   [20:1];
   fm_point_t     [RlsTaps-1:0] regressor;
   fm_point_t     [RlsTaps-1:0] regressor_q[ 4:2];
   fm_rls_entry_t               entry;
 
   always_ff @(posedge clk) begin
     point0_q <= fm_point(sel_m_log, sel_label);
-    m_log_q  <= sel_m_log;
-    e_q[1]   <= sel_e;
+    m_log_q <= sel_m_log;
+    e_q[1] <= sel_e;
+    ant1_e_q[1] <= sel_ant1_e;
     for (int s = 2; s <= 20; s++) begin
       e_q[s] <= e_q[s-1];
+      ant1_e_q[s] <= ant1_e_q[s-1];
     end
   end
 
@@ -306,16 +311,20 @@ module fm_est_rls_lane
     return parts;
   endfunction
 
-  rank_part_t [1:0] diag_a_q[RlsTaps];
-  rank_part_t [1:0] diag_b_q[RlsTaps];
-  rank_part_t [1:0] off_rr_q[ RlsOff];
-  rank_part_t [1:0] off_ii_q[ RlsOff];
-  rank_part_t [1:0] off_ir_q[ RlsOff];
-  rank_part_t [1:0] off_ri_q[ RlsOff];
-  ek_t              ek_rr_q [RlsTaps];
-  ek_t              ek_ii_q [RlsTaps];
-  ek_t              ek_ir_q [RlsTaps];
-  ek_t              ek_ri_q [RlsTaps];
+  rank_part_t [1:0] diag_a_q    [RlsTaps];
+  rank_part_t [1:0] diag_b_q    [RlsTaps];
+  rank_part_t [1:0] off_rr_q    [ RlsOff];
+  rank_part_t [1:0] off_ii_q    [ RlsOff];
+  rank_part_t [1:0] off_ir_q    [ RlsOff];
+  rank_part_t [1:0] off_ri_q    [ RlsOff];
+  ek_t              ek_rr_q     [RlsTaps];
+  ek_t              ek_ii_q     [RlsTaps];
+  ek_t              ek_ir_q     [RlsTaps];
+  ek_t              ek_ri_q     [RlsTaps];
+  ek_t              ant1_ek_rr_q[RlsTaps];
+  ek_t              ant1_ek_ii_q[RlsTaps];
+  ek_t              ant1_ek_ir_q[RlsTaps];
+  ek_t              ant1_ek_ri_q[RlsTaps];
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < RlsTaps; i++) begin
@@ -325,6 +334,14 @@ module fm_est_rls_lane
       ek_ii_q[i]  <= ek_t'(e_q[20].im) * ek_t'(gain_q[i].im);
       ek_ir_q[i]  <= ek_t'(e_q[20].im) * ek_t'(gain_q[i].re);
       ek_ri_q[i]  <= ek_t'(e_q[20].re) * ek_t'(gain_q[i].im);
+    end
+
+    // Antenna 1's tap products with the same gain
+    for (int i = 0; i < RlsTaps; i++) begin
+      ant1_ek_rr_q[i] <= ek_t'(ant1_e_q[20].re) * ek_t'(gain_q[i].re);
+      ant1_ek_ii_q[i] <= ek_t'(ant1_e_q[20].im) * ek_t'(gain_q[i].im);
+      ant1_ek_ir_q[i] <= ek_t'(ant1_e_q[20].im) * ek_t'(gain_q[i].re);
+      ant1_ek_ri_q[i] <= ek_t'(ant1_e_q[20].re) * ek_t'(gain_q[i].im);
     end
     for (int i = 0; i < RlsTaps; i++) begin
       for (int j = i + 1; j < RlsTaps; j++) begin
@@ -344,11 +361,12 @@ module fm_est_rls_lane
     return rank_sum_t'(parts[0]) + (rank_sum_t'(parts[1]) <<< UHalfW);
   endfunction
 
-  rank_sum_t diag_sum[RlsTaps];
-  rank_sum_t off_sum [ RlsOff] [2];
-  t_t        diag_t_q[RlsTaps];
-  t_t        off_t_q [ RlsOff] [2];
-  grad_t     grad_q  [RlsTaps] [2];
+  rank_sum_t diag_sum   [RlsTaps];
+  rank_sum_t off_sum    [ RlsOff] [2];
+  t_t        diag_t_q   [RlsTaps];
+  t_t        off_t_q    [ RlsOff] [2];
+  grad_t     grad_q     [RlsTaps] [2];
+  grad_t     ant1_grad_q[RlsTaps] [2];
 
   always_comb begin
     for (int i = 0; i < RlsTaps; i++) begin
@@ -367,6 +385,10 @@ module fm_est_rls_lane
                                (EkW + 1)'(GradHalf)) >>> GradShift);
       grad_q[i][1] <= grad_t'(((EkW + 1)'(ek_ir_q[i]) - (EkW + 1)'(ek_ri_q[i]) +
                                (EkW + 1)'(GradHalf)) >>> GradShift);
+      ant1_grad_q[i][0] <= grad_t'(((EkW + 1)'(ant1_ek_rr_q[i]) + (EkW + 1)'(ant1_ek_ii_q[i]) +
+                                    (EkW + 1)'(GradHalf)) >>> GradShift);
+      ant1_grad_q[i][1] <= grad_t'(((EkW + 1)'(ant1_ek_ir_q[i]) - (EkW + 1)'(ant1_ek_ri_q[i]) +
+                                    (EkW + 1)'(GradHalf)) >>> GradShift);
     end
     for (int o = 0; o < RlsOff; o++) begin
       off_t_q[o][0] <= t_t'(off_sum[o][0] >>> RankShift);
@@ -452,6 +474,39 @@ module fm_est_rls_lane
       taps_q[s] <= taps_q[s-1];
       tap_sat_q[s] <= tap_sat_q[s-1];
       old_q[s] <= old_q[s-1];
+    end
+  end
+
+  // Antenna 1's new taps
+  function automatic logic signed [TapW-1:0] tap_add(input logic signed [TapW-1:0] tap,
+                                                     input grad_t grad, output logic hit);
+    f_t sum;
+    sum = f_t'(tap) + f_t'(grad);
+    hit = sum > f_t'(TapMax) || sum < f_t'(TapMin);
+    if (sum > f_t'(TapMax)) return TapMax;
+    if (sum < f_t'(TapMin)) return TapMin;
+    return TapW'(sum);
+  endfunction
+
+  fm_tap_t [RlsTaps-1:0] ant1_tap_new;
+  logic    [RlsTaps-1:0] ant1_hit_re;
+  logic    [RlsTaps-1:0] ant1_hit_im;
+  fm_tap_t [RlsTaps-1:0] ant1_taps_q   [25:23];
+  logic    [RlsTaps-1:0] ant1_tap_sat_q[25:23];
+
+  always_comb begin
+    for (int i = 0; i < RlsTaps; i++) begin
+      ant1_tap_new[i].re = tap_add(line_out.ant1_taps[i].re, ant1_grad_q[i][0], ant1_hit_re[i]);
+      ant1_tap_new[i].im = tap_add(line_out.ant1_taps[i].im, ant1_grad_q[i][1], ant1_hit_im[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ant1_taps_q[23] <= ant1_tap_new;
+    ant1_tap_sat_q[23] <= ant1_hit_re | ant1_hit_im;
+    for (int s = 24; s <= 25; s++) begin
+      ant1_taps_q[s] <= ant1_taps_q[s-1];
+      ant1_tap_sat_q[s] <= ant1_tap_sat_q[s-1];
     end
   end
 
@@ -555,8 +610,9 @@ module fm_est_rls_lane
     result = old_q[25];
     for (int i = 0; i < RlsTaps; i++) begin
       if (diag_update[i]) begin
-        result.taps[i]   = taps_q[25][i];
+        result.taps[i] = taps_q[25][i];
         result.p.diag[i] = diag_clamp[i];
+        result.ant1_taps[i] = ant1_taps_q[25][i];
       end
     end
     for (int o = 0; o < RlsOff; o++) begin
@@ -570,14 +626,15 @@ module fm_est_rls_lane
   always_ff @(posedge clk) begin
     wr_entry <= result;
     wr_sat   <= (diag_hit & diag_update) != '0 || (off_hit & off_update) != '0 ||
-        (tap_sat_q[25] & diag_update) != '0;
+        (tap_sat_q[25] & diag_update) != '0 || (ant1_tap_sat_q[25] & diag_update) != '0;
   end
 
   assign wr_en   = valid_q[Last];
   assign wr_addr = addr_q[Last];
 
   logic unused_inputs;
-  assign unused_inputs = ^{win_tail[TailW-1:LabelW*(RlsTaps-1)], u_round_q[19], e_q[1]};
+  assign unused_inputs = ^{win_tail[TailW-1:LabelW*(RlsTaps-1)], u_round_q[19], e_q[1],
+      ant1_e_q[1]};
 
   // Assertions
 `ifndef SYNTHESIS

@@ -90,6 +90,8 @@ module fm_mlse
   fm_cy_t         [          GMaxAll-1:0]             fwd_y;
   fm_isi_t        [          GMaxAll-1:0]             fwd_isi;
   fm_tap_t        [          GMaxAll-1:0]             fwd_f0;
+  fm_isi_t        [          GMaxAll-1:0]             fwd_ant1_isi;
+  fm_tap_t        [          GMaxAll-1:0]             fwd_ant1_f0;
   fm_fwd_t        [          GMaxAll-1:0]             fwd;
   fm_bm_t         [         LanesAll-1:0]             bm;
   fm_sel_t                                            sel;
@@ -357,6 +359,8 @@ module fm_mlse
       .saved_wr_ctx (saved_wr_ctx),
       .fwd_isi      (fwd_isi),
       .fwd_f0       (fwd_f0),
+      .fwd_ant1_isi (fwd_ant1_isi),
+      .fwd_ant1_f0  (fwd_ant1_f0),
       .final_taps   (final_taps),
       .sat_valid    (est_sat_valid),
       .sat_ctx      (est_sat_ctx),
@@ -372,6 +376,8 @@ module fm_mlse
       fwd[col].y_rot = fwd_y[col];
       fwd[col].isi   = fwd_isi[col];
       fwd[col].f0    = fwd_f0[col];
+      fwd[col].ant1_isi = fwd_ant1_isi[col];
+      fwd[col].ant1_f0 = fwd_ant1_f0[col];
     end
   end
 

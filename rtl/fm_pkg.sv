@@ -178,6 +178,7 @@ package fm_pkg;
   } fm_rls_p_t;
 
   typedef struct packed {
+    fm_tap_t [RlsTaps-1:0] ant1_taps;  // second antenna, slot taps RlsTaps and up
     fm_rls_p_t             p;
     fm_tap_t [RlsTaps-1:0] taps;
   } fm_rls_entry_t;
@@ -269,6 +270,8 @@ package fm_pkg;
     logic signed [EpochW-1:0] epoch;      // start epoch and drift, already chosen
     logic signed [EpochW-1:0] drift;
     logic                     tim_saved;  // saved state holds an epoch and a drift
+    logic                     taps_saved;    // INIT: taps and filter taps from the saved state
+    logic                     two_antennas;  // saved state: written by a two-antenna burst
   } fm_init_t;
 
   // One source survivor of an issue cycle, placed in its column

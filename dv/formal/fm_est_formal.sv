@@ -129,6 +129,8 @@ module fm_est_formal
   // Design under proof
   fm_isi_t  [          GMaxAll-1:0] fwd_isi;
   fm_tap_t  [          GMaxAll-1:0] fwd_f0;
+  fm_isi_t  [          GMaxAll-1:0] fwd_ant1_isi;
+  fm_tap_t  [          GMaxAll-1:0] fwd_ant1_f0;
   fm_taps_t                         final_taps;
   logic                             sat_valid;
   logic     [             CtxW-1:0] sat_ctx;
@@ -137,17 +139,19 @@ module fm_est_formal
   fm_est #(
       .CFG(CFG)
   ) dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .issue     (issue),
-      .tail      (tail_q[1]),
-      .sel       (sel),
-      .fwd_isi   (fwd_isi),
-      .fwd_f0    (fwd_f0),
-      .final_taps(final_taps),
-      .sat_valid (sat_valid),
-      .sat_ctx   (sat_ctx),
-      .sat_count (sat_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .issue       (issue),
+      .tail        (tail_q[1]),
+      .sel         (sel),
+      .fwd_isi     (fwd_isi),
+      .fwd_f0      (fwd_f0),
+      .fwd_ant1_isi(fwd_ant1_isi),
+      .fwd_ant1_f0 (fwd_ant1_f0),
+      .final_taps  (final_taps),
+      .sat_valid   (sat_valid),
+      .sat_ctx     (sat_ctx),
+      .sat_count   (sat_count)
   );
 
   // Tap memory writes as the memories see them

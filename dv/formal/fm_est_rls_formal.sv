@@ -130,6 +130,7 @@ module fm_est_rls_formal
 
   // Design under proof. Saved P belongs to burst control and is not written here.
   fm_tap_t [         RlsLanes-1:0][RlsTaps-1:0] src_taps;
+  fm_tap_t [         RlsLanes-1:0][RlsTaps-1:0] src_ant1_taps;
   logic                                         sat_valid;
   logic    [             CtxW-1:0]              sat_ctx;
   logic    [$clog2(GMaxAll+1)-1:0]              sat_count;
@@ -137,17 +138,18 @@ module fm_est_rls_formal
   fm_est_rls #(
       .CFG(CFG)
   ) dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .issue       (issue),
-      .tail        (tail_q[1]),
-      .sel         (sel),
-      .saved_wr_en (1'b0),
-      .saved_wr_ctx('0),
-      .src_taps    (src_taps),
-      .sat_valid   (sat_valid),
-      .sat_ctx     (sat_ctx),
-      .sat_count   (sat_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue        (issue),
+      .tail         (tail_q[1]),
+      .sel          (sel),
+      .saved_wr_en  (1'b0),
+      .saved_wr_ctx ('0),
+      .src_taps     (src_taps),
+      .src_ant1_taps(src_ant1_taps),
+      .sat_valid    (sat_valid),
+      .sat_ctx      (sat_ctx),
+      .sat_count    (sat_count)
   );
 
   // Entry memory writes as the memories see them

@@ -1,4 +1,5 @@
-// Random step sequences through fm_est against a per-survivor LMS and RLS reference model
+// Random step sequences through fm_est against a per-survivor LMS and RLS reference model,
+// with one and two antennas
 module fm_est_tb;
   import fm_pkg::*;
 
@@ -9,6 +10,7 @@ module fm_est_tb;
 `endif
 
   localparam int Taps = int'(CFG.taps);
+  localparam int Half = Taps / 2;  // antenna 1's tap i is slot tap Half + i
   localparam int Columns = int'(CFG.g_max);
   localparam int LanesLog = $clog2(int'(CFG.lanes));
   localparam int GMaxLog = $clog2(int'(CFG.g_max));
@@ -41,6 +43,8 @@ module fm_est_tb;
   fm_sel_t                                    sel;
   fm_isi_t   [                   GMaxAll-1:0] fwd_isi;
   fm_tap_t   [                   GMaxAll-1:0] fwd_f0;
+  fm_isi_t   [                   GMaxAll-1:0] fwd_ant1_isi;
+  fm_tap_t   [                   GMaxAll-1:0] fwd_ant1_f0;
   fm_taps_t                                   final_taps;
   logic                                       sat_valid;
   logic      [                      CtxW-1:0] sat_ctx;
@@ -63,6 +67,8 @@ module fm_est_tb;
       .saved_wr_ctx (saved_wr_ctx),
       .fwd_isi      (fwd_isi),
       .fwd_f0       (fwd_f0),
+      .fwd_ant1_isi (fwd_ant1_isi),
+      .fwd_ant1_f0  (fwd_ant1_f0),
       .final_taps   (final_taps),
       .sat_valid    (sat_valid),
       .sat_ctx      (sat_ctx),
@@ -164,36 +170,50 @@ module fm_est_tb;
     return int'((t >> (LabelW * (i - 1))) & 4'hf);
   endfunction
 
-  function automatic wide_t isi_of(taps_model_t f, logic [TailW-1:0] t, int l, int m_log);
+  // ISI of the antenna whose tap 0 is slot tap base
+  function automatic wide_t isi_of(taps_model_t f, logic [TailW-1:0] t, int l, int m_log, int base);
     wide_t sum;
     cpx_t  a;
     sum = '{re: 0, im: 0};
     for (int i = 1; i <= l; i++) begin
       a = point_of(m_log, tail_label(t, i));
-      sum.re += longint'(f[i].re) * a.re - longint'(f[i].im) * a.im;
-      sum.im += longint'(f[i].re) * a.im + longint'(f[i].im) * a.re;
+      sum.re += longint'(f[base+i].re) * a.re - longint'(f[base+i].im) * a.im;
+      sum.im += longint'(f[base+i].re) * a.im + longint'(f[base+i].im) * a.re;
     end
     return sum;
   endfunction
 
-  // LMS update of one survivor; returns whether any component saturated
+  int unsigned ant1_only_saturations;
+  int unsigned rls_ant1_only_saturations;
+
+  // LMS update of one survivor; returns whether any component saturated. With two antennas,
+  // antenna a's taps start at slot tap a·Half and take its own error.
   function automatic bit lms_of(ref taps_model_t f, input logic [TailW-1:0] t, input int label,
                                 input cpx_t e, input int l, input int m_log, input int mu,
-                                input bit hold_f0);
-    bit saturated;
+                                input bit hold_f0, input bit two, input cpx_t e1);
+    bit saturated[2];
     cpx_t a;
+    cpx_t ea;
     longint grad_re;
     longint grad_im;
-    saturated = 1'b0;
-    // While a front filter adapts, f_0 keeps its value
-    for (int i = hold_f0 ? 1 : 0; i <= l; i++) begin
-      a = (i == 0) ? point_of(m_log, label) : point_of(m_log, tail_label(t, i));
-      grad_re = longint'(e.re) * a.re + longint'(e.im) * a.im;
-      grad_im = longint'(e.im) * a.re - longint'(e.re) * a.im;
-      f[i].re = sat16(longint'(f[i].re) + rnd(longint'(mu) * grad_re, 14), saturated);
-      f[i].im = sat16(longint'(f[i].im) + rnd(longint'(mu) * grad_im, 14), saturated);
+    int base;
+    saturated = '{1'b0, 1'b0};
+    for (int ant = 0; ant < (two ? 2 : 1); ant++) begin
+      base = ant * Half;
+      ea   = (ant == 0) ? e : e1;
+      // While a front filter adapts, f_0 keeps its value
+      for (int i = hold_f0 ? 1 : 0; i <= l; i++) begin
+        a = (i == 0) ? point_of(m_log, label) : point_of(m_log, tail_label(t, i));
+        grad_re = longint'(ea.re) * a.re + longint'(ea.im) * a.im;
+        grad_im = longint'(ea.im) * a.re - longint'(ea.re) * a.im;
+        f[base+i].re =
+            sat16(longint'(f[base+i].re) + rnd(longint'(mu) * grad_re, 14), saturated[ant]);
+        f[base+i].im =
+            sat16(longint'(f[base+i].im) + rnd(longint'(mu) * grad_im, 14), saturated[ant]);
+      end
     end
-    return saturated;
+    if (saturated[1] && !saturated[0]) ant1_only_saturations++;
+    return saturated[0] || saturated[1];
   endfunction
 
   // RLS reference, written from the interface specification with 128-bit integers
@@ -273,7 +293,8 @@ module fm_est_tb;
   // RLS update of one survivor; returns whether a tap saturated or a P entry was clamped
   function automatic bit rls_of(ref taps_model_t f, ref p_model_t p, input logic [TailW-1:0] t,
                                 input int label, input cpx_t e, input int l, input int m_log,
-                                input bit ff_adapt, input int forget);
+                                input bit ff_adapt, input int forget, input bit two,
+                                input cpx_t e1);
     bit    active[4];
     cpx_t  a[4];
     bigc_t u[4];
@@ -289,8 +310,10 @@ module fm_est_tb;
     int    exponent;
     int    w_exponent;
     bit    clamped;
+    bit    ant1_saturated;
     p_model_t old;
     clamped = 1'b0;
+    ant1_saturated = 1'b0;
     old = p;
     for (int i = 0; i < 4; i++) begin
       active[i] = i <= l && !(i == 0 && ff_adapt);
@@ -361,8 +384,24 @@ module fm_est_tb;
           )),
           clamped
       );
+      // Antenna 1's taps take the same gain with their own error
+      if (two) begin
+        f[Half+i].re = sat16(
+            longint'(f[Half+i].re) + longint'(brnd(
+                big_t'(e1.re) * k[i].re + big_t'(e1.im) * k[i].im, 17
+            )),
+            ant1_saturated
+        );
+        f[Half+i].im = sat16(
+            longint'(f[Half+i].im) + longint'(brnd(
+                big_t'(e1.im) * k[i].re - big_t'(e1.re) * k[i].im, 17
+            )),
+            ant1_saturated
+        );
+      end
     end
-    return clamped;
+    if (ant1_saturated && !clamped) rls_ant1_only_saturations++;
+    return clamped || ant1_saturated;
   endfunction
 
   // Per-context model: taps and tail of every state in both banks
@@ -418,6 +457,7 @@ module fm_est_tb;
   fm_step_e ctx_next[Contexts];
   longint ctx_ready_at[Contexts];
   fm_taps_t ctx_init_taps[Contexts];
+  bit ctx_taps_saved[Contexts];
 
   initial begin
 `ifdef FM_TB_SMALL
@@ -438,6 +478,8 @@ module fm_est_tb;
     logic [GMaxAll-1:0] valid;
     fm_isi_t [GMaxAll-1:0] isi;
     fm_tap_t [GMaxAll-1:0] f0;
+    fm_isi_t [GMaxAll-1:0] ant1_isi;
+    fm_tap_t [GMaxAll-1:0] ant1_f0;
   } fwd_expect_t;
 
   typedef struct {
@@ -476,6 +518,9 @@ module fm_est_tb;
   int unsigned shared_winners;
   int unsigned empty_regressor_bursts;
   int unsigned saved_restores;
+  int unsigned saved_p_skipped;
+  int unsigned two_lms_bursts;
+  int unsigned two_rls_bursts;
 
   function automatic logic [31:0] random_word();
     return $urandom;
@@ -542,6 +587,13 @@ module fm_est_tb;
     endcase
     cfg.slot_base = RowW'(ctx_base[m]);
 
+    // Two antennas with up to half the taps each
+    cfg.two_antennas = 1'b0;
+    if (ctx_bursts[m] > 0 && $urandom_range(2) == 0) begin
+      cfg.two_antennas = 1'b1;
+      cfg.l = 3'($urandom_range(Half - 1));
+    end
+
     // RLS for up to 4 taps and 64 states, with the forgetting factor at both limits
     if (CFG.rls && set.n <= 6 && ($urandom_range(1) == 0 || saved_rls_m[m])) begin
       cfg.est = EstRls;
@@ -570,12 +622,18 @@ module fm_est_tb;
         cfg.ff_mu = 16'($urandom_range(65535, 1));
       end
       rls_bursts++;
+      if (cfg.two_antennas) two_rls_bursts++;
       if (cfg.forget == ForgetMin) forget_min_bursts++;
       if (cfg.forget == ForgetMax) forget_max_bursts++;
       if (cfg.l == 0 && (cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared) && cfg.ff_mu != 0) begin
         empty_regressor_bursts++;
       end
     end
+    if (cfg.est == EstLms && cfg.two_antennas) two_lms_bursts++;
+
+    // Burst control takes the taps from the saved state only when the antenna counts match,
+    // which the testbench draws.
+    ctx_taps_saved[m] = cfg.from_saved && $urandom_range(3) != 0;
     ctx_cfg[m] = cfg;
     for (int i = 0; i < TapsAll; i++) begin
       ctx_init_taps[m][i] = (i < Taps) ? fm_tap_t'(random_word()) : fm_tap_t'(0);
@@ -587,9 +645,10 @@ module fm_est_tb;
     end
     ctx_steps_left[m] = (set.n >= 8) ? 3 : $urandom_range(9, 4);
     ctx_next[m] = StepInit;
-    $display("ctx %0d burst %0d: M %0d, %0d states, U %0d, L %0d, %s mu %0d, G %0d, R %0d",
-             ctx_id[m], ctx_bursts[m], 1 << set.m_log, 1 << set.n, 1 << set.k, cfg.l,
-             cfg.est.name(), cfg.mu, 1 << geometry_of(cfg).g_log, 1 << geometry_of(cfg).r_log);
+    $display(
+        "ctx %0d burst %0d: M %0d, %0d states, U %0d, L %0d, %s mu %0d, G %0d, R %0d, antennas %0d",
+        ctx_id[m], ctx_bursts[m], 1 << set.m_log, 1 << set.n, 1 << set.k, cfg.l, cfg.est.name(),
+        cfg.mu, 1 << geometry_of(cfg).g_log, 1 << geometry_of(cfg).r_log, cfg.two_antennas + 1);
   endfunction
 
   // Overwrite one source entry in the RLS memory and the model with an arbitrary P, which is
@@ -610,6 +669,7 @@ module fm_est_tb;
       model_p[m][p][s].diag[i] = longint'($urandom_range(32'h7FFF_FFFF));
       entry.p.diag[i] = PW'(model_p[m][p][s].diag[i]);
       entry.taps[i] = to_tap(model_taps[m][p][s][i]);
+      entry.ant1_taps[i] = to_tap(model_taps[m][p][s][RlsTaps+i]);
     end
     for (int o = 0; o < 6; o++) begin
       model_p[m][p][s].off_re[o] = longint'(signed'(32'($urandom)));
@@ -753,6 +813,7 @@ module fm_est_tb;
         iss.cfg = cfg;
         iss.geom = geom;
         iss.init.taps = ctx_init_taps[m];
+        iss.init.taps_saved = ctx_taps_saved[m];
         for (int c = 0; c < GMaxAll; c++) begin
           iss.src[c].valid = 1'b0;
           used_col[c] = 1'b0;
@@ -778,11 +839,17 @@ module fm_est_tb;
           if (TailLabels < 7) tails[col] &= (fm_tail_t'(1) << (LabelW * TailLabels)) - 1;
           if (step != StepInit && model_known[m][p][s]) begin
             f = model_taps[m][p][s];
-            isi = isi_of(f, model_tail[m][p][s], cfg.l, cfg.m_log);
+            isi = isi_of(f, model_tail[m][p][s], cfg.l, cfg.m_log, 0);
             fwd.valid[col] = 1'b1;
             fwd.isi[col].re = IsiW'(isi.re);
             fwd.isi[col].im = IsiW'(isi.im);
             fwd.f0[col] = to_tap(f[0]);
+            if (cfg.two_antennas) begin
+              isi = isi_of(f, model_tail[m][p][s], cfg.l, cfg.m_log, Half);
+              fwd.ant1_isi[col].re = IsiW'(isi.re);
+              fwd.ant1_isi[col].im = IsiW'(isi.im);
+              fwd.ant1_f0[col] = to_tap(f[Half]);
+            end
           end
         end
         issue_at[c0+cyc] = iss;
@@ -880,6 +947,7 @@ module fm_est_tb;
         for (int i = 0; i < size_g; i++) begin
           int d, y, label, src;
           cpx_t e;
+          cpx_t e1;
           write_expect_t wr;
           d   = dest_list[j*size_g+i];
           col = int'(fm_column(StateW'(d), cfg.n, cfg.k, geom.g_log));
@@ -906,6 +974,12 @@ module fm_est_tb;
           lane.label = LabelW'(label);
           lane.e.re = YW'(e.re);
           lane.e.im = YW'(e.im);
+          // A one-antenna context must ignore whatever antenna 1's error holds
+          e1 = random_error();
+          if (cfg.two_antennas || $urandom_range(1) == 0) begin
+            lane.ant1_e.re = YW'(e1.re);
+            lane.ant1_e.im = YW'(e1.im);
+          end
           sl.lane[col] = lane;
           lane_states[col] = d;
           if (!lane.valid) continue;
@@ -924,11 +998,12 @@ module fm_est_tb;
             model_tail[m][!p[0]][d] = fm_tail_t'(random_word());
             model_known[m][!p[0]][d] = 1'b1;
             if (rls) begin
-              if (cfg.from_saved && saved_rls_m[m]) begin
+              if (cfg.from_saved && saved_rls_m[m] && ctx_taps_saved[m]) begin
                 model_p[m][!p[0]][d] = saved_p_m[m];
                 model_known[m][!p[0]][d] = saved_known_m[m];
                 if (j == 0 && i == 0) saved_restores++;
               end else begin
+                if (cfg.from_saved && saved_rls_m[m] && j == 0 && i == 0) saved_p_skipped++;
                 for (int t = 0; t < 4; t++) begin
                   model_p[m][!p[0]][d].diag[t] = longint'(cfg.mu) <<< 15;
                 end
@@ -952,7 +1027,9 @@ module fm_est_tb;
                   cfg.l,
                   cfg.m_log,
                   cfg.mu,
-                  cfg.ff_mode != FfBypass && cfg.ff_mu != 0
+                  cfg.ff_mode != FfBypass && cfg.ff_mu != 0,
+                  cfg.two_antennas,
+                  e1
               );
             end else if (rls) begin
               saturated = rls_of(
@@ -964,7 +1041,9 @@ module fm_est_tb;
                   cfg.l,
                   cfg.m_log,
                   (cfg.ff_mode == FfSurvivor || cfg.ff_mode == FfShared) && cfg.ff_mu != 0,
-                  int'(cfg.forget)
+                  int'(cfg.forget),
+                  cfg.two_antennas,
+                  e1
               );
               if (src inside {winners}) shared_winners++;
               winners.push_back(src);
@@ -1066,6 +1145,26 @@ module fm_est_tb;
           check(fwd_f0[c] == fwd_at[now].f0[c], $sformatf(
                 "column %0d f0 %s, expected %s", c, tap_text(fwd_f0[c]), tap_text(fwd_at[now].f0[c])
                 ));
+          check(fwd_ant1_isi[c] == fwd_at[now].ant1_isi[c], $sformatf(
+                "column %0d antenna 1 isi %s, expected %s",
+                c,
+                isi_text(
+                    fwd_ant1_isi[c]
+                ),
+                isi_text(
+                    fwd_at[now].ant1_isi[c]
+                )
+                ));
+          check(fwd_ant1_f0[c] == fwd_at[now].ant1_f0[c], $sformatf(
+                "column %0d antenna 1 f0 %s, expected %s",
+                c,
+                tap_text(
+                    fwd_ant1_f0[c]
+                ),
+                tap_text(
+                    fwd_at[now].ant1_f0[c]
+                )
+                ));
         end
       end
       fwd_at.delete(now);
@@ -1154,6 +1253,20 @@ module fm_est_tb;
                     i,
                     tap_text(
                         got.taps[i]
+                    ),
+                    tap_text(
+                        expected
+                    )
+                    ));
+              expected = to_tap(wr.taps[RlsTaps+i]);
+              check(got.ant1_taps[i] == expected, $sformatf(
+                    "RLS column %0d state %0d of ctx %0d: antenna 1 tap %0d is %s, expected %s",
+                    c,
+                    wr.state,
+                    ctx_id[wr.ctx],
+                    i,
+                    tap_text(
+                        got.ant1_taps[i]
                     ),
                     tap_text(
                         expected
@@ -1424,6 +1537,16 @@ module fm_est_tb;
     $display("RLS: forget at 0xFFC0 %0d, shared winners %0d, empty regressor bursts %0d",
              forget_max_bursts, shared_winners, empty_regressor_bursts);
     $display("RLS: restores from saved P %0d, negative aHPa %0d", saved_restores, negative_s_seen);
+    $display("RLS: saved P left for restarted taps %0d, two-antenna bursts %0d", saved_p_skipped,
+             two_rls_bursts);
+    $display("two-antenna LMS bursts %0d, destinations saturating on antenna 1 alone %0d (RLS %0d)",
+             two_lms_bursts, ant1_only_saturations, rls_ant1_only_saturations);
+    check(two_lms_bursts > 0 && ant1_only_saturations > 0,
+          "the run did not reach two-antenna LMS bursts and an antenna-1 saturation");
+    if (CFG.rls) begin
+      check(two_rls_bursts > 0 && saved_p_skipped > 0 && rls_ant1_only_saturations > 0,
+            "the run did not reach two-antenna RLS bursts, a saved P left and an antenna-1 saturation");
+    end
     if (CFG.rls) begin
 `ifndef FM_GATE_CFG
       check(
