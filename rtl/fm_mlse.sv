@@ -91,6 +91,8 @@ module fm_mlse
   fm_cy_t         [          GMaxAll-1:0]             fwd_y1;
   fm_isi_t        [          GMaxAll-1:0]             fwd_isi;
   fm_tap_t        [          GMaxAll-1:0]             fwd_f0;
+  fm_isi_t        [          GMaxAll-1:0]             fwd_ant1_isi;
+  fm_tap_t        [          GMaxAll-1:0]             fwd_ant1_f0;
   fm_fwd_t        [          GMaxAll-1:0]             fwd;
   fm_bm_t         [         LanesAll-1:0]             bm;
   fm_sel_t                                            sel;
@@ -372,6 +374,8 @@ module fm_mlse
       .saved_wr_ctx (saved_wr_ctx),
       .fwd_isi      (fwd_isi),
       .fwd_f0       (fwd_f0),
+      .fwd_ant1_isi (fwd_ant1_isi),
+      .fwd_ant1_f0  (fwd_ant1_f0),
       .final_taps   (final_taps),
       .sat_valid    (est_sat_valid),
       .sat_ctx      (est_sat_ctx),
@@ -388,9 +392,8 @@ module fm_mlse
       fwd[col].ant1_y_rot = fwd_y1[col];
       fwd[col].isi   = fwd_isi[col];
       fwd[col].f0    = fwd_f0[col];
-      // No unit drives the second antenna's forward values yet
-      fwd[col].ant1_isi = '0;
-      fwd[col].ant1_f0 = '0;
+      fwd[col].ant1_isi = fwd_ant1_isi[col];
+      fwd[col].ant1_f0 = fwd_ant1_f0[col];
     end
   end
 
