@@ -15,6 +15,8 @@ module fm_gate_tb;
 
   localparam int Contexts = `FM_GATE_CONTEXTS;
   localparam int CtxBits = $clog2(Contexts);
+  // InBeatW of fm_pkg, which the netlist runs do not compile
+  localparam int InBeatW = 48;
   localparam int HalfPeriod = 1563;
   localparam int ResetCycles = 8;
   localparam int KnownCycles = 200;
@@ -51,7 +53,7 @@ module fm_gate_tb;
   logic [         1:0] s_axil_rresp;
   logic                s_axil_rvalid;
   logic                s_axil_rready;
-  logic [        23:0] s_axis_tdata;
+  logic [ InBeatW-1:0] s_axis_tdata;
   logic [ CtxBits-1:0] s_axis_tuser;
   logic                s_axis_tlast;
   logic                s_axis_tvalid;
@@ -149,12 +151,12 @@ module fm_gate_tb;
   end
 
   // Case file
-  integer        command_count = 0;
-  integer        command_kind       [          MaxCommands];
-  logic   [31:0] command_arg        [          MaxCommands] [4];
-  integer        expected_count     [             Contexts];
-  logic   [33:0] expected_beat      [Contexts * MaxOutputs];
-  integer        expected_total = 0;
+  integer               command_count = 0;
+  integer               command_kind       [          MaxCommands];
+  logic   [InBeatW-1:0] command_arg        [          MaxCommands] [4];
+  integer               expected_count     [             Contexts];
+  logic   [       33:0] expected_beat      [Contexts * MaxOutputs];
+  integer               expected_total = 0;
 
   task automatic load_case(input [8*256-1:0] path);
     integer fd;
@@ -163,7 +165,7 @@ module fm_gate_tb;
     integer kind;
     reg [8*512-1:0] text;
     reg [8*16-1:0] word;
-    reg [31:0] arg[4];
+    reg [InBeatW-1:0] arg[4];
     reg [8*16-1:0] build;
     logic build_seen;
 
@@ -214,7 +216,9 @@ module fm_gate_tb;
       end else if (word == "O") begin
         fields = $sscanf(text, "%s %h %h %h %h", word, arg[0], arg[1], arg[2], arg[3]) == 5;
         if (fields && arg[0] < Contexts && expected_count[arg[0]] < MaxOutputs) begin
-          expected_beat[arg[0]*MaxOutputs+expected_count[arg[0]]] = {arg[2][0], arg[3][0], arg[1]};
+          expected_beat[arg[0]*MaxOutputs+expected_count[arg[0]]] = {
+            arg[2][0], arg[3][0], arg[1][31:0]
+          };
           expected_count[arg[0]] = expected_count[arg[0]] + 1;
           expected_total = expected_total + 1;
         end else begin
@@ -328,7 +332,7 @@ module fm_gate_tb;
     if (waited >= WaitLimit) fail("read timed out");
   endtask
 
-  task automatic send_sample(input [CtxBits-1:0] ctx, input [23:0] data, input last);
+  task automatic send_sample(input [CtxBits-1:0] ctx, input [InBeatW-1:0] data, input last);
     integer waited;
     s_axis_tdata  <= data;
     s_axis_tuser  <= ctx;
@@ -396,19 +400,19 @@ module fm_gate_tb;
     // Case replay
     for (index = 0; index < command_count; index = index + 1) begin
       case (command_kind[index])
-        CmdWrite: axil_write(command_arg[index][0][19:0], command_arg[index][1]);
+        CmdWrite: axil_write(command_arg[index][0][19:0], command_arg[index][1][31:0]);
         CmdRead: begin
           axil_read(command_arg[index][0][19:0], read_data, read_resp);
-          if (read_resp !== 2'd0 || (read_data & command_arg[index][2]) !== command_arg[index][1])
-          begin
+          if (read_resp !== 2'd0 ||
+              (read_data & command_arg[index][2][31:0]) !== command_arg[index][1][31:0]) begin
             $display("FAIL  cycle %0d: read %05x: %0d %08x mask %08x, expected 0 %08x", cycle,
-                     command_arg[index][0][19:0], read_resp, read_data, command_arg[index][2],
-                     command_arg[index][1]);
+                     command_arg[index][0][19:0], read_resp, read_data,
+                     command_arg[index][2][31:0], command_arg[index][1][31:0]);
             failures = failures + 1;
           end
         end
         CmdSample:
-        send_sample(command_arg[index][0][CtxBits-1:0], command_arg[index][1][23:0],
+        send_sample(command_arg[index][0][CtxBits-1:0], command_arg[index][1],
                     command_arg[index][2][0]);
         CmdIdle: repeat (command_arg[index][0]) @(posedge clk);
         default: wait_outputs(command_arg[index][0]);

@@ -1,6 +1,8 @@
 // Classes of the top-level testbench
 package fm_tb_pkg;
 
+  import fm_pkg::InBeatW;
+
   localparam int unsigned MaxContexts = 64;
   localparam real ClockMhz = 320.0;
 
@@ -25,20 +27,21 @@ package fm_tb_pkg;
   } fm_cmd_e;
 
   typedef struct {
-    fm_cmd_e     kind;
-    int          line;
-    string       build;
-    bit [19:0]   addr;
-    bit [31:0]   data;
-    bit [31:0]   mask;
-    bit [1:0]    resp;
-    bit          check_data;
-    bit          check_range;
-    bit [31:0]   high;
-    int unsigned ctx;
-    bit          tuser;
-    bit          tlast;
-    int unsigned cycles;
+    fm_cmd_e                  kind;
+    int                       line;
+    string                    build;
+    bit [19:0]                addr;
+    bit [31:0]                data;
+    bit [31:0]                mask;
+    bit [1:0]                 resp;
+    bit                       check_data;
+    bit                       check_range;
+    bit [31:0]                high;
+    int unsigned              ctx;
+    bit                       tuser;
+    bit                       tlast;
+    int unsigned              cycles;
+    bit [InBeatW-1:0] sample;
   } fm_command_t;
 
   typedef struct {
@@ -47,6 +50,12 @@ package fm_tb_pkg;
     bit        tlast;
     int        line;
   } fm_beat_t;
+
+  typedef struct {
+    bit [InBeatW-1:0] data;
+    bit               tlast;
+    int               line;
+  } fm_sample_t;
 
   typedef struct {
     bit [19:0] addr;
@@ -175,8 +184,8 @@ package fm_tb_pkg;
       end
     endfunction
 
-    // Hex without 0x, or decimal, at most 32 bits
-    local function bit number(string word, bit hex, output bit [31:0] value);
+    // Hex without 0x, or decimal, at most width bits
+    local function bit number(string word, bit hex, int unsigned width, output bit [63:0] value);
       bit [63:0] wide;
       int digit;
       wide  = 0;
@@ -188,9 +197,9 @@ package fm_tb_pkg;
         else if (hex && word[i] >= "A" && word[i] <= "F") digit = int'(word[i]) - 55;
         else return 0;
         wide = wide * (hex ? 16 : 10) + 64'(digit);
-        if (wide > 64'hffff_ffff) return 0;
+        if (wide >> width != 0) return 0;
       end
-      value = wide[31:0];
+      value = wide;
       return 1;
     endfunction
 
@@ -201,6 +210,8 @@ package fm_tb_pkg;
       string text;
       string words[$];
       bit [31:0] field[4];
+      bit [63:0] wide;
+      bit [InBeatW-1:0] sample;
       int fields;
       bit ok;
       bit line_ok;
@@ -226,12 +237,20 @@ package fm_tb_pkg;
         if (words.size() == 0) continue;
         cmd = '{kind: CmdSync, line: line, build: "", default: 0};
 
-        // Operands after the command word
+        // Operands after the command word. A sample takes both antennas' halves.
         line_ok = 1'b1;
         fields = words.size() - 1;
+        sample = '0;
         for (int i = 0; i < fields && i < 4; i++) begin
-          if (!number(words[i+1], !(words[0] inside {"IDLE", "RESET"}), field[i]))
+          if (!number(
+                  words[i+1],
+                  !(words[0] inside {"IDLE", "RESET"}),
+                  (words[0] == "S" && i == 1) ? InBeatW : 32,
+                  wide
+              ))
             line_ok = words[0] == "build";
+          field[i] = wide[31:0];
+          if (i == 1) sample = wide[InBeatW-1:0];
         end
 
         case (words[0])
@@ -271,12 +290,11 @@ package fm_tb_pkg;
             line_ok &= fields == 2 && field[0] <= 32'hfffff && field[1] <= 3;
           end
           "S": begin
-            cmd.kind  = CmdSample;
-            cmd.ctx   = field[0];
-            cmd.data  = field[1];
-            cmd.tlast = field[2][0];
-            line_ok &= fields == 3 && field[0] < contexts && field[1] <= 32'hffffff &&
-                field[2] <= 1;
+            cmd.kind   = CmdSample;
+            cmd.ctx    = field[0];
+            cmd.sample = sample;
+            cmd.tlast  = field[2][0];
+            line_ok &= fields == 3 && field[0] < contexts && field[2] <= 1;
           end
           "O": begin
             cmd.kind  = CmdOutput;
@@ -649,7 +667,7 @@ package fm_tb_pkg;
     int unsigned gap_percent;
     bit ignore_room;
 
-    fm_beat_t pending[MaxContexts][$];
+    fm_sample_t pending[MaxContexts][$];
     int unsigned queued;
     bit quick;
     bit flushing;
@@ -658,7 +676,7 @@ package fm_tb_pkg;
     bit offering;
     bit held;
     int unsigned offer_ctx;
-    fm_beat_t offer;
+    fm_sample_t offer;
     time offer_time;
     int unsigned high_edges;
 
@@ -672,8 +690,8 @@ package fm_tb_pkg;
       rng = new("stream", seed);
     endfunction
 
-    function void push(int unsigned ctx, bit [23:0] data, bit tlast, int line);
-      pending[ctx].push_back('{data: 32'(data), tuser: 1'b0, tlast: tlast, line: line});
+    function void push(int unsigned ctx, bit [InBeatW-1:0] data, bit tlast, int line);
+      pending[ctx].push_back('{data: data, tlast: tlast, line: line});
       queued++;
     endfunction
 
@@ -688,16 +706,19 @@ package fm_tb_pkg;
       return queued == 0;
     endfunction
 
+    // One draw fills both halves, so the generator's sequence is that of one antenna
     local function void drive_idle();
+      bit [31:0] noise;
+      noise = rng.next();
       vif.cb.s_axis_tvalid <= 1'b0;
-      vif.cb.s_axis_tdata  <= 24'(rng.next());
+      vif.cb.s_axis_tdata  <= InBeatW'({noise[31:8], noise[23:0]});
       vif.cb.s_axis_tuser  <= 6'(rng.next());
       vif.cb.s_axis_tlast  <= 1'(rng.next());
     endfunction
 
     local function void drive_offer();
       vif.cb.s_axis_tvalid <= 1'b1;
-      vif.cb.s_axis_tdata  <= offer.data[23:0];
+      vif.cb.s_axis_tdata  <= offer.data;
       vif.cb.s_axis_tuser  <= 6'(offer_ctx);
       vif.cb.s_axis_tlast  <= offer.tlast;
     endfunction
@@ -1153,7 +1174,7 @@ package fm_tb_pkg;
         case (cmd.kind)
           CmdWrite, CmdRead: register_access(cmd);
           CmdSample: begin
-            source.push(cmd.ctx, cmd.data[23:0], cmd.tlast, cmd.line);
+            source.push(cmd.ctx, cmd.sample, cmd.tlast, cmd.line);
             if (prompt) source.offer_now(cmd.ctx, prompt_after_reset);
           end
           CmdOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);

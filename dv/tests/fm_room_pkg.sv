@@ -1,6 +1,7 @@
 // Classes of the queue room testbench
 package fm_room_pkg;
 
+  import fm_pkg::InBeatW;
   import fm_tb_pkg::*;
 
   typedef enum {
@@ -17,18 +18,19 @@ package fm_room_pkg;
   } fm_room_cmd_e;
 
   typedef struct {
-    fm_room_cmd_e kind;
-    int           line;
-    bit [19:0]    addr;
-    bit [31:0]    data;
-    bit [31:0]    mask;
-    bit [1:0]     resp;
-    bit           check_data;
-    int unsigned  ctx;
-    bit           tuser;
-    bit           tlast;
-    int unsigned  count;
-    int unsigned  limit;
+    fm_room_cmd_e             kind;
+    int                       line;
+    bit [19:0]                addr;
+    bit [31:0]                data;
+    bit [31:0]                mask;
+    bit [1:0]                 resp;
+    bit                       check_data;
+    int unsigned              ctx;
+    bit                       tuser;
+    bit                       tlast;
+    int unsigned              count;
+    int unsigned              limit;
+    bit [InBeatW-1:0] sample;
   } fm_room_command_t;
 
   // Case file of the room test: the commands of the top-level cases that it needs, and
@@ -81,6 +83,7 @@ package fm_room_pkg;
       bit ok;
       bit have_build;
       bit [31:0] value[4];
+      bit [InBeatW-1:0] sample;
       fm_room_command_t cmd;
 
       path = file;
@@ -148,11 +151,11 @@ package fm_room_pkg;
           end
           "S": begin
             cmd.kind = RoomSample;
-            parsed = $sscanf(text, "S %h %h %h", value[0], value[1], value[2]) == 3 && fields == 4;
-            parsed &= value[0] < contexts && value[1] <= 32'hffffff && value[2] <= 1;
-            cmd.ctx   = value[0];
-            cmd.data  = value[1];
-            cmd.tlast = value[2][0];
+            parsed   = $sscanf(text, "S %h %h %h", value[0], sample, value[2]) == 3 && fields == 4;
+            parsed &= value[0] < contexts && value[2] <= 1;
+            cmd.ctx    = value[0];
+            cmd.sample = sample;
+            cmd.tlast  = value[2][0];
           end
           "O": begin
             cmd.kind = RoomOutput;
@@ -216,7 +219,7 @@ package fm_room_pkg;
     fm_rng rng;
     int unsigned contexts;
 
-    fm_beat_t pending[MaxContexts][$];
+    fm_sample_t pending[MaxContexts][$];
     int unsigned queued;
     bit ignore_room[MaxContexts];
     int only_ctx;
@@ -226,7 +229,7 @@ package fm_room_pkg;
     bit offered_with_room;
     bit reported;
     int unsigned offer_ctx;
-    fm_beat_t offer;
+    fm_sample_t offer;
 
     longint unsigned accepted[MaxContexts];
     longint unsigned total_accepted;
@@ -250,8 +253,8 @@ package fm_room_pkg;
       only_ctx = -1;
     endfunction
 
-    function void push(int unsigned ctx, bit [23:0] data, bit tlast, int line);
-      pending[ctx].push_back('{data: 32'(data), tuser: 1'b0, tlast: tlast, line: line});
+    function void push(int unsigned ctx, bit [InBeatW-1:0] data, bit tlast, int line);
+      pending[ctx].push_back('{data: data, tlast: tlast, line: line});
       queued++;
     endfunction
 
@@ -270,15 +273,17 @@ package fm_room_pkg;
     endfunction
 
     local function void drive_idle();
+      bit [31:0] noise;
+      noise = rng.next();
       vif.cb.s_axis_tvalid <= 1'b0;
-      vif.cb.s_axis_tdata  <= 24'(rng.next());
+      vif.cb.s_axis_tdata  <= InBeatW'({noise[31:8], noise[23:0]});
       vif.cb.s_axis_tuser  <= 6'(rng.next());
       vif.cb.s_axis_tlast  <= 1'(rng.next());
     endfunction
 
     local function void drive_offer();
       vif.cb.s_axis_tvalid <= 1'b1;
-      vif.cb.s_axis_tdata  <= offer.data[23:0];
+      vif.cb.s_axis_tdata  <= offer.data;
       vif.cb.s_axis_tuser  <= 6'(offer_ctx);
       vif.cb.s_axis_tlast  <= offer.tlast;
     endfunction
@@ -541,7 +546,7 @@ package fm_room_pkg;
         case (cmd.kind)
           RoomWrite: axil.write(cmd.addr, cmd.data, cmd.resp, cmd.line);
           RoomRead: axil.read(cmd.addr, cmd.check_data, cmd.data, cmd.mask, cmd.resp, cmd.line);
-          RoomSample: source.push(cmd.ctx, cmd.data[23:0], cmd.tlast, cmd.line);
+          RoomSample: source.push(cmd.ctx, cmd.sample, cmd.tlast, cmd.line);
           RoomOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);
           RoomSync: settle();
           RoomIdle: repeat (cmd.count) @(vif.cb);
