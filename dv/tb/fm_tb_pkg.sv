@@ -932,6 +932,83 @@ package fm_tb_pkg;
     endtask
   endclass
 
+  // Random second-antenna halves in the samples of one-antenna contexts (+high_half_seed=<n>
+  // with +high_half_ctx=<ctx>,<ctx>... or all). The expected beats stay those of the case.
+  class fm_high_half;
+    localparam int unsigned Half = InBeatW / 2;
+
+    fm_rng rng;
+    bit enabled;
+    bit named[MaxContexts];
+    longint unsigned filled;
+
+    function new(int unsigned contexts);
+      int unsigned seed;
+      string list;
+      string word;
+      bit any;
+      enabled = $value$plusargs("high_half_seed=%d", seed);
+      if (!enabled) return;
+      rng  = new("high_half", seed);
+      list = "";
+      void'($value$plusargs("high_half_ctx=%s", list));
+      any = 1'b0;
+      if (list == "") begin
+        fm_log::fail("+high_half_seed needs +high_half_ctx=<ctx>,<ctx>... or all");
+        enabled = 1'b0;
+        return;
+      end
+      if (list == "all") begin
+        for (int unsigned ctx = 0; ctx < contexts; ctx++) named[ctx] = 1'b1;
+        any = contexts != 0;
+      end else begin
+        word = "";
+        for (int i = 0; i <= list.len(); i++) begin
+          if (i == list.len() || list[i] == ",") begin
+            if (word.len() == 0 || word.atoi() >= int'(contexts) || $sformatf(
+                    "%0d", word.atoi()
+                ) != word) begin
+              fm_log::fail($sformatf("+high_half_ctx=%s: '%s' is not a context", list, word));
+              enabled = 1'b0;
+              return;
+            end
+            named[word.atoi()] = 1'b1;
+            any = 1'b1;
+            word = "";
+          end else begin
+            word = {word, list.substr(i, i)};
+          end
+        end
+      end
+      if (!any) begin
+        fm_log::fail("+high_half_seed needs +high_half_ctx=<ctx>,<ctx>... or all");
+        enabled = 1'b0;
+      end
+    endfunction
+
+    function bit [InBeatW-1:0] fill(int unsigned ctx, bit [InBeatW-1:0] data, int line);
+      if (!enabled || !named[ctx]) return data;
+      if (data[InBeatW-1:Half] != 0) begin
+        fm_log::fail($sformatf(
+                     "line %0d: ctx %0d has a second antenna in the case, +high_half_ctx names one-antenna contexts only",
+                     line,
+                     ctx
+                     ));
+        return data;
+      end
+      filled++;
+      return {Half'(rng.next()), data[Half-1:0]};
+    endfunction
+
+    // A run that filled nothing has not tested anything
+    function void report();
+      if (!enabled) return;
+      $display("HIGH_HALF %0d sample beats given a random second-antenna half", filled);
+      if (filled == 0) fm_log::fail("+high_half_seed: no sample of the named contexts");
+      else fm_log::pass();
+    endfunction
+  endclass
+
   // Runs one case file against the engine
   class fm_env;
     virtual fm_tb_if vif;
@@ -957,6 +1034,7 @@ package fm_tb_pkg;
     fm_stream_source source;
     fm_stream_sink sink;
     fm_scoreboard scoreboard;
+    fm_high_half high_half;
     int current_line;
 
     // The next sample goes out at once: after a reset, or after the command before QUICK
@@ -995,6 +1073,7 @@ package fm_tb_pkg;
       axil.back_to_back  = $test$plusargs("axil_back_to_back");
       sink.stall_percent = 0;
       if ($value$plusargs("bp=%d", percent)) sink.stall_percent = percent;
+      high_half = new(contexts);
     endfunction
 
     local function string where();
@@ -1041,6 +1120,8 @@ package fm_tb_pkg;
           fm_log::fail("throughput could not be measured: no input accepted or no output seen");
         end
       end
+
+      high_half.report();
 
       // A case without O lines expects silence on the output, so its register checks count
       if (test_case.outputs != 0 && scoreboard.compared == 0)
@@ -1174,7 +1255,8 @@ package fm_tb_pkg;
         case (cmd.kind)
           CmdWrite, CmdRead: register_access(cmd);
           CmdSample: begin
-            source.push(cmd.ctx, cmd.sample, cmd.tlast, cmd.line);
+            source.push(cmd.ctx, high_half.fill(cmd.ctx, cmd.sample, cmd.line), cmd.tlast,
+                        cmd.line);
             if (prompt) source.offer_now(cmd.ctx, prompt_after_reset);
           end
           CmdOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);
