@@ -23,7 +23,8 @@ package fm_tb_pkg;
     CmdQuick,
     CmdHold,
     CmdRelease,
-    CmdWaitOutput
+    CmdWaitOutput,
+    CmdCompare
   } fm_cmd_e;
 
   typedef struct {
@@ -38,6 +39,7 @@ package fm_tb_pkg;
     bit                       check_range;
     bit [31:0]                high;
     int unsigned              ctx;
+    int unsigned              other_ctx;
     bit                       tuser;
     bit                       tlast;
     int unsigned              cycles;
@@ -133,6 +135,10 @@ package fm_tb_pkg;
     int unsigned outputs;
     int unsigned data_beats;
 
+    // CMP pairs, the one-antenna context first
+    int unsigned compare_one[$];
+    int unsigned compare_two[$];
+
     local int unsigned rejects;
 
     local function void reject(int line, string text);
@@ -201,6 +207,32 @@ package fm_tb_pkg;
       end
       value = wide;
       return 1;
+    endfunction
+
+    // A compared context appears in one CMP only and has no O lines
+    local function bit compare_rules();
+      int unsigned uses[MaxContexts];
+      bit ok;
+      ok = 1'b1;
+      foreach (compare_one[i]) begin
+        uses[compare_one[i]]++;
+        uses[compare_two[i]]++;
+      end
+      foreach (uses[ctx]) begin
+        if (uses[ctx] > 1) begin
+          reject(0, $sformatf("context %0d is named by more than one CMP", ctx));
+          ok = 1'b0;
+        end
+      end
+      foreach (commands[i]) begin
+        if (commands[i].kind == CmdOutput && uses[commands[i].ctx] != 0) begin
+          reject(commands[i].line, $sformatf(
+                 "context %0d is compared by CMP and cannot have O lines", commands[i].ctx));
+          ok = 1'b0;
+          break;
+        end
+      end
+      return ok;
     endfunction
 
     // Returns 0 when the file is missing or has a line that does not parse
@@ -310,6 +342,17 @@ package fm_tb_pkg;
             cmd.kind = CmdSync;
             line_ok &= fields == 0;
           end
+          "CMP": begin
+            cmd.kind = CmdCompare;
+            cmd.ctx = field[0];
+            cmd.other_ctx = field[1];
+            line_ok &= fields == 2 && field[0] < contexts && field[1] < contexts &&
+                field[0] != field[1];
+            if (line_ok) begin
+              compare_one.push_back(cmd.ctx);
+              compare_two.push_back(cmd.other_ctx);
+            end
+          end
           "IDLE", "RESET": begin
             cmd.kind   = (words[0] == "IDLE") ? CmdIdle : CmdReset;
             cmd.cycles = field[0];
@@ -357,6 +400,7 @@ package fm_tb_pkg;
       end else begin
         build = commands[0].build;
       end
+      ok &= compare_rules();
       return ok;
     endfunction
   endclass
@@ -822,10 +866,23 @@ package fm_tb_pkg;
     int unsigned waiting;
     longint unsigned compared;
     longint unsigned mismatches;
+    longint unsigned observed;
     time last_beat;
+
+    // Contexts named by CMP keep their beats for the comparison at the end
+    bit recorded[MaxContexts];
+    fm_beat_t record[MaxContexts][$];
+    int unsigned records_due[MaxContexts];
+    int unsigned records_seen[MaxContexts];
+    longint unsigned pair_compared;
 
     function new(int unsigned contexts);
       this.contexts = contexts;
+    endfunction
+
+    // A status record is due for every burst that ends with TLAST
+    function void expect_record(int unsigned ctx);
+      records_due[ctx]++;
     endfunction
 
     function void expect_beat(int unsigned ctx, bit [31:0] data, bit tuser, bit tlast, int line);
@@ -835,16 +892,28 @@ package fm_tb_pkg;
 
     function void flush();
       foreach (expected[ctx]) expected[ctx].delete();
+      foreach (record[ctx]) record[ctx].delete();
+      records_due = '{default: 0};
+      records_seen = '{default: 0};
       waiting = 0;
     endfunction
 
     function bit empty();
+      for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+        if (recorded[ctx] && records_seen[ctx] < records_due[ctx]) return 0;
+      end
       return waiting == 0;
     endfunction
 
     function void observe(int unsigned ctx, bit [31:0] data, bit tuser, bit tlast);
       fm_beat_t want;
       last_beat = $time;
+      observed++;
+      if (ctx < contexts && recorded[ctx]) begin
+        record[ctx].push_back('{data: data, tuser: tuser, tlast: tlast, line: 0});
+        if (tuser && tlast) records_seen[ctx]++;
+        return;
+      end
       if (ctx >= contexts || expected[ctx].size() == 0) begin
         fm_log::fail($sformatf(
                      "ctx %0d beat %0d: extra beat tdata %08x tuser %0d tlast %0d",
@@ -884,6 +953,13 @@ package fm_tb_pkg;
     // One line per context still waiting for beats
     function void report_missing();
       for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+        if (recorded[ctx] && records_seen[ctx] < records_due[ctx])
+          fm_log::fail($sformatf(
+                       "ctx %0d (CMP): %0d of %0d status records seen",
+                       ctx,
+                       records_seen[ctx],
+                       records_due[ctx]
+                       ));
         if (expected[ctx].size() != 0)
           fm_log::fail($sformatf(
                        "ctx %0d beat %0d (line %0d): expected tdata %08x tuser %0d tlast %0d, seen nothing (%0d beats missing)",
@@ -896,6 +972,147 @@ package fm_tb_pkg;
                        expected[ctx].size()
                        ));
       end
+    endfunction
+
+    // A tap beat may sit at another place of the record, so its tlast is not compared
+    local function void pair_beat(int unsigned one, int unsigned two, int unsigned burst,
+                                  string what, fm_beat_t want, fm_beat_t seen,
+                                  ref int unsigned reported, input bit moved = 1'b0);
+      pair_compared++;
+      if (want.data == seen.data && want.tuser == seen.tuser &&
+          (moved || want.tlast == seen.tlast)) begin
+        fm_log::pass();
+        return;
+      end
+      reported++;
+      fm_log::fail($sformatf(
+                   "CMP %0d %0d burst %0d %s: ctx %0d has tdata %08x tuser %0d tlast %0d, ctx %0d has tdata %08x tuser %0d tlast %0d",
+                   one,
+                   two,
+                   burst,
+                   what,
+                   one,
+                   want.data,
+                   want.tuser,
+                   want.tlast,
+                   two,
+                   seen.data,
+                   seen.tuser,
+                   seen.tlast
+                   ));
+    endfunction
+
+    // Burst by burst: the same data beats, status beats 0 to 2 equal, and each antenna's taps
+    // (and filter taps) of the two-antenna context equal to the one-antenna context's. The
+    // record length tells the filter beats (F more) and the timing beats (the last 2) apart.
+    function void compare_pair(int unsigned one, int unsigned two, int unsigned taps,
+                               int unsigned ff_taps);
+      int unsigned i;
+      int unsigned j;
+      int unsigned burst;
+      int unsigned length;
+      int unsigned other_length;
+      int unsigned extra;
+      int unsigned half;
+      int unsigned ff_half;
+      int unsigned reported;
+
+      half = taps / 2;
+      ff_half = ff_taps / 2;
+      i = 0;
+      j = 0;
+      burst = 0;
+      reported = 0;
+      while (i < record[one].size() || j < record[two].size()) begin
+        // Data beats
+        while (i < record[one].size() && j < record[two].size() && !record[one][i].tuser &&
+               !record[two][j].tuser) begin
+          pair_beat(one, two, burst, $sformatf("data beat at %0d", i), record[one][i],
+                    record[two][j], reported);
+          i++;
+          j++;
+        end
+        if (i < record[one].size() && j < record[two].size() &&
+            record[one][i].tuser != record[two][j].tuser) begin
+          fm_log::fail($sformatf(
+                       "CMP %0d %0d burst %0d: the data beats differ in number (ctx %0d beat %0d, ctx %0d beat %0d)",
+                       one,
+                       two,
+                       burst,
+                       one,
+                       i,
+                       two,
+                       j
+                       ));
+          return;
+        end
+
+        // Status record
+        length = 0;
+        while (i + length < record[one].size() && !record[one][i+length].tlast) length++;
+        other_length = 0;
+        while (j + other_length < record[two].size() && !record[two][j+other_length].tlast)
+        other_length++;
+        if (i + length >= record[one].size() || j + other_length >= record[two].size()) begin
+          fm_log::fail($sformatf(
+                       "CMP %0d %0d burst %0d: ctx %0d has %0d beats left and ctx %0d %0d, not both a whole burst",
+                       one,
+                       two,
+                       burst,
+                       one,
+                       record[one].size() - i,
+                       two,
+                       record[two].size() - j
+                       ));
+          return;
+        end
+        length++;
+        other_length++;
+        extra = length - 3 - taps;
+        if (length != other_length || length < 3 + taps ||
+            !(extra == 0 || extra == 2 || extra == ff_taps || extra == ff_taps + 2)) begin
+          fm_log::fail($sformatf(
+                       "CMP %0d %0d burst %0d: status records of %0d and %0d beats",
+                       one,
+                       two,
+                       burst,
+                       length,
+                       other_length
+                       ));
+          return;
+        end
+        for (int unsigned k = 0; k < 3; k++) begin
+          pair_beat(one, two, burst, $sformatf("status beat %0d", k), record[one][i+k],
+                    record[two][j+k], reported);
+        end
+        for (int unsigned k = 0; k < half; k++) begin
+          for (int unsigned a = 0; a < 2; a++) begin
+            pair_beat(one, two, burst, $sformatf("tap %0d against antenna %0d tap %0d", k, a, k),
+                      record[one][i+3+k], record[two][j+3+a*half+k], reported, 1'b1);
+          end
+        end
+        if (extra >= ff_taps) begin
+          for (int unsigned k = 0; k < ff_half; k++) begin
+            for (int unsigned a = 0; a < 2; a++) begin
+              pair_beat(one, two, burst, $sformatf(
+                        "filter tap %0d against antenna %0d filter tap %0d", k, a, k),
+                        record[one][i+3+taps+k], record[two][j+3+taps+a*ff_half+k], reported, 1'b1);
+            end
+          end
+        end
+        if (extra == 2 || extra == ff_taps + 2) begin
+          for (int unsigned k = length - 2; k < length; k++) begin
+            pair_beat(one, two, burst, $sformatf("timing beat %0d", k), record[one][i+k],
+                      record[two][j+k], reported);
+          end
+        end
+        i += length;
+        j += length;
+        burst++;
+      end
+      if (burst == 0) fm_log::fail($sformatf("CMP %0d %0d: no burst to compare", one, two));
+      $display("CMP %0d %0d: %0d bursts compared, %0d mismatching beats", one, two, burst,
+               reported);
     endfunction
   endclass
 
@@ -1096,8 +1313,26 @@ package fm_tb_pkg;
                 scoreboard.expected[ctx].size()
             )
           };
+        if (scoreboard.records_seen[ctx] < scoreboard.records_due[ctx])
+          text = {
+            text,
+            $sformatf(
+                "; ctx %0d: %0d status records to come",
+                ctx,
+                scoreboard.records_due[ctx] - scoreboard.records_seen[ctx]
+            )
+          };
       end
       return text;
+    endfunction
+
+    // CMP pairs at the end of the run
+    local function void compare_pairs();
+      fm_pkg::fm_cfg_t engine;
+      engine = (build == "large") ? fm_pkg::FM_CFG_LARGE : fm_pkg::FM_CFG_SMALL;
+      foreach (test_case.compare_one[i])
+      scoreboard.compare_pair(test_case.compare_one[i], test_case.compare_two[i], int'(engine.taps),
+                              int'(engine.ff_taps));
     endfunction
 
     // Ends the run and never returns
@@ -1121,14 +1356,16 @@ package fm_tb_pkg;
         end
       end
 
+      compare_pairs();
       high_half.report();
 
       // A case without O lines expects silence on the output, so its register checks count
       if (test_case.outputs != 0 && scoreboard.compared == 0)
         fm_log::fail("no output beat was compared");
       if (test_case.outputs == 0 && axil.checks == 0) fm_log::fail("no check ran");
-      $display("case %s: %0d checks, %0d output beats compared, %0d failures", test_case.name,
-               fm_log::checks, scoreboard.compared, fm_log::failures);
+      $display("case %s: %0d checks, %0d output beats compared, %0d by CMP, %0d failures",
+               test_case.name, fm_log::checks, scoreboard.compared, scoreboard.pair_compared,
+               fm_log::failures);
       if (axil.outstanding() != 0)
         fm_log::fail($sformatf("%0d register accesses never answered", axil.outstanding()));
       if (fm_log::failures == 0) $display("TEST PASSED");
@@ -1153,9 +1390,9 @@ package fm_tb_pkg;
       quiet = 0;
       while (!(source.idle() && scoreboard.empty()) && !reset_due) begin
         last_in  = source.accepted;
-        last_out = scoreboard.compared;
+        last_out = scoreboard.observed;
         @(vif.cb);
-        if (source.accepted == last_in && scoreboard.compared == last_out) quiet++;
+        if (source.accepted == last_in && scoreboard.observed == last_out) quiet++;
         else quiet = 0;
         if (quiet >= stall_cycles) begin
           fm_log::fail(
@@ -1257,6 +1494,7 @@ package fm_tb_pkg;
           CmdSample: begin
             source.push(cmd.ctx, high_half.fill(cmd.ctx, cmd.sample, cmd.line), cmd.tlast,
                         cmd.line);
+            if (cmd.tlast && scoreboard.recorded[cmd.ctx]) scoreboard.expect_record(cmd.ctx);
             if (prompt) source.offer_now(cmd.ctx, prompt_after_reset);
           end
           CmdOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);
@@ -1274,7 +1512,7 @@ package fm_tb_pkg;
           prompt = 1'b1;
           prompt_after_reset = 1'b0;
           axil.quick = 1'b1;
-        end else if (!(cmd.kind inside {CmdReset, CmdBuild, CmdOutput})) begin
+        end else if (!(cmd.kind inside {CmdReset, CmdBuild, CmdOutput, CmdCompare})) begin
           prompt = 1'b0;
         end
       end
@@ -1307,6 +1545,10 @@ package fm_tb_pkg;
         finish();
       end
       if (!test_case.load(case_path, build, contexts)) finish();
+      foreach (test_case.compare_one[i]) begin
+        scoreboard.recorded[test_case.compare_one[i]] = 1'b1;
+        scoreboard.recorded[test_case.compare_two[i]] = 1'b1;
+      end
 
       fork
         watchdog();
