@@ -1150,7 +1150,8 @@ package fm_tb_pkg;
   endclass
 
   // Random second-antenna halves in the samples of one-antenna contexts (+high_half_seed=<n>
-  // with +high_half_ctx=<ctx>,<ctx>... or all). The expected beats stay those of the case.
+  // with +high_half_ctx=<ctx>,<ctx>... or all). They replace whatever high half the case gives,
+  // and the expected beats stay those of the case.
   class fm_high_half;
     localparam int unsigned Half = InBeatW / 2;
 
@@ -1203,16 +1204,8 @@ package fm_tb_pkg;
       end
     endfunction
 
-    function bit [InBeatW-1:0] fill(int unsigned ctx, bit [InBeatW-1:0] data, int line);
+    function bit [InBeatW-1:0] fill(int unsigned ctx, bit [InBeatW-1:0] data);
       if (!enabled || !named[ctx]) return data;
-      if (data[InBeatW-1:Half] != 0) begin
-        fm_log::fail($sformatf(
-                     "line %0d: ctx %0d has a second antenna in the case, +high_half_ctx names one-antenna contexts only",
-                     line,
-                     ctx
-                     ));
-        return data;
-      end
       filled++;
       return {Half'(rng.next()), data[Half-1:0]};
     endfunction
@@ -1492,8 +1485,7 @@ package fm_tb_pkg;
         case (cmd.kind)
           CmdWrite, CmdRead: register_access(cmd);
           CmdSample: begin
-            source.push(cmd.ctx, high_half.fill(cmd.ctx, cmd.sample, cmd.line), cmd.tlast,
-                        cmd.line);
+            source.push(cmd.ctx, high_half.fill(cmd.ctx, cmd.sample), cmd.tlast, cmd.line);
             if (cmd.tlast && scoreboard.recorded[cmd.ctx]) scoreboard.expect_record(cmd.ctx);
             if (prompt) source.offer_now(cmd.ctx, prompt_after_reset);
           end
