@@ -122,6 +122,7 @@ module fm_acs
     logic [RlsBaseW-1:0] rls_base;
     logic [5:0]          ff_base;
     logic [2:0]          llr_shift;
+    logic                two_antennas;
   } header_cfg_t;
 
   typedef struct packed {
@@ -322,6 +323,7 @@ module fm_acs
     header_in.cfg.rls_base = CFG.rls ? RlsBaseW'(issue.cfg.rls_base) : '0;
     header_in.cfg.ff_base = issue.cfg.ff_base;
     header_in.cfg.llr_shift = issue.cfg.llr_shift;
+    header_in.cfg.two_antennas = issue.cfg.two_antennas;
     for (int unsigned tap = 0; tap < Taps; tap++) begin
       header_in.init.taps[tap] = issue.init.taps[tap];
     end

@@ -159,6 +159,7 @@ module fm_acs_select
     sel.cfg.rls_base = CFG.rls ? 8'(select_header_q.cfg.rls_base) : '0;
     sel.cfg.ff_base = select_header_q.cfg.ff_base;
     sel.cfg.llr_shift = select_header_q.cfg.llr_shift;
+    sel.cfg.two_antennas = select_header_q.cfg.two_antennas;
     sel.init = '0;
     for (int unsigned tap = 0; tap < Taps; tap++) begin
       sel.init.taps[tap] = select_header_q.init.taps[tap];
