@@ -9,7 +9,7 @@ module fm_control
     input logic clk,
     input logic rst_n,
 
-    input  logic [        23:0] s_axis_tdata,
+    input  logic [ InBeatW-1:0] s_axis_tdata,
     input  logic [  CtxIdW-1:0] s_axis_tuser,
     input  logic                s_axis_tlast,
     input  logic                s_axis_tvalid,
@@ -87,6 +87,9 @@ module fm_control
   fm_sample_t pop_sample;
   fm_pair_t pop_pair;
   fm_pair_t pop_pair2;
+  fm_sample_t pop_ant1_sample;
+  fm_pair_t pop_ant1_pair;
+  fm_pair_t pop_ant1_pair2;
   logic pop_ahead;
   logic peek_valid;
   logic pair2_valid;
@@ -145,6 +148,9 @@ module fm_control
       .pop_sample      (pop_sample),
       .pop_pair        (pop_pair),
       .pop_pair2       (pop_pair2),
+      .pop_ant1_sample (pop_ant1_sample),
+      .pop_ant1_pair   (pop_ant1_pair),
+      .pop_ant1_pair2  (pop_ant1_pair2),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
       .q_count         (q_count),
@@ -195,6 +201,9 @@ module fm_control
       .pop_sample      (pop_sample),
       .pop_pair        (pop_pair),
       .pop_pair2       (pop_pair2),
+      .pop_ant1_sample (pop_ant1_sample),
+      .pop_ant1_pair   (pop_ant1_pair),
+      .pop_ant1_pair2  (pop_ant1_pair2),
       .ahead_zero      (ahead_zero),
       .ahead2_zero     (ahead2_zero),
       .short_init_valid(short_init_valid),

@@ -1,8 +1,9 @@
 // Stream ingress: skid register, per-context sample-pair queues, drops and room.
 // Beats land in a skid register and are paired per context before a pair is written to the queue,
 // which is split by the parity of the pair index into two RAM banks, so one read returns two
-// consecutive pairs. Pointers, counts and the length of the burst at the head of each queue are
-// flops, and disable, reset and enable in mid-burst drop whole bursts by moving a pointer.
+// consecutive pairs. A place holds both antennas of each of its two beats. Pointers, counts and
+// the length of the burst at the head of each queue are flops, and disable, reset and enable in
+// mid-burst drop whole bursts by moving a pointer.
 module fm_ingress
   import fm_pkg::*;
 #(
@@ -16,7 +17,7 @@ module fm_ingress
     input logic clk,
     input logic rst_n,
 
-    input  logic [        23:0] s_axis_tdata,
+    input  logic [ InBeatW-1:0] s_axis_tdata,
     input  logic [  CtxIdW-1:0] s_axis_tuser,
     input  logic                s_axis_tlast,
     input  logic                s_axis_tvalid,
@@ -35,6 +36,9 @@ module fm_ingress
     output fm_sample_t              pop_sample,
     output fm_pair_t                pop_pair,
     output fm_pair_t                pop_pair2,
+    output fm_sample_t              pop_ant1_sample,
+    output fm_pair_t                pop_ant1_pair,
+    output fm_pair_t                pop_ant1_pair2,
     input  logic                    skip_valid,
     input  logic       [CtxIdW-1:0] skip_ctx,
 
@@ -56,11 +60,17 @@ module fm_ingress
   localparam int unsigned OwedW = $clog2(OwedBound + 1);
   localparam logic [CountW-1:0] FullCount = CountW'(Pairs);
 
+  // One beat, antenna 0 in the low half as on s_axis_tdata
   typedef struct packed {
-    fm_sample_t sample1;
-    fm_sample_t sample0;
-    logic       last;
-    logic       odd;
+    fm_sample_t ant1;
+    fm_sample_t ant0;
+  } beat_t;
+
+  typedef struct packed {
+    beat_t sample1;
+    beat_t sample0;
+    logic  last;
+    logic  odd;
   } pair_t;
 
   // Burst length, stored at the first pair of each burst once its TLAST is queued
@@ -81,15 +91,15 @@ module fm_ingress
   end
 
   // Skid register
-  logic                    skid_valid_q;
-  fm_sample_t              skid_sample_q;
-  logic       [CtxIdW-1:0] skid_ctx_q;
-  logic                    skid_last_q;
-  logic                    skid_blocked;
-  logic                    skid_full;
-  logic                    skid_done;
-  logic                    beat_dropped;
-  logic                    beat_disabled;
+  logic               skid_valid_q;
+  beat_t              skid_sample_q;
+  logic  [CtxIdW-1:0] skid_ctx_q;
+  logic               skid_last_q;
+  logic               skid_blocked;
+  logic               skid_full;
+  logic               skid_done;
+  logic               beat_dropped;
+  logic               beat_disabled;
 
   // Ready looks only at the skid beat's queue, not at the drop rules behind it, because those
   // reach back into burst control and the scheduler. A beat that is dropped from a full queue
@@ -109,7 +119,7 @@ module fm_ingress
 
   always_ff @(posedge clk) begin
     if (s_axis_tvalid && s_axis_tready) begin
-      skid_sample_q <= fm_sample_t'(s_axis_tdata);
+      skid_sample_q <= beat_t'(s_axis_tdata);
       skid_ctx_q <= s_axis_tuser;
       skid_last_q <= s_axis_tlast;
     end
@@ -129,7 +139,7 @@ module fm_ingress
   logic [Contexts-1:0] discard_q, discard_d;
   logic [Contexts-1:0] accept_q;
   logic [Contexts-1:0][OwedW-1:0] owed_q, owed_d;
-  fm_sample_t              half_sample_q [Contexts];
+  beat_t                   half_sample_q [Contexts];
 
   // Queue RAM write and burst-length RAM write, at most one context per cycle
   logic                    q_wr_en;
@@ -394,6 +404,7 @@ module fm_ingress
   pair_t [1:0] bank_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
   fm_pair_t [1:0] bank_pair;
+  fm_pair_t [1:0] bank_ant1_pair;
 
   // The three places are formed before pop_ahead picks from them, because it comes late
   // from the pick.
@@ -434,13 +445,18 @@ module fm_ingress
         .wr_data(q_wr_data)
     );
 
-    assign bank_pair[b].even = bank_rd_data[b].sample0;
-    assign bank_pair[b].odd  = bank_rd_data[b].sample1;
+    assign bank_pair[b].even = bank_rd_data[b].sample0.ant0;
+    assign bank_pair[b].odd = bank_rd_data[b].sample1.ant0;
+    assign bank_ant1_pair[b].even = bank_rd_data[b].sample0.ant1;
+    assign bank_ant1_pair[b].odd = bank_rd_data[b].sample1.ant1;
   end
 
-  assign pop_pair   = bank_pair[first_odd_q];
-  assign pop_pair2  = bank_pair[!first_odd_q];
+  assign pop_pair = bank_pair[first_odd_q];
+  assign pop_pair2 = bank_pair[!first_odd_q];
   assign pop_sample = pop_pair.even;
+  assign pop_ant1_pair = bank_ant1_pair[first_odd_q];
+  assign pop_ant1_pair2 = bank_ant1_pair[!first_odd_q];
+  assign pop_ant1_sample = pop_ant1_pair.even;
 
   // Burst lengths
   fm_ram_1r1w #(
@@ -621,19 +637,19 @@ module fm_ingress
 
   // Queue order: one written pair at a time is followed, and it must come back at the pop
   // that its place gives it, unless a skip or a flush takes its burst first
-  logic                    order_tracking_q;
-  logic       [CtxIdW-1:0] order_ctx_q;
-  logic       [  CountW:0] order_ahead_q;
-  fm_sample_t              order_sample_q;
-  logic                    order_expect_q;
-  logic                    order_pop;
-  logic                    order_removed;
+  logic               order_tracking_q;
+  logic  [CtxIdW-1:0] order_ctx_q;
+  logic  [  CountW:0] order_ahead_q;
+  beat_t              order_sample_q;
+  logic               order_expect_q;
+  logic               order_pop;
+  logic               order_removed;
 
   // A filter step reads the pair after the one it pops, and INIT reads without popping. The
   // second pair of a timing read sits one place further.
-  logic                    order_read;
-  logic                    order_read2;
-  logic                    order_second_q;
+  logic               order_read;
+  logic               order_read2;
+  logic               order_second_q;
 
   assign order_pop = pop_valid && pop_ctx == order_ctx_q;
   assign order_read = (order_pop || (peek_valid && pop_ctx == order_ctx_q)) &&
@@ -679,7 +695,8 @@ module fm_ingress
 
   a_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_expect_q |-> (order_second_q ? pop_pair2.even : pop_sample) == order_sample_q);
+      order_expect_q |-> (order_second_q ? {pop_ant1_pair2.even, pop_pair2.even} :
+      {pop_ant1_sample, pop_sample}) == order_sample_q);
 
   // Owed bound. A cycle that keeps a beat also reports an owed sample, and a drop only moves
   // samples from a queue to its owed count, so owed and held samples together never exceed

@@ -32,7 +32,7 @@ module fm_mlse
     input  logic        s_axil_rready,
 
     // Sample input
-    input  logic [        23:0] s_axis_tdata,
+    input  logic [ InBeatW-1:0] s_axis_tdata,
     input  logic [ CtxBits-1:0] s_axis_tuser,
     input  logic                s_axis_tlast,
     input  logic                s_axis_tvalid,

@@ -25,7 +25,7 @@ module fm_mlse_large
     output logic [         1:0] s_axil_rresp,
     output logic                s_axil_rvalid,
     input  logic                s_axil_rready,
-    input  logic [        23:0] s_axis_tdata,
+    input  logic [ InBeatW-1:0] s_axis_tdata,
     input  logic [ CtxBits-1:0] s_axis_tuser,
     input  logic                s_axis_tlast,
     input  logic                s_axis_tvalid,

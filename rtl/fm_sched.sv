@@ -51,6 +51,9 @@ module fm_sched
     input fm_sample_t pop_sample,
     input fm_pair_t   pop_pair,
     input fm_pair_t   pop_pair2,
+    input fm_sample_t pop_ant1_sample,
+    input fm_pair_t   pop_ant1_pair,
+    input fm_pair_t   pop_ant1_pair2,
     input logic       ahead_zero,
     input logic       ahead2_zero,
 
@@ -87,6 +90,9 @@ module fm_sched
     fm_sample_t sample;
     fm_pair_t            ahead;
     fm_pair_t            ahead2;
+    fm_sample_t          ant1_sample;
+    fm_pair_t            ant1_ahead;
+    fm_pair_t            ant1_ahead2;
     logic [LabelW-1:0]   known;
     fm_init_t            init;
   } step_t;
@@ -301,22 +307,32 @@ module fm_sched
   end
 
   // With the timing epoch the rotator takes the interpolated sample, and the queue read
-  // returns the two pairs after the popped one, so the bypass sample is zero.
+  // returns the two pairs after the popped one, so the bypass sample is zero. Antenna 1 is
+  // zero in a one-antenna context, so nothing behind the issue bus sees the high half of its
+  // beats.
   always_comb begin
     logic symbol_step;
     logic reads;
+    logic sample_on;
+    logic ahead_on;
+    logic ahead2_on;
     symbol_step = d_step_q == StepTrain || d_step_q == StepData || d_step_q == StepTail;
     reads = symbol_step || d_step_q == StepInit;
+    sample_on = symbol_step && !d_cfg_q.tim_on;
+    ahead_on = reads && (d_cfg_q.ff_mode != FfBypass || d_cfg_q.tim_on) && !d_ahead_zero_q;
+    ahead2_on = reads && d_cfg_q.tim_on && !d_ahead2_zero_q;
     d_step.ctx = d_ctx_q;
     d_step.step = d_step_q;
     d_step.bank = d_bank_q;
     d_step.ring_row = d_ring_row_q;
     d_step.cfg = d_cfg_q;
     d_step.geom = fm_geometry(d_cfg_q, LanesLog, GMaxLog);
-    d_step.sample = (symbol_step && !d_cfg_q.tim_on) ? pop_sample : '0;
-    d_step.ahead = (reads && (d_cfg_q.ff_mode != FfBypass || d_cfg_q.tim_on) &&
-                    !d_ahead_zero_q) ? pop_pair : '0;
-    d_step.ahead2 = (reads && d_cfg_q.tim_on && !d_ahead2_zero_q) ? pop_pair2 : '0;
+    d_step.sample = sample_on ? pop_sample : '0;
+    d_step.ahead = ahead_on ? pop_pair : '0;
+    d_step.ahead2 = ahead2_on ? pop_pair2 : '0;
+    d_step.ant1_sample = (sample_on && d_cfg_q.two_antennas) ? pop_ant1_sample : '0;
+    d_step.ant1_ahead = (ahead_on && d_cfg_q.two_antennas) ? pop_ant1_pair : '0;
+    d_step.ant1_ahead2 = (ahead2_on && d_cfg_q.two_antennas) ? pop_ant1_pair2 : '0;
     d_step.known = d_known_en_q ? known_rd_label : '0;
     d_step.init = d_step_q == StepInit ? init_rd_data : '0;
   end
@@ -461,6 +477,9 @@ module fm_sched
     issue_d.sample = s1_step_q.sample;
     issue_d.ahead = s1_step_q.ahead;
     issue_d.ahead2 = s1_step_q.ahead2;
+    issue_d.ant1_sample = s1_step_q.ant1_sample;
+    issue_d.ant1_ahead = s1_step_q.ant1_ahead;
+    issue_d.ant1_ahead2 = s1_step_q.ant1_ahead2;
     issue_d.known = s1_step_q.known;
     issue_d.x_base = s1_x_base_q;
     issue_d.init = s1_step_q.init;
@@ -541,6 +560,11 @@ module fm_sched
 
   a_columns_distinct :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) s1_valid_q |-> !placement_clash);
+
+  a_one_antenna_high_half_zero :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      issue.valid && !issue.cfg.two_antennas |->
+      issue.ant1_sample == '0 && issue.ant1_ahead == '0 && issue.ant1_ahead2 == '0);
 
   // A context issues only after its previous step's last write
   longint unsigned cycle_count;

@@ -30,7 +30,7 @@ module fm_ingress_formal
     input logic clk,
     input logic rst_n,
 
-    input logic [        23:0] s_axis_tdata,
+    input logic [ InBeatW-1:0] s_axis_tdata,
     input logic [  CtxIdW-1:0] s_axis_tuser,
     input logic                s_axis_tlast,
     input logic                s_axis_tvalid,
@@ -62,6 +62,7 @@ module fm_ingress_formal
   logic                                  s_axis_tready;
   logic       [Contexts-1:0]             s_axis_room;
   fm_sample_t                            pop_sample;
+  fm_sample_t                            pop_ant1_sample;
   logic       [Contexts-1:0][CountW-1:0] q_count;
   logic       [Contexts-1:0]             q_end_known;
   logic       [Contexts-1:0][CountW-1:0] q_head_len;
@@ -129,10 +130,10 @@ module fm_ingress_formal
   end
 
   // A stream source holds its beat until ready
-  logic              held_q;
-  logic [      23:0] held_data_q;
-  logic [CtxIdW-1:0] held_user_q;
-  logic              held_last_q;
+  logic               held_q;
+  logic [InBeatW-1:0] held_data_q;
+  logic [ CtxIdW-1:0] held_user_q;
+  logic               held_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +179,9 @@ module fm_ingress_formal
       .peek_valid      (1'b0),
       .pair2_valid     (1'b0),
       .pop_pair2       (),
+      .pop_ant1_sample (pop_ant1_sample),
+      .pop_ant1_pair   (),
+      .pop_ant1_pair2  (),
       .skip_valid      (skip_valid),
       .skip_ctx        (skip_ctx),
       .q_count         (q_count),
@@ -244,14 +248,14 @@ module fm_ingress_formal
 
   // Queue order of one context: a written pair comes back at the pop that its place in the
   // queue gives it, unless a skip or a flush takes its burst first.
-  logic                    track_write;
-  logic                    tracking_q;
-  logic       [AheadW-1:0] ahead_q;
-  logic       [AheadW-1:0] ahead_now;
-  fm_sample_t              track_sample_q;
-  logic                    pop_here;
-  logic                    removed_here;
-  logic                    expect_q;
+  logic               track_write;
+  logic               tracking_q;
+  logic [ AheadW-1:0] ahead_q;
+  logic [ AheadW-1:0] ahead_now;
+  logic [InBeatW-1:0] track_sample_q;
+  logic               pop_here;
+  logic               removed_here;
+  logic               expect_q;
 
   assign pop_here = pop_valid && pop_ctx == track_ctx_q;
   assign removed_here = (skip_valid && skip_ctx == track_ctx_q) || dut.flush_head[track_ctx_q] ||
@@ -288,7 +292,7 @@ module fm_ingress_formal
 
   if (CheckOrder) begin : g_order
     a_queue_order :
-    assert property (@(posedge clk) !expect_q || pop_sample == track_sample_q);
+    assert property (@(posedge clk) !expect_q || {pop_ant1_sample, pop_sample} == track_sample_q);
   end
 
 endmodule

@@ -9,7 +9,7 @@ module fm_control
     input logic clk,
     input logic rst_n,
 
-    input  logic [        23:0] s_axis_tdata,
+    input  logic [ InBeatW-1:0] s_axis_tdata,
     input  logic [  CtxIdW-1:0] s_axis_tuser,
     input  logic                s_axis_tlast,
     input  logic                s_axis_tvalid,

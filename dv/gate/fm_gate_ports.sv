@@ -135,7 +135,7 @@ module fm_gate_ports;
     done_held.valid = 1'b1;
     final_held = '0;
     final_held.valid = 1'b1;
-    port("input", "s_axis_tdata", 24, '0);
+    port("input", "s_axis_tdata", InBeatW, '0);
     port("input", "s_axis_tuser", CW, '0);
     port("input", "s_axis_tlast", 1, '0);
     port("input", "s_axis_tvalid", 1, 1);

@@ -51,7 +51,7 @@ module fm_gate_tb;
   logic [         1:0] s_axil_rresp;
   logic                s_axil_rvalid;
   logic                s_axil_rready;
-  logic [        23:0] s_axis_tdata;
+  logic [fm_pkg::InBeatW-1:0] s_axis_tdata;
   logic [ CtxBits-1:0] s_axis_tuser;
   logic                s_axis_tlast;
   logic                s_axis_tvalid;

@@ -24,7 +24,7 @@ interface fm_tb_if (
   logic        s_axil_rready;
 
   // Samples in
-  logic [23:0] s_axis_tdata;
+  logic [fm_pkg::InBeatW-1:0] s_axis_tdata;
   logic [ 5:0] s_axis_tuser;
   logic        s_axis_tlast;
   logic        s_axis_tvalid;

@@ -91,7 +91,7 @@ module fm_room_tb;
   );
 
   fm_axis_checker #(
-      .PayloadW(24 + CtxW + 1),
+      .PayloadW(fm_pkg::InBeatW + CtxW + 1),
       .DutIsSource(1'b0)
   ) u_input_checker (
       .clk(clk),
