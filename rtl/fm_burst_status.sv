@@ -99,6 +99,8 @@ module fm_burst_status
     fs1_values_q.epoch <= final_tim ? final_bus.epoch : '0;
     fs1_values_q.drift <= final_tim ? final_bus.drift : '0;
     fs1_values_q.tim_saved <= final_tim;
+    fs1_values_q.taps_saved <= 1'b0;
+    fs1_values_q.two_antennas <= active_cfg[final_bus.ctx[CtxIdW-1:0]].two_antennas;
     fs1_metric_q <= final_bus.metric;
     fs1_snap_q <= snap[final_bus.ctx[CtxIdW-1:0]];
     fs1_tail_len_q <= active_cfg[final_bus.ctx[CtxIdW-1:0]].tail_len;
@@ -121,7 +123,8 @@ module fm_burst_status
 
   // The saved-state flags play no part in a short burst's record
   logic unused_hold;
-  assign unused_hold = hold_init_q.ff_saved ^ hold_init_q.tim_saved;
+  assign unused_hold = hold_init_q.ff_saved ^ hold_init_q.tim_saved ^ hold_init_q.taps_saved ^
+      hold_init_q.two_antennas;
 
   assign fs2_lock = fs2_has_tail_q && !fs2_abort_q && $signed(
       fs2_diff_q

@@ -269,6 +269,8 @@ package fm_pkg;
     logic signed [EpochW-1:0] epoch;      // start epoch and drift, already chosen
     logic signed [EpochW-1:0] drift;
     logic                     tim_saved;  // saved state holds an epoch and a drift
+    logic                     taps_saved;    // INIT: taps and filter taps from the saved state
+    logic                     two_antennas;  // saved state: written by a two-antenna burst
   } fm_init_t;
 
   // One source survivor of an issue cycle, placed in its column
@@ -504,6 +506,7 @@ package fm_pkg;
   localparam logic [9:0] CtxSavedEpoch = 10'h2AC;
   localparam logic [9:0] CtxSavedDrift = 10'h2B0;
   localparam logic [9:0] CtxSavedTiming = 10'h2B4;
+  localparam logic [9:0] CtxSavedAntennas = 10'h2B8;
   localparam logic [9:0] CtxSavedFfTaps = 10'h2C0;  // 16 words
 
   // Code table entries of a build

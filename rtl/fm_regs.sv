@@ -10,6 +10,9 @@ module fm_regs
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    // Two-antenna combining is listed in BUILD1 and accepted by the build check only once
+    // every unit contains it. Until then a commit that selects it is refused with reason 15.
+    parameter bit TwoAntennaRelease = 1'b0,
     localparam int unsigned CW = $clog2(CFG.contexts),
     localparam int unsigned SatCountW = ColW + 1
 ) (
@@ -91,7 +94,7 @@ module fm_regs
 
   localparam int unsigned Contexts = int'(CFG.contexts);
   localparam int unsigned HiW = RowW + 1;
-  localparam int unsigned ReasonW = 9;
+  localparam int unsigned ReasonW = 10;
   localparam int unsigned TableEntries = fm_table_entries(CFG);
   localparam int unsigned FfTaps = int'(CFG.ff_taps);
   localparam int unsigned ErrW = 7;
@@ -127,6 +130,7 @@ module fm_regs
     cfg.bm_shift = row[1][7:4];
     cfg.blind = row[1][8];
     cfg.from_saved = row[1][9];
+    cfg.two_antennas = row[1][10];
     cfg.forget = row[1][31:16];
     cfg.mu = row[2][15:0];
     cfg.ff_mu = row[2][31:16];
@@ -205,6 +209,7 @@ module fm_regs
   logic [Contexts-1:0] active_valid_q;
   logic [Contexts-1:0] frozen_q;
   logic [Contexts-1:0] saved_exists_q;
+  logic [Contexts-1:0] saved_antennas_q;
   logic [Contexts-1:0][ErrW-1:0] err;
   logic [ReasonW-1:0] reasons_q[Contexts];
   logic [RowW-1:0] active_lo_q[Contexts];
@@ -275,6 +280,7 @@ module fm_regs
   fm_init_t take_init;
   fm_init_t saved_data;
   logic [Contexts-1:0] use_saved;
+  logic [Contexts-1:0] saved_match;
 
   // Statistics
   logic [2:0] stats_index;
@@ -317,7 +323,8 @@ module fm_regs
   );
 
   fm_regs_check #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .TwoAntennaRelease(TwoAntennaRelease)
   ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -361,7 +368,8 @@ module fm_regs
 
   // Access sequencer
   fm_regs_core #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .TwoAntennaRelease(TwoAntennaRelease)
   ) u_core (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -400,6 +408,7 @@ module fm_regs
       .active_valid      (active_valid_q),
       .frozen            (frozen_q),
       .saved_exists      (saved_exists_q),
+      .saved_antennas    (saved_antennas_q),
       .reasons           (reasons_q),
       .err               (err),
       .glb_err           (glb_err),
@@ -474,6 +483,8 @@ module fm_regs
     take_init.epoch = record_row[12][EpochW-1:0];
     take_init.drift = record_row[13][EpochW-1:0];
     take_init.tim_saved = 1'b0;
+    take_init.taps_saved = 1'b0;
+    take_init.two_antennas = 1'b0;
     for (int i = 0; i < FfTapsAll; i++) begin
       if (record_row[4][24]) begin
         take_init.ff_taps[i] = (i < FfTaps) ? fm_tap_t'(taps_row[TapsAll+i]) : '0;
@@ -504,6 +515,7 @@ module fm_regs
       .init_rd_ctx     (init_rd_ctx),
       .init_rd_data    (init_rd_data),
       .use_saved       (use_saved),
+      .saved_match     (saved_match),
       .saved_wr_en     (saved_wr_en),
       .saved_wr_ctx    (saved_wr_ctx),
       .saved_wr_data   (saved_wr_data),
@@ -563,6 +575,7 @@ module fm_regs
       frozen_q <= '0;
       active_valid_q <= '0;
       saved_exists_q <= '0;
+      saved_antennas_q <= '0;
       active_lo_q <= '{default: '0};
       active_hi_q <= '{default: '0};
       frozen_lo_q <= '{default: '0};
@@ -582,6 +595,7 @@ module fm_regs
       reset_q <= '0;
       if (ctrl_write && acc_wdata[CtrlReset]) begin
         reset_q[acc_ctx] <= 1'b1;
+        saved_antennas_q[acc_ctx] <= 1'b0;
       end
 
       // Check results
@@ -625,14 +639,18 @@ module fm_regs
         active_cfg_q[take_ctx_q] <= record_cfg;
       end
 
+      // A saved state written in the cycle of a context reset is newer than the reset, so
+      // its antenna count stands.
       if (saved_wr_en) begin
-        saved_exists_q[saved_wr_ctx] <= 1'b1;
+        saved_exists_q[saved_wr_ctx]   <= 1'b1;
+        saved_antennas_q[saved_wr_ctx] <= saved_wr_data.two_antennas;
       end
     end
   end
 
   for (genvar c = 0; c < Contexts; c++) begin : g_ctx
-    assign use_saved[c] = active_cfg_q[c].from_saved && saved_exists_q[c];
+    assign use_saved[c]   = active_cfg_q[c].from_saved && saved_exists_q[c];
+    assign saved_match[c] = saved_antennas_q[c] == active_cfg_q[c].two_antennas;
   end
 
   assign ctx_enable = enable_q;

@@ -34,6 +34,7 @@ module fm_regs_active
     input  logic     [          CW-1:0]             init_rd_ctx,
     output fm_init_t                                init_rd_data,
     input  logic     [CFG.contexts-1:0]             use_saved,
+    input  logic     [CFG.contexts-1:0]             saved_match,
 
     // Saved state
     input  logic              saved_wr_en,
@@ -56,6 +57,7 @@ module fm_regs_active
   logic [6:0] known_index_q;
   fm_init_t active_init;
   logic init_saved_q;
+  logic init_match_q;
 
   fm_ram_1r1w #(
       .Depth (Contexts),
@@ -119,15 +121,24 @@ module fm_regs_active
     end
     if (init_rd_en) begin
       init_saved_q <= use_saved[init_rd_ctx];
+      init_match_q <= saved_match[init_rd_ctx];
     end
   end
 
   assign known_rd_label = (32'(known_index_q) < KnownEntries)
       ? known_row[known_index_q[6:3]][known_index_q[2:0]] : '0;
   // A saved state from a burst in bypass holds no filter, and one from a burst without the
-  // timing epoch holds no epoch, so those start as configured.
+  // timing epoch holds no epoch, so those start as configured. Taps saved with another antenna
+  // count than the context's would land on the wrong antenna, so both tap sets start as
+  // configured then, while θ, ω, τ and δ still come from the saved state.
   always_comb begin
     init_rd_data = init_saved_q ? saved_data : active_init;
+    init_rd_data.taps_saved = init_saved_q && init_match_q;
+    init_rd_data.two_antennas = 1'b0;
+    if (init_saved_q && !init_match_q) begin
+      init_rd_data.taps = active_init.taps;
+      init_rd_data.ff_taps = active_init.ff_taps;
+    end
     if (init_saved_q && !saved_data.ff_saved) begin
       init_rd_data.ff_taps = active_init.ff_taps;
     end

@@ -8,9 +8,10 @@ module fm_regs_check
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    parameter bit TwoAntennaRelease,
     localparam int unsigned CW = $clog2(CFG.contexts),
     localparam int unsigned HiW = RowW + 1,
-    localparam int unsigned ReasonW = 9
+    localparam int unsigned ReasonW = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -86,6 +87,11 @@ module fm_regs_check
   localparam int unsigned ReasonPool = 6;
   localparam int unsigned ReasonFeature = 7;
   localparam int unsigned ReasonTiming = 8;
+  localparam int unsigned ReasonAntennas = 9;
+
+  // Each antenna of a two-antenna context has half of the channel and filter taps
+  localparam int unsigned AntennaTaps = int'(CFG.taps) / Antennas;
+  localparam int unsigned AntennaFfTaps = int'(CFG.ff_taps) / Antennas;
 
   typedef enum logic [2:0] {
     EngIdle,
@@ -179,10 +185,12 @@ module fm_regs_check
     reasons[ReasonPool] = range_hi > SpanW'(PoolRows)
         || (cfg_q.ff_mode == FfSurvivor && 32'(cfg_q.ff_base) >= FfBlocks)
         || (cfg_q.est == EstRls && CFG.rls && rls_range_hi > SpanW'(RlsPoolRows));
-    // Every feature of the specification is built, so reason 15 stays clear
-    reasons[ReasonFeature] = 1'b0;
+    reasons[ReasonFeature] = cfg_q.two_antennas && !TwoAntennaRelease;
     reasons[ReasonTiming] = cfg_q.tim_on
         && (cfg_q.ff_mode == FfSurvivor || cfg_q.ff_mode == FfShared);
+    reasons[ReasonAntennas] = cfg_q.two_antennas && (32'(cfg_q.l) + 1 > AntennaTaps
+        || ((cfg_q.ff_mode == FfSurvivor || cfg_q.ff_mode == FfShared)
+        && 32'(cfg_q.ff_len) > AntennaFfTaps));
   end
 
   // Overlap of one owner with the candidates

@@ -8,8 +8,9 @@ module fm_regs_core
   import fm_pkg::*;
 #(
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
+    parameter bit TwoAntennaRelease,
     localparam int unsigned CW = $clog2(CFG.contexts),
-    localparam int unsigned ReasonW = 9,
+    localparam int unsigned ReasonW = 10,
     localparam int unsigned ErrW = 7,
     localparam int unsigned GlbW = 6
 ) (
@@ -58,7 +59,8 @@ module fm_regs_core
     input logic [CFG.contexts-1:0]           active_valid,
     input logic [CFG.contexts-1:0]           frozen,
     input logic [CFG.contexts-1:0]           saved_exists,
-    input logic [     ReasonW-1:0]           reasons     [CFG.contexts],
+    input logic [CFG.contexts-1:0]           saved_antennas,
+    input logic [     ReasonW-1:0]           reasons       [CFG.contexts],
     input logic [CFG.contexts-1:0][ErrW-1:0] err,
     input logic [        GlbW-1:0]           glb_err,
     input logic [        GlbW-1:0]           irq_en
@@ -90,6 +92,7 @@ module fm_regs_core
   localparam logic [7:0] SavedEpochIndex = 8'((CtxSavedEpoch - CtxSaved) >> 2);
   localparam logic [7:0] SavedDriftIndex = 8'((CtxSavedDrift - CtxSaved) >> 2);
   localparam logic [7:0] SavedTimingIndex = 8'((CtxSavedTiming - CtxSaved) >> 2);
+  localparam logic [7:0] WordSavedAntennas = 8'(CtxSavedAntennas >> 2);
 
   // Global registers, as in the interface specification
   localparam logic [9:0] GlobalId = 10'd0;
@@ -101,7 +104,7 @@ module fm_regs_core
   localparam logic [31:0] IdValue = 32'h464D_4C01;
   localparam logic [31:0] Build0Value = {8'(CFG.lanes), 8'(CFG.contexts), 16'(CFG.states)};
   localparam logic [31:0] Build1Value = {
-    6'd0, 1'b1, CFG.rls, 3'd0, CFG.m_max, 7'd0, CFG.ff_taps, CFG.taps
+    5'd0, TwoAntennaRelease, 1'b1, CFG.rls, 3'd0, CFG.m_max, 7'd0, CFG.ff_taps, CFG.taps
   };
 
   typedef enum logic [2:0] {
@@ -125,7 +128,8 @@ module fm_regs_core
     TgtKnown,
     TgtSubset,
     TgtStats,
-    TgtSaved
+    TgtSaved,
+    TgtAntennas
   } target_e;
 
   core_state_e core_q;
@@ -152,6 +156,8 @@ module fm_regs_core
       target = TgtStatus;
     end else if (ctx_word == WordErr) begin
       target = TgtErr;
+    end else if (ctx_word == WordSavedAntennas) begin
+      target = TgtAntennas;
     end else if (ctx_word >= WordRecord && ctx_word < WordRecord + 8'(RecordBlockWords)) begin
       target = TgtRecord;
     end else if (ctx_word == WordEpoch || ctx_word == WordEpoch + 8'd1) begin
@@ -237,6 +243,10 @@ module fm_regs_core
     end
   end
 
+  // The antenna count of the saved state is read from its flop, not from the saved RAM
+  logic unused_saved;
+  assign unused_saved = saved_data.taps_saved ^ saved_data.two_antennas;
+
   // Core sequencing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,10 +298,10 @@ module fm_regs_core
               default: rdata_q <= '0;
             endcase
           end
-          TgtCtrl:  rdata_q <= 32'(ctx_enable[acc_ctx]);
+          TgtCtrl: rdata_q <= 32'(ctx_enable[acc_ctx]);
           TgtStatus: begin
             rdata_q <= {
-              15'd0,
+              14'd0,
               reasons[acc_ctx],
               4'd0,
               check_busy[acc_ctx],
@@ -300,9 +310,10 @@ module fm_regs_core
               frozen[acc_ctx]
             };
           end
-          TgtErr:   rdata_q <= 32'(err[acc_ctx]);
+          TgtErr: rdata_q <= 32'(err[acc_ctx]);
+          TgtAntennas: rdata_q <= 32'(saved_antennas[acc_ctx]);
           TgtStats: rdata_q <= stats_data;
-          default:  rdata_q <= '0;
+          default: rdata_q <= '0;
         endcase
       end
     end else if (core_q == CoreRam) begin

@@ -68,7 +68,7 @@ module fm_regs_pending
   function automatic logic [31:0] record_mask(logic [3:0] index);
     unique case (index)
       4'd0: return 32'hFF7F_77F7;  // TRELLIS
-      4'd1: return 32'hFFFF_03F3;  // EST
+      4'd1: return 32'hFFFF_07F3;  // EST
       4'd2: return 32'hFFFF_FFFF;  // MU
       4'd3: return 32'hFFFF_FFFF;  // PHASE
       4'd4: return 32'h013F_01F3;  // FF
