@@ -26,7 +26,7 @@ module fm_control_tb;
   always #5 clk = !clk;
 
   // Ports
-  logic [23:0] s_axis_tdata;
+  logic [InBeatW-1:0] s_axis_tdata;
   logic [CtxIdW-1:0] s_axis_tuser;
   logic s_axis_tlast;
   logic s_axis_tvalid;
@@ -184,6 +184,7 @@ module fm_control_tb;
     value.epoch = 24'(-1500000 + 40503 * c);
     value.drift = 24'(-17 * c - 3);
     value.tim_saved = c[0];
+    value.taps_saved = c[1];
     return value;
   endfunction
 
@@ -336,7 +337,18 @@ module fm_control_tb;
     return int'(cfg.tail_len);
   endfunction
 
+  // Antenna 1 of a beat, an odd multiple of antenna 0, so zero only where antenna 0 is zero
+  function automatic fm_sample_t ant1_of(fm_sample_t ant0);
+    return fm_sample_t'(24'(ant0) * 24'h00A3C5);
+  endfunction
+
+  function automatic fm_pair_t ant1_pair(fm_pair_t ant0);
+    return {ant1_of(ant0.odd), ant1_of(ant0.even)};
+  endfunction
+
   // Issue bus checker
+  int ant1_carried;
+  int ant1_blocked;
   longint unsigned accept_cycle[Contexts][$];
   burst_t started_log[Contexts][$];
   bit prompt_check[Contexts];
@@ -381,6 +393,33 @@ module fm_control_tb;
             "cycle field %0d, expected %0d", issue.cycle, q));
       check(issue.cfg == cfg, "issue carries a record other than the active one");
       if (!cfg.tim_on) check(issue.ahead2 == '0, "second look-ahead pair without timing");
+
+      // Antenna 1 beside antenna 0 in a two-antenna context, and zero otherwise although the
+      // stream carries it
+      if (cfg.two_antennas) begin
+        check(issue.ant1_sample == ant1_of(issue.sample) && issue.ant1_ahead == ant1_pair(
+              issue.ahead) && issue.ant1_ahead2 == ant1_pair(issue.ahead2), $sformatf(
+              "ctx %0d antenna 1 %06h %012h %012h beside antenna 0 %06h %012h %012h",
+              c,
+              issue.ant1_sample,
+              issue.ant1_ahead,
+              issue.ant1_ahead2,
+              issue.sample,
+              issue.ahead,
+              issue.ahead2
+              ));
+        if ({issue.sample, issue.ahead, issue.ahead2} != '0) ant1_carried++;
+      end else begin
+        check(issue.ant1_sample == '0 && issue.ant1_ahead == '0 && issue.ant1_ahead2 == '0,
+              $sformatf(
+              "ctx %0d of one antenna: antenna 1 %06h %012h %012h on the issue bus",
+              c,
+              issue.ant1_sample,
+              issue.ant1_ahead,
+              issue.ant1_ahead2
+              ));
+        if ({issue.sample, issue.ahead, issue.ahead2} != '0) ant1_blocked++;
+      end
       if (issue.step_first) begin
         check(issue.bank == bank_of[c] || !bank_known[c], $sformatf(
               "ctx %0d bank %0d", c, issue.bank));
@@ -798,7 +837,7 @@ module fm_control_tb;
             driver_rr   = c;
             s_axis_tvalid <= 1'b1;
             s_axis_tuser  <= CtxIdW'(c);
-            s_axis_tdata  <= 24'(lane[c][0].data);
+            s_axis_tdata  <= {ant1_of(fm_sample_t'(lane[c][0].data)), 24'(lane[c][0].data)};
             s_axis_tlast  <= lane[c][0].last;
           end
         end
@@ -807,6 +846,8 @@ module fm_control_tb;
   end
 
   // Helpers
+  int configs_made;
+
   function automatic fm_ctx_cfg_t make_cfg(int m_log, int n, int k, int z, int nu, int pre,
                                            int tail, int tb, int slot_base);
     fm_ctx_cfg_t cfg;
@@ -826,6 +867,8 @@ module fm_control_tb;
     cfg.tb_depth = 7'(tb);
     cfg.slot_base = RowW'(slot_base);
     cfg.lock_thr = 12'd10;
+    cfg.two_antennas = 1'(configs_made);
+    configs_made++;
     return cfg;
   endfunction
 
@@ -1050,6 +1093,12 @@ module fm_control_tb;
             saved = saved_log[c].pop_front();
             check(saved.taps == fin.taps && saved.phase == fin.phase && saved.freq == fin.freq,
                   "saved state is the FINAL read-out");
+            check(saved.two_antennas == cfg.two_antennas && !saved.taps_saved, $sformatf(
+                  "ctx %0d saved antenna flag %0d, expected %0d",
+                  c,
+                  saved.two_antennas,
+                  cfg.two_antennas
+                  ));
             if (cfg.tim_on) begin
               check(saved.tim_saved && saved.epoch == fin.epoch && saved.drift == fin.drift,
                     $sformatf("ctx %0d saved timing state", c));
@@ -1148,6 +1197,9 @@ module fm_control_tb;
     cycle = 0;
     checks = 0;
     failures = 0;
+    configs_made = 0;
+    ant1_carried = 0;
+    ant1_blocked = 0;
     ready_percent = 70;
     respect_room = 1'b1;
     tready_must_hold = 1'b1;
@@ -2111,6 +2163,9 @@ module fm_control_tb;
     check_burst_results(3, current[3], burst_number[3], 1'b0, 1'b1);
 
     wait_cycles(20);
+    $display("antenna 1: %0d issue cycles carried it, %0d of one-antenna contexts held it back",
+             ant1_carried, ant1_blocked);
+    check(ant1_carried >= 100 && ant1_blocked >= 100, "antenna 1 cases exercised");
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
     end else begin

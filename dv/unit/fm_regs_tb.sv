@@ -16,6 +16,16 @@ module fm_regs_tb;
   localparam int unsigned BuildTaps = (Contexts == 64) ? 8 : 4;
   localparam int unsigned BuildFilterTaps = (Contexts == 64) ? 16 : 8;
   localparam bit BuildRls = Contexts == 64;
+  // Half of the build's channel and filter taps for each antenna of a two-antenna context
+  localparam int unsigned AntennaTaps = (Contexts == 64) ? 4 : 2;
+  localparam int unsigned AntennaFilterTaps = (Contexts == 64) ? 8 : 4;
+  // The product refuses two antennas until the feature is complete. This build of the
+  // testbench can open it to reach the two-antenna INIT choice.
+`ifdef FM_TB_ANTENNAS_OPEN
+  localparam bit AntennasOpen = 1'b1;
+`else
+  localparam bit AntennasOpen = 1'b0;
+`endif
   localparam int unsigned RlsPoolRows = BuildRls ? 256 : 0;
   localparam logic [31:0] RlsForgetLimits[2] = '{32'hE000_0002, 32'hFFC0_0002};
   localparam int unsigned SovaWindows[4] = '{1, 2, 33, 64};
@@ -58,6 +68,7 @@ module fm_regs_tb;
   localparam int unsigned WSavedEpoch = 171;
   localparam int unsigned WSavedDrift = 172;
   localparam int unsigned WSavedTiming = 173;
+  localparam int unsigned WSavedAntennas = 174;
   localparam int unsigned WSavedFfTaps = 176;
   localparam int unsigned FfBlocks = (Contexts == 64) ? 16 : 8;
 
@@ -128,7 +139,8 @@ module fm_regs_tb;
   logic [CW-1:0] sym_ev_ctx = '0;
 
   fm_regs #(
-      .CFG(CFG)
+      .CFG(CFG),
+      .TwoAntennaRelease(AntennasOpen)
   ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -243,8 +255,9 @@ module fm_regs_tb;
   bit enable_m[Contexts];
   bit saved_m[Contexts];
   fm_init_t saved_data_m[Contexts];
+  bit saved_antennas_m[Contexts];
   logic [6:0] err_m[Contexts];
-  logic [8:0] reasons_m[Contexts];
+  logic [9:0] reasons_m[Contexts];
   logic [5:0] glb_m;
   logic [5:0] irq_en_m;
   logic [31:0] bursts_m[Contexts];
@@ -292,7 +305,8 @@ module fm_regs_tb;
       ) | field(
           24, 8
       );
-      WEst: return field(0, 2) | field(4, 4) | field(8, 1) | field(9, 1) | field(16, 16);
+      WEst:
+      return field(0, 2) | field(4, 4) | field(8, 1) | field(9, 1) | field(10, 1) | field(16, 16);
       WMu, WPhase: return field(0, 16) | field(16, 16);
       WFf: return field(0, 2) | field(4, 5) | field(16, 6) | field(24, 1);
       WBurst: return field(0, 7) | field(8, 5) | field(16, 7) | field(24, 7);
@@ -340,6 +354,7 @@ module fm_regs_tb;
     r.bm_shift = w[WEst][7:4];
     r.blind = w[WEst][8];
     r.from_saved = w[WEst][9];
+    r.two_antennas = w[WEst][10];
     r.forget = w[WEst][31:16];
     r.mu = w[WMu][15:0];
     r.ff_mu = w[WMu][31:16];
@@ -396,9 +411,9 @@ module fm_regs_tb;
   endfunction
 
   // Build check reasons without the overlap part, bit 0 is STATUS bit 8
-  function automatic logic [8:0] record_reasons(fm_ctx_cfg_t r);
+  function automatic logic [9:0] record_reasons(fm_ctx_cfg_t r);
     /*verilator no_inline_task*/
-    logic [8:0] bits;
+    logic [9:0] bits;
     int m;
     int n;
     int k;
@@ -425,8 +440,10 @@ module fm_regs_tb;
     bits[6] = int'(r.slot_base) + rows_of(r) > PoolRows ||
         (r.ff_mode == FfSurvivor && int'(r.ff_base) >= FfBlocks) ||
         (r.est == EstRls && BuildRls && int'(r.rls_base) + rows_of(r) > RlsPoolRows);
-    bits[7] = 1'b0;
+    bits[7] = r.two_antennas && !AntennasOpen;
     bits[8] = r.tim_on && (r.ff_mode == FfSurvivor || r.ff_mode == FfShared);
+    bits[9] = r.two_antennas && (l + 1 > AntennaTaps ||
+        ((r.ff_mode == FfSurvivor || r.ff_mode == FfShared) && int'(r.ff_len) > AntennaFilterTaps));
     return bits;
   endfunction
 
@@ -482,6 +499,7 @@ module fm_regs_tb;
       frozen_m[c] = 0;
       enable_m[c] = 0;
       saved_m[c] = 0;
+      saved_antennas_m[c] = 0;
       act_block_m[c] = -1;
       frz_block_m[c] = -1;
       act_rls_lo_m[c] = 0;
@@ -672,6 +690,8 @@ module fm_regs_tb;
       end
     end else if (word == WErr) begin
       err_m[c] = err_m[c] & ~7'(data & m);
+    end else if (word == WCtrl && strb[0] && data[1]) begin
+      saved_antennas_m[c] = 0;
     end
     check(resp == expect_resp, $sformatf(
           "write ctx %0d word %0d: resp %0d, expected %0d", c, word, resp, expect_resp));
@@ -694,6 +714,7 @@ module fm_regs_tb;
       WSavedEpoch: return saved_m[c] ? {8'd0, saved_data_m[c].epoch} : '0;
       WSavedDrift: return saved_m[c] ? {8'd0, saved_data_m[c].drift} : '0;
       WSavedTiming: return saved_m[c] ? 32'(saved_data_m[c].tim_saved) : '0;
+      WSavedAntennas: return 32'(saved_antennas_m[c]);
       default: begin
         if (word >= WSavedTaps && word < WSavedTaps + 8)
           return saved_m[c] ? saved_data_m[c].taps[word-WSavedTaps] : '0;
@@ -710,7 +731,7 @@ module fm_regs_tb;
     axi_read(ctx_addr(c, word), data, resp);
     if (word == WStatus) begin
       logic [31:0] status_expect;
-      status_expect = {15'd0, reasons_m[c], 5'd0, in_burst[c], act_valid_m[c], frozen_m[c]};
+      status_expect = {14'd0, reasons_m[c], 5'd0, in_burst[c], act_valid_m[c], frozen_m[c]};
       check(resp == Okay && (data & ~32'h8) == status_expect, $sformatf(
             "STATUS ctx %0d: %h, expected %h", c, data, status_expect));
     end else begin
@@ -755,6 +776,7 @@ module fm_regs_tb;
         WSavedEpoch,
         WSavedDrift,
         WSavedTiming,
+        WSavedAntennas,
         WSavedFfTaps,
         WSavedFfTaps + BuildFilterTaps - 1,
         WSavedFfTaps + BuildFilterTaps
@@ -783,7 +805,7 @@ module fm_regs_tb;
   // Commit, wait for the check and update the model with the expected outcome
   task automatic commit(int c, output bit passed);
     fm_ctx_cfg_t r;
-    logic [8:0] expect_reasons;
+    logic [9:0] expect_reasons;
     int unsigned started;
     logic [31:0] data;
     logic [1:0] resp;
@@ -851,7 +873,7 @@ module fm_regs_tb;
     if (passed) begin
       enable_m[c] = 1;
     end else begin
-      reasons_m[c] = 9'h040;
+      reasons_m[c] = 10'h040;
       err_m[c][0] = 1'b1;
       glb_m[0] = 1'b1;
     end
@@ -895,6 +917,8 @@ module fm_regs_tb;
   task automatic check_active(int c);
     fm_ctx_cfg_t r;
     fm_init_t init_expect;
+    bit use_saved;
+    bit taps_saved;
     check(active_valid[c] == act_valid_m[c] && frozen[c] == frozen_m[c], $sformatf(
           "ctx %0d: active_valid %0d frozen %0d, expected %0d %0d",
           c,
@@ -934,15 +958,21 @@ module fm_regs_tb;
             "table entry %0d of ctx %0d: %h", i, c, table_rd_data[i]));
     end
 
-    // Initial state
-    if (r.from_saved && saved_m[c]) begin
+    // Initial state. Saved taps of the other antenna count are not used.
+    use_saved  = r.from_saved && saved_m[c];
+    taps_saved = use_saved && saved_antennas_m[c] == r.two_antennas;
+    if (use_saved) begin
       init_expect = saved_data_m[c];
     end else begin
-      for (int i = 0; i < TapsAll; i++) init_expect.taps[i] = act[c][WInitTaps+i];
       init_expect.phase = act[c][WInitPhase][23:0];
       init_expect.freq = act[c][WInitFreq][23:0];
       init_expect.ff_saved = 1'b0;
     end
+    if (!taps_saved) begin
+      for (int i = 0; i < TapsAll; i++) init_expect.taps[i] = act[c][WInitTaps+i];
+    end
+    init_expect.taps_saved   = taps_saved;
+    init_expect.two_antennas = 1'b0;
     // Epoch and drift: saved ones only when the saved state holds them
     if (!(r.from_saved && saved_m[c] && saved_data_m[c].tim_saved)) begin
       init_expect.epoch = act[c][WInitEpoch][23:0];
@@ -950,7 +980,7 @@ module fm_regs_tb;
       init_expect.tim_saved = 1'b0;
     end
     // Filter start: saved filter, FF_INIT_TAPS, or a unit tap at position 1
-    if (!(r.from_saved && saved_m[c] && saved_data_m[c].ff_saved)) begin
+    if (!(taps_saved && saved_data_m[c].ff_saved)) begin
       for (int i = 0; i < FfTapsAll; i++) begin
         if (r.ff_init) init_expect.ff_taps[i] = (i < BuildFilterTaps) ? act[c][WFfInitTaps+i] : '0;
         else init_expect.ff_taps[i] = (i == 1) ? fm_tap_t'(32'h0000_4000) : '0;
@@ -1162,10 +1192,11 @@ module fm_regs_tb;
     axi_read(20'h00004, data, resp);
     check(data == {8'(CFG.lanes), 8'(Contexts), 16'(CFG.states)}, $sformatf("BUILD0 %h", data));
     axi_read(20'h00008, data, resp);
-    // Bit 25, the timing epoch, is set in both builds
+    // Bit 25, the timing epoch, is set in both builds, and bit 26 only once two antennas are
+    // contained
     check(
         data == (32'(BuildTaps) | 32'(BuildFilterTaps) << 4 | 32'(CFG.m_max) << 16
-                   | 32'(BuildRls) << 24 | 32'd1 << 25),
+                   | 32'(BuildRls) << 24 | 32'd1 << 25 | 32'(AntennasOpen) << 26),
         $sformatf("BUILD1 %h", data));
     glb_check();
     foreach (ctx_list[i]) check_context(ctx_list[i]);
@@ -1238,7 +1269,7 @@ module fm_regs_tb;
                             int reason);
     bit passed;
     logic [31:0] old;
-    logic [8:0] expect_reasons;
+    logic [9:0] expect_reasons;
     old = pend[c][word];
     reg_write(c, word, (old & keep_mask) | value);
     expect_reasons = record_reasons(decode(pending_record(c)));
@@ -1733,6 +1764,8 @@ module fm_regs_tb;
     s.epoch = EpochW'($urandom);
     s.drift = EpochW'($urandom);
     s.tim_saved = 1'($urandom);
+    s.taps_saved = 1'($urandom);
+    s.two_antennas = 1'b0;
     saved_wr_en = 1'b1;
     saved_wr_ctx = CW'(c);
     saved_wr_data = s;
@@ -1740,6 +1773,7 @@ module fm_regs_tb;
     saved_wr_en = 1'b0;
     saved_m[c] = 1;
     saved_data_m[c] = s;
+    saved_antennas_m[c] = s.two_antennas;
     check_context(c);
     write_legal(c, 60);
     reg_write(c, WEst, 32'h0000_0231);  // from_saved
@@ -1806,6 +1840,8 @@ module fm_regs_tb;
         s.epoch = EpochW'($urandom) | EpochW'(1) << (EpochW - 1);
         s.drift = EpochW'($urandom);
         s.tim_saved = variant == 2;
+        s.taps_saved = 1'b0;
+        s.two_antennas = 1'b0;
         saved_wr_en = 1'b1;
         saved_wr_ctx = CW'(c);
         saved_wr_data = s;
@@ -1813,6 +1849,7 @@ module fm_regs_tb;
         saved_wr_en = 1'b0;
         saved_m[c] = 1;
         saved_data_m[c] = s;
+        saved_antennas_m[c] = s.two_antennas;
       end
       reg_write(c, WEst, (variant == 3) ? 32'h0000_0031 : 32'h0000_0231);
       reg_write(c, WInitEpoch, $urandom);
@@ -2115,6 +2152,163 @@ module fm_regs_tb;
     glb_check();
   endtask
 
+  // Saved state as a FINAL writes it, with the antenna count of its burst
+  task automatic write_saved(int c, bit two);
+    fm_init_t s;
+    for (int i = 0; i < TapsAll; i++) s.taps[i] = $urandom;
+    s.phase = PhaseW'($urandom);
+    s.freq  = FreqW'($urandom);
+    for (int i = 0; i < FfTapsAll; i++) s.ff_taps[i] = (i < BuildFilterTaps) ? $urandom : '0;
+    s.ff_saved = 1'b1;
+    s.epoch = EpochW'($urandom);
+    s.drift = EpochW'($urandom);
+    s.tim_saved = 1'b1;
+    s.taps_saved = 1'($urandom);
+    s.two_antennas = two;
+    saved_wr_en = 1'b1;
+    saved_wr_ctx = CW'(c);
+    saved_wr_data = s;
+    @(negedge clk);
+    saved_wr_en = 1'b0;
+    saved_m[c] = 1;
+    saved_data_m[c] = s;
+    saved_antennas_m[c] = two;
+  endtask
+
+  // One commit of an antenna case: reason 15 follows the gate, reason 17 the per-antenna limits
+  task automatic try_antennas(int c, logic [31:0] trellis, logic [31:0] est, logic [31:0] ff,
+                              logic [31:0] timing, bit expect_limit, string what);
+    bit passed;
+    bit two;
+    reg_write(c, WTrellis, trellis);
+    reg_write(c, WEst, est);
+    reg_write(c, WFf, ff);
+    reg_write(c, WTiming, timing);
+    two = est[10];
+    commit(c, passed);
+    if (passed) begin
+      check(!expect_limit && (!two || AntennasOpen), $sformatf("%s: commit passed", what));
+      take(c);
+    end else begin
+      // commit() has compared STATUS with the model, so the model's reasons are the DUT's
+      check(reasons_m[c][9] == expect_limit && reasons_m[c][7] == (two && !AntennasOpen), $sformatf(
+            "%s: reasons %h, expected reason 17 %0d and reason 15 %0d",
+            what,
+            reasons_m[c],
+            expect_limit,
+            two && !AntennasOpen
+            ));
+    end
+  endtask
+
+  task automatic test_antennas();
+    int c;
+    int d;
+    bit passed;
+    logic [31:0] trellis;
+    logic [31:0] est;
+    logic [31:0] ff_last_block;
+    where = "two antennas";
+    c = ctx_list[2];
+    write_legal(c, 0);
+    trellis = pend[c][WTrellis] & ~32'h70_0000;
+    est = pend[c][WEst];
+    ff_last_block = 32'(FfBlocks - 1) << 16;
+
+    // Channel taps per antenna, at and above the limit, and the same length with one antenna
+    try_antennas(c, trellis | 32'(AntennaTaps - 1) << 20, est | 32'h400, 32'h0, 32'h0, 0,
+                 "two antennas at the tap limit");
+    try_antennas(c, trellis | 32'(AntennaTaps) << 20, est | 32'h400, 32'h0, 32'h0, 1,
+                 "two antennas above the tap limit");
+    try_antennas(c, trellis | 32'(AntennaTaps) << 20, est, 32'h0, 32'h0, 0,
+                 "one antenna above the two-antenna tap limit");
+
+    // Filter taps per antenna in modes 1 and 2, and ignored in bypass
+    for (int mode = 1; mode <= 2; mode++) begin
+      try_antennas(c, trellis | 32'd1 << 20, est | 32'h400,
+                   32'(mode) | 32'(AntennaFilterTaps) << 4 | ff_last_block, 32'h0, 0, $sformatf(
+                   "two antennas at the filter limit in mode %0d", mode));
+      try_antennas(c, trellis | 32'd1 << 20, est | 32'h400,
+                   32'(mode) | 32'(AntennaFilterTaps + 1) << 4 | ff_last_block, 32'h0, 1, $sformatf(
+                   "two antennas above the filter limit in mode %0d", mode));
+      try_antennas(c, trellis | 32'd1 << 20, est,
+                   32'(mode) | 32'(AntennaFilterTaps + 1) << 4 | ff_last_block, 32'h0, 0, $sformatf(
+                   "one antenna above the two-antenna filter limit in mode %0d", mode));
+    end
+    try_antennas(c, trellis | 32'd1 << 20, est | 32'h400, 32'(AntennaFilterTaps + 1) << 4, 32'h0, 0,
+                 "two antennas with a long filter in bypass");
+
+    // The timing epoch and RLS add nothing to reason 17
+    try_antennas(c, trellis | 32'd1 << 20, est | 32'h400, 32'h0, 32'h1, 0,
+                 "two antennas with the timing epoch");
+    if (BuildRls) begin
+      try_antennas(c, trellis | 32'd3 << 20, (est & ~32'hFFFF_0003) | 32'hF000_0402, 32'h0, 32'h0,
+                   0, "two antennas with RLS on four taps");
+    end
+
+    // Reason 15 alone with every length legal, read back through STATUS
+    if (!AntennasOpen) begin
+      logic [31:0] data;
+      logic [ 1:0] resp;
+      try_antennas(c, trellis | 32'd1 << 20, est | 32'h400, 32'h0, 32'h0, 0,
+                   "two antennas while the feature is not contained");
+      axi_read(ctx_addr(c, WStatus), data, resp);
+      check(data[31:8] == 24'h0000_80, $sformatf(
+            "STATUS %h with two antennas refused, expected reasons 0x080", data));
+    end
+    reg_write(c, WTrellis, pend[c][WTrellis] & ~32'h70_0000 | 32'd1 << 20);
+    reg_write(c, WEst, est);
+    reg_write(c, WFf, 32'h0);
+    reg_write(c, WTiming, 32'h0);
+
+    // SAVED_ANTENNAS follows each saved write, and a context reset clears it but keeps the
+    // saved state. INIT of a one-antenna context with from_saved takes the saved taps only
+    // while the count matches, and θ and ω in either case.
+    d = ctx_list[1];
+    write_legal(d, 100);
+    reg_write(d, WEst, 32'h0000_0231);  // LMS, from_saved
+    reg_write(d, WFf, 32'h0100_0042);  // shared filter of four taps from FF_INIT_TAPS
+    write_saved(d, 1'b1);
+    check_context(d);
+    write_saved(d, 1'b0);
+    check_context(d);
+    write_saved(d, 1'b1);
+    commit(d, passed);
+    check(passed, "one-antenna from_saved configuration refused");
+    take(d);
+    check(init_rd_data.taps_saved == 1'b0, "taps of a two-antenna saved state taken");
+    reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
+    check_context(d);
+    commit(d, passed);
+    take(d);
+    check(init_rd_data.taps_saved == 1'b1, "saved taps not taken after the context reset");
+
+    // With the feature contained, the same choice for a two-antenna context
+    if (AntennasOpen) begin
+      reg_write(d, WEst, 32'h0000_0631);
+      write_saved(d, 1'b1);
+      commit(d, passed);
+      check(passed, "two-antenna from_saved configuration refused");
+      take(d);
+      check(init_rd_data.taps_saved == 1'b1, "taps of a two-antenna saved state not taken");
+      write_saved(d, 1'b0);
+      commit(d, passed);
+      take(d);
+      check(init_rd_data.taps_saved == 1'b0, "taps of a one-antenna saved state taken");
+      reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
+      write_saved(d, 1'b1);
+      reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
+      commit(d, passed);
+      take(d);
+      check(init_rd_data.taps_saved == 1'b0, "taps saved before a context reset taken");
+      reg_write(d, WEst, 32'h0000_0231);
+    end
+
+    // Left with a two-antenna saved state, which the block reset must clear
+    write_saved(d, 1'b1);
+    check_context(d);
+  endtask
+
   // Reset in mid-traffic, then accesses offered in the first cycle after reset
   task automatic test_reset_traffic();
     logic [31:0] data;
@@ -2217,6 +2411,7 @@ module fm_regs_tb;
     test_events();
     test_saved();
     test_timing();
+    test_antennas();
     max_delay = 0;
     test_freeze();
     max_delay = 3;
