@@ -507,6 +507,7 @@ package fm_pkg;
   localparam logic [9:0] CtxSavedEpoch = 10'h2AC;
   localparam logic [9:0] CtxSavedDrift = 10'h2B0;
   localparam logic [9:0] CtxSavedTiming = 10'h2B4;
+  localparam logic [9:0] CtxSavedAntennas = 10'h2B8;
   localparam logic [9:0] CtxSavedFfTaps = 10'h2C0;  // 16 words
 
   // Code table entries of a build
