@@ -793,11 +793,10 @@ saves τ = δ = 0 with ``SAVED_TIMING`` clear. The same FINAL step sets ``SAVED_
 bit 0 when the burst had two antennas and clears it when it had one. The saved taps and
 filter taps keep the list order of the burst that wrote them.
 
-``SAVED_ANTENNAS`` is cleared by ``rst_n`` and by a context reset, which is a CTRL write
-with bits 0 and 1 set while the context is enabled (see Drops). A disable, and a reset
-while the context is disabled, leave it unchanged, as they leave the saved state. A context
-reset keeps the saved state itself, so after it a saved state written by a two-antenna
-burst counts as a one-antenna one. A later two-antenna burst with ``from_saved`` then
+``SAVED_ANTENNAS`` is cleared by ``rst_n`` and by every CTRL write with bit 1 (reset) set,
+whether or not the context is enabled. A disable leaves it unchanged. A reset keeps the
+saved state itself, so after it a saved state written by a two-antenna burst counts as a
+one-antenna one. A later two-antenna burst with ``from_saved`` then
 starts its taps from ``INIT_TAPS``, and a one-antenna burst with ``from_saved`` takes the
 whole saved tap list as its own taps. θ, ω and the timing values follow their own rules
 in both cases.

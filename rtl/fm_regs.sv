@@ -12,7 +12,7 @@ module fm_regs
     parameter fm_cfg_t CFG = FM_CFG_LARGE,
     // Two-antenna combining is listed in BUILD1 and accepted by the build check only once
     // every unit contains it. Until then a commit that selects it is refused with reason 15.
-    parameter bit TwoAntennaRelease = 1'b0,
+    parameter bit TwoAntennaRelease = 1'b1,
     localparam int unsigned CW = $clog2(CFG.contexts),
     localparam int unsigned SatCountW = ColW + 1
 ) (
@@ -474,7 +474,7 @@ module fm_regs
     take_done_ctx <= take_ctx_q;
   end
 
-  // Filter start taps: FF_INIT_TAPS, or a unit tap at position 1
+  // Filter start taps: FF_INIT_TAPS, or a unit tap at position 1 of each antenna's half
   always_comb begin
     take_init.taps = taps_row[TapsAll-1:0];
     take_init.phase = record_row[8][PhaseW-1:0];
@@ -489,7 +489,8 @@ module fm_regs
       if (record_row[4][24]) begin
         take_init.ff_taps[i] = (i < FfTaps) ? fm_tap_t'(taps_row[TapsAll+i]) : '0;
       end else begin
-        take_init.ff_taps[i] = (i == 1) ? fm_tap_t'({16'd0, 16'(2 ** FfTapFrac)}) : '0;
+        take_init.ff_taps[i] = (i == 1 || (record_row[1][10] && i == FfTaps / 2 + 1)) ?
+            fm_tap_t'({16'd0, 16'(2 ** FfTapFrac)}) : '0;
       end
     end
   end

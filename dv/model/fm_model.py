@@ -1876,12 +1876,14 @@ class FmModel:
         elif not enable and context.enabled:
             context.enabled = False
 
-        # Reset of an enabled context that stays enabled, disable, enable. The reset also
-        # makes a saved state count as one-antenna, though the saved state itself stays.
+        # Reset of an enabled context that stays enabled, disable, enable. Any write of the
+        # reset bit also makes a saved state count as one-antenna, though the saved state
+        # itself stays.
+        if value & CTRL_RESET:
+            context.saved_antennas = 0
         if value & CTRL_RESET and enable and enabled:
             if accepted:
                 self._abort(ctx)
-            context.saved_antennas = 0
         if accepted and not context.accepts:
             self._abort(ctx)
             self._drop_open_burst(ctx)

@@ -50,9 +50,7 @@ module fm_room_tb;
       .s_axil_rvalid(bus.s_axil_rvalid),
       .s_axil_rready(bus.s_axil_rready),
       // An engine built before two-antenna combining has a 24-bit port, which takes antenna 0
-      // verilator lint_off WIDTHTRUNC
       .s_axis_tdata(bus.s_axis_tdata),
-      // verilator lint_on WIDTHTRUNC
       .s_axis_tuser(bus.s_axis_tuser[CtxW-1:0]),
       .s_axis_tlast(bus.s_axis_tlast),
       .s_axis_tvalid(bus.s_axis_tvalid),
