@@ -149,6 +149,16 @@ def candidate_lines(path, rel):
     return [item for item in found if texts.count(item[2]) == 1]
 
 
+def added_lines(root, rel, revision):
+    """Line numbers of rel that were added or changed since revision, from git diff."""
+    out = subprocess.run(["git", "-C", str(root), "diff", "-U0", revision, "--", rel], check=True,
+                         capture_output=True, text=True).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        numbers.update(range(int(start), int(start) + int(count or "1")))
+    return numbers
+
+
 def random_source(seed_name, path, size=1 << 20):
     """Deterministic byte stream for shuf, from SHA-256 of the seed name and a counter."""
     with open(path, "wb") as stream:
@@ -236,7 +246,10 @@ def draw(args):
         for rel, test in files:
             if not test:
                 sys.exit(f"no catching test for {rel}: add it to dv/mutant_tests.map or --tests")
+            changed = added_lines(root, rel, args.changed_since) if args.changed_since else None
             for rel, number, code in candidate_lines(root / rel, rel):
+                if changed is not None and number not in changed:
+                    continue
                 if (rel, str(number)) in taken or choose_fault(code, args.seed_name, rel, number) is None:
                     continue
                 (control if CONTROL.search(code) else datapath).append((rel, number, code, test))
@@ -578,6 +591,7 @@ def main():
     draw_cmd.add_argument("--table", default=str(TABLE))
     draw_cmd.add_argument("--root", default=str(ROOT), help="tree holding rtl/")
     draw_cmd.add_argument("--dry-run", action="store_true")
+    draw_cmd.add_argument("--changed-since", help="draw only lines added or changed since this revision")
     run_cmd = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_cmd.add_argument("--ids", help="comma-separated ids")
     run_cmd.add_argument("--root", default=str(ROOT), help="tree holding rtl/, dv/ and scripts/")
