@@ -1,5 +1,9 @@
 // Rotation and phase loop of fm_phase against an integer model of the specification, with one
 // and two antennas
+`ifndef FM_TB_FWD_LATENCY
+`define FM_TB_FWD_LATENCY 6
+`endif
+
 module fm_phase_tb;
   import fm_pkg::*;
 
@@ -101,6 +105,38 @@ module fm_phase_tb;
       $display("FAIL %s", what);
     end
   endfunction
+
+  // Antenna 1 stays zero on the forward bus in every cycle whose issue, valid or idle, had one
+  // antenna, from the first cycle after reset. The issue bus is random while idle, so this also
+  // watches the cycles around reset.
+  localparam int unsigned FwdLatency = `FM_TB_FWD_LATENCY;
+  logic [FwdLatency-1:0] two_line = '0;
+  int unsigned idle_zero_checks;
+
+  always_ff @(posedge clk) begin
+    two_line <= {two_line[FwdLatency-2:0], rst_n && issue.cfg.two_antennas};
+  end
+
+  logic reset_seen = 1'b0;
+
+  always @(negedge rst_n) reset_seen = 1'b1;
+
+  always @(negedge clk) begin
+    if (reset_seen && rst_n && !two_line[FwdLatency-1]) begin
+      for (int c = 0; c < Cols; c++) begin
+        idle_zero_checks++;
+        if (fwd_y1[c] !== '0) begin
+          fail($sformatf(
+               "%s column %0d: second antenna y' (%0d, %0d) after a one-antenna issue",
+               BuildName,
+               c,
+               int'(fwd_y1[c].re),
+               int'(fwd_y1[c].im)
+               ));
+        end
+      end
+    end
+  end
 
   // Model of the specification
 
@@ -583,7 +619,8 @@ module fm_phase_tb;
     tim_rot_valid = '0;
     tim_rot = '0;
     tim_rot1 = '0;
-    repeat (3) @(negedge clk);
+    // Long enough to flush the unreset data stages, so antenna 1 reads zero from the release on
+    repeat (8) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
@@ -763,6 +800,8 @@ module fm_phase_tb;
         BuildName, two_fwd_checks, two_eps_checks, two_phi_saturated, two_sum_only_saturated);
     if (two_fwd_checks < 100)
       fail($sformatf("only %0d second-antenna samples checked", two_fwd_checks));
+    if (idle_zero_checks < 1000)
+      fail($sformatf("only %0d second-antenna zero checks", idle_zero_checks));
     if (two_eps_checks < 100)
       fail($sformatf("only %0d second-antenna errors checked", two_eps_checks));
     if (two_sum_only_saturated == 0)
