@@ -1263,7 +1263,7 @@ effect.
      - BUILD1
      - RO
      - 3:0 taps, 8:4 filter taps, 20:16 M_max, 24 RLS, 25 timing epoch, 26 two-antenna
-       combining (0 in this release, see Features)
+       combining
    * - 0x00C
      - GLB_ERR
      - W1C
@@ -1499,9 +1499,7 @@ is set in STATUS 17:8. A context enabled with no frozen or active configuration 
 
 Reason 17 is the only check that depends on the antenna count. A two-antenna RLS context
 keeps the limits of reason 10, and a two-antenna context in bypass keeps those of reason
-11 for ``FF.taps``. While the release does not contain two-antenna combining, a commit
-with ``EST.two_antennas`` set is refused with reason 15, and reason 17 is set beside it
-when its lengths are also too long.
+11 for ``FF.taps``.
 
 A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
@@ -1601,7 +1599,4 @@ Features
    * - per-survivor timing epoch (``TIMING.enable``)
      - contained
    * - two-antenna combining (``EST.two_antennas``)
-     - not contained. BUILD1 bit 26 reads 0, and a commit that selects it is refused with
-       reason 15. The two-antenna rules of this document are the specification that it
-       will be built to, and a one-antenna context already ignores bits 47:24 of
-       ``s_axis_tdata`` as they state
+     - contained, BUILD1 bit 26 reads 1
