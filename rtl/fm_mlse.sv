@@ -32,7 +32,7 @@ module fm_mlse
     input  logic        s_axil_rready,
 
     // Sample input
-    input  logic [        23:0] s_axis_tdata,
+    input  logic [ InBeatW-1:0] s_axis_tdata,
     input  logic [ CtxBits-1:0] s_axis_tuser,
     input  logic                s_axis_tlast,
     input  logic                s_axis_tvalid,
@@ -88,8 +88,11 @@ module fm_mlse
   fm_issue_t                                          issue;
   fm_tail_t       [          GMaxAll-1:0]             tail;
   fm_cy_t         [          GMaxAll-1:0]             fwd_y;
+  fm_cy_t         [          GMaxAll-1:0]             fwd_y1;
   fm_isi_t        [          GMaxAll-1:0]             fwd_isi;
   fm_tap_t        [          GMaxAll-1:0]             fwd_f0;
+  fm_isi_t        [          GMaxAll-1:0]             fwd_ant1_isi;
+  fm_tap_t        [          GMaxAll-1:0]             fwd_ant1_f0;
   fm_fwd_t        [          GMaxAll-1:0]             fwd;
   fm_bm_t         [         LanesAll-1:0]             bm;
   fm_sel_t                                            sel;
@@ -112,6 +115,9 @@ module fm_mlse
   fm_sample_t     [          BehindW-1:0]             tim_behind;
   logic           [          GMaxAll-1:0]             tim_rot_valid;
   fm_sample_t     [          GMaxAll-1:0]             tim_rot;
+  fm_sample_t     [          GMaxAll-1:0]             rot_in1;
+  fm_sample_t     [          BehindW-1:0]             tim_behind1;
+  fm_sample_t     [          GMaxAll-1:0]             tim_rot1;
   logic signed    [           EpochW-1:0]             final_epoch;
   logic signed    [           EpochW-1:0]             final_drift;
   logic                                               tim_sat_valid;
@@ -121,6 +127,7 @@ module fm_mlse
   /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(GMaxAll+1)-1:0]             tim_sat_count;
   fm_cy_t         [          GMaxAll-1:0]             sel_eps;
+  fm_cy_t         [          GMaxAll-1:0]             sel_eps1;
   fm_ff_taps_t                                        final_ff_taps;
   logic           [             CtxW-1:0]             sat_ctx;
   logic           [$clog2(GMaxAll+1)-1:0]             sat_count;
@@ -288,8 +295,11 @@ module fm_mlse
       .issue        (issue),
       .sel          (sel),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_behind   (tim_behind),
+      .tim_behind1  (tim_behind1),
       .final_ff_taps(final_ff_taps),
       .est_sat_valid(est_sat_valid),
       .est_sat_ctx  (est_sat_ctx),
@@ -306,11 +316,15 @@ module fm_mlse
       .rst_n        (rst_sync_n),
       .issue        (issue),
       .rot_in       (rot_in),
+      .rot_in1      (rot_in1),
       .tim_rot_valid(tim_rot_valid),
       .tim_rot      (tim_rot),
+      .tim_rot1     (tim_rot1),
       .sel          (sel),
       .fwd_y        (fwd_y),
+      .fwd_y1       (fwd_y1),
       .sel_eps      (sel_eps),
+      .sel_eps1     (sel_eps1),
       .final_phase  (final_phase),
       .final_freq   (final_freq)
   );
@@ -322,10 +336,13 @@ module fm_mlse
       .rst_n      (rst_sync_n),
       .issue      (issue),
       .behind     (tim_behind),
+      .behind1    (tim_behind1),
       .sel        (sel),
       .sel_eps    (sel_eps),
+      .sel_eps1   (sel_eps1),
       .rot_valid  (tim_rot_valid),
       .rot_sample (tim_rot),
+      .rot_sample1(tim_rot1),
       .final_epoch(final_epoch),
       .final_drift(final_drift),
       .sat_valid  (tim_sat_valid),
@@ -357,6 +374,8 @@ module fm_mlse
       .saved_wr_ctx (saved_wr_ctx),
       .fwd_isi      (fwd_isi),
       .fwd_f0       (fwd_f0),
+      .fwd_ant1_isi (fwd_ant1_isi),
+      .fwd_ant1_f0  (fwd_ant1_f0),
       .final_taps   (final_taps),
       .sat_valid    (est_sat_valid),
       .sat_ctx      (est_sat_ctx),
@@ -370,8 +389,11 @@ module fm_mlse
   always_comb begin
     for (int col = 0; col < GMaxAll; col++) begin
       fwd[col].y_rot = fwd_y[col];
+      fwd[col].ant1_y_rot = fwd_y1[col];
       fwd[col].isi   = fwd_isi[col];
       fwd[col].f0    = fwd_f0[col];
+      fwd[col].ant1_isi = fwd_ant1_isi[col];
+      fwd[col].ant1_f0 = fwd_ant1_f0[col];
     end
   end
 

@@ -1,6 +1,8 @@
 // Classes of the top-level testbench
 package fm_tb_pkg;
 
+  import fm_pkg::InBeatW;
+
   localparam int unsigned MaxContexts = 64;
   localparam real ClockMhz = 320.0;
 
@@ -21,24 +23,27 @@ package fm_tb_pkg;
     CmdQuick,
     CmdHold,
     CmdRelease,
-    CmdWaitOutput
+    CmdWaitOutput,
+    CmdCompare
   } fm_cmd_e;
 
   typedef struct {
-    fm_cmd_e     kind;
-    int          line;
-    string       build;
-    bit [19:0]   addr;
-    bit [31:0]   data;
-    bit [31:0]   mask;
-    bit [1:0]    resp;
-    bit          check_data;
-    bit          check_range;
-    bit [31:0]   high;
-    int unsigned ctx;
-    bit          tuser;
-    bit          tlast;
-    int unsigned cycles;
+    fm_cmd_e                  kind;
+    int                       line;
+    string                    build;
+    bit [19:0]                addr;
+    bit [31:0]                data;
+    bit [31:0]                mask;
+    bit [1:0]                 resp;
+    bit                       check_data;
+    bit                       check_range;
+    bit [31:0]                high;
+    int unsigned              ctx;
+    int unsigned              other_ctx;
+    bit                       tuser;
+    bit                       tlast;
+    int unsigned              cycles;
+    bit [InBeatW-1:0] sample;
   } fm_command_t;
 
   typedef struct {
@@ -47,6 +52,12 @@ package fm_tb_pkg;
     bit        tlast;
     int        line;
   } fm_beat_t;
+
+  typedef struct {
+    bit [InBeatW-1:0] data;
+    bit               tlast;
+    int               line;
+  } fm_sample_t;
 
   typedef struct {
     bit [19:0] addr;
@@ -124,6 +135,10 @@ package fm_tb_pkg;
     int unsigned outputs;
     int unsigned data_beats;
 
+    // CMP pairs, the one-antenna context first
+    int unsigned compare_one[$];
+    int unsigned compare_two[$];
+
     local int unsigned rejects;
 
     local function void reject(int line, string text);
@@ -175,8 +190,8 @@ package fm_tb_pkg;
       end
     endfunction
 
-    // Hex without 0x, or decimal, at most 32 bits
-    local function bit number(string word, bit hex, output bit [31:0] value);
+    // Hex without 0x, or decimal, at most width bits
+    local function bit number(string word, bit hex, int unsigned width, output bit [63:0] value);
       bit [63:0] wide;
       int digit;
       wide  = 0;
@@ -188,10 +203,36 @@ package fm_tb_pkg;
         else if (hex && word[i] >= "A" && word[i] <= "F") digit = int'(word[i]) - 55;
         else return 0;
         wide = wide * (hex ? 16 : 10) + 64'(digit);
-        if (wide > 64'hffff_ffff) return 0;
+        if (wide >> width != 0) return 0;
       end
-      value = wide[31:0];
+      value = wide;
       return 1;
+    endfunction
+
+    // A compared context appears in one CMP only and has no O lines
+    local function bit compare_rules();
+      int unsigned uses[MaxContexts];
+      bit ok;
+      ok = 1'b1;
+      foreach (compare_one[i]) begin
+        uses[compare_one[i]]++;
+        uses[compare_two[i]]++;
+      end
+      foreach (uses[ctx]) begin
+        if (uses[ctx] > 1) begin
+          reject(0, $sformatf("context %0d is named by more than one CMP", ctx));
+          ok = 1'b0;
+        end
+      end
+      foreach (commands[i]) begin
+        if (commands[i].kind == CmdOutput && uses[commands[i].ctx] != 0) begin
+          reject(commands[i].line, $sformatf(
+                 "context %0d is compared by CMP and cannot have O lines", commands[i].ctx));
+          ok = 1'b0;
+          break;
+        end
+      end
+      return ok;
     endfunction
 
     // Returns 0 when the file is missing or has a line that does not parse
@@ -201,6 +242,8 @@ package fm_tb_pkg;
       string text;
       string words[$];
       bit [31:0] field[4];
+      bit [63:0] wide;
+      bit [InBeatW-1:0] sample;
       int fields;
       bit ok;
       bit line_ok;
@@ -226,12 +269,20 @@ package fm_tb_pkg;
         if (words.size() == 0) continue;
         cmd = '{kind: CmdSync, line: line, build: "", default: 0};
 
-        // Operands after the command word
+        // Operands after the command word. A sample takes both antennas' halves.
         line_ok = 1'b1;
         fields = words.size() - 1;
+        sample = '0;
         for (int i = 0; i < fields && i < 4; i++) begin
-          if (!number(words[i+1], !(words[0] inside {"IDLE", "RESET"}), field[i]))
+          if (!number(
+                  words[i+1],
+                  !(words[0] inside {"IDLE", "RESET"}),
+                  (words[0] == "S" && i == 1) ? InBeatW : 32,
+                  wide
+              ))
             line_ok = words[0] == "build";
+          field[i] = wide[31:0];
+          if (i == 1) sample = wide[InBeatW-1:0];
         end
 
         case (words[0])
@@ -271,12 +322,11 @@ package fm_tb_pkg;
             line_ok &= fields == 2 && field[0] <= 32'hfffff && field[1] <= 3;
           end
           "S": begin
-            cmd.kind  = CmdSample;
-            cmd.ctx   = field[0];
-            cmd.data  = field[1];
-            cmd.tlast = field[2][0];
-            line_ok &= fields == 3 && field[0] < contexts && field[1] <= 32'hffffff &&
-                field[2] <= 1;
+            cmd.kind   = CmdSample;
+            cmd.ctx    = field[0];
+            cmd.sample = sample;
+            cmd.tlast  = field[2][0];
+            line_ok &= fields == 3 && field[0] < contexts && field[2] <= 1;
           end
           "O": begin
             cmd.kind  = CmdOutput;
@@ -291,6 +341,17 @@ package fm_tb_pkg;
           "SYNC": begin
             cmd.kind = CmdSync;
             line_ok &= fields == 0;
+          end
+          "CMP": begin
+            cmd.kind = CmdCompare;
+            cmd.ctx = field[0];
+            cmd.other_ctx = field[1];
+            line_ok &= fields == 2 && field[0] < contexts && field[1] < contexts &&
+                field[0] != field[1];
+            if (line_ok) begin
+              compare_one.push_back(cmd.ctx);
+              compare_two.push_back(cmd.other_ctx);
+            end
           end
           "IDLE", "RESET": begin
             cmd.kind   = (words[0] == "IDLE") ? CmdIdle : CmdReset;
@@ -339,6 +400,7 @@ package fm_tb_pkg;
       end else begin
         build = commands[0].build;
       end
+      ok &= compare_rules();
       return ok;
     endfunction
   endclass
@@ -649,7 +711,7 @@ package fm_tb_pkg;
     int unsigned gap_percent;
     bit ignore_room;
 
-    fm_beat_t pending[MaxContexts][$];
+    fm_sample_t pending[MaxContexts][$];
     int unsigned queued;
     bit quick;
     bit flushing;
@@ -658,7 +720,7 @@ package fm_tb_pkg;
     bit offering;
     bit held;
     int unsigned offer_ctx;
-    fm_beat_t offer;
+    fm_sample_t offer;
     time offer_time;
     int unsigned high_edges;
 
@@ -672,8 +734,8 @@ package fm_tb_pkg;
       rng = new("stream", seed);
     endfunction
 
-    function void push(int unsigned ctx, bit [23:0] data, bit tlast, int line);
-      pending[ctx].push_back('{data: 32'(data), tuser: 1'b0, tlast: tlast, line: line});
+    function void push(int unsigned ctx, bit [InBeatW-1:0] data, bit tlast, int line);
+      pending[ctx].push_back('{data: data, tlast: tlast, line: line});
       queued++;
     endfunction
 
@@ -688,16 +750,19 @@ package fm_tb_pkg;
       return queued == 0;
     endfunction
 
+    // One draw fills both halves, so the generator's sequence is that of one antenna
     local function void drive_idle();
+      bit [31:0] noise;
+      noise = rng.next();
       vif.cb.s_axis_tvalid <= 1'b0;
-      vif.cb.s_axis_tdata  <= 24'(rng.next());
+      vif.cb.s_axis_tdata  <= InBeatW'({noise[31:8], noise[23:0]});
       vif.cb.s_axis_tuser  <= 6'(rng.next());
       vif.cb.s_axis_tlast  <= 1'(rng.next());
     endfunction
 
     local function void drive_offer();
       vif.cb.s_axis_tvalid <= 1'b1;
-      vif.cb.s_axis_tdata  <= offer.data[23:0];
+      vif.cb.s_axis_tdata  <= offer.data;
       vif.cb.s_axis_tuser  <= 6'(offer_ctx);
       vif.cb.s_axis_tlast  <= offer.tlast;
     endfunction
@@ -801,10 +866,23 @@ package fm_tb_pkg;
     int unsigned waiting;
     longint unsigned compared;
     longint unsigned mismatches;
+    longint unsigned observed;
     time last_beat;
+
+    // Contexts named by CMP keep their beats for the comparison at the end
+    bit recorded[MaxContexts];
+    fm_beat_t record[MaxContexts][$];
+    int unsigned records_due[MaxContexts];
+    int unsigned records_seen[MaxContexts];
+    longint unsigned pair_compared;
 
     function new(int unsigned contexts);
       this.contexts = contexts;
+    endfunction
+
+    // A status record is due for every burst that ends with TLAST
+    function void expect_record(int unsigned ctx);
+      records_due[ctx]++;
     endfunction
 
     function void expect_beat(int unsigned ctx, bit [31:0] data, bit tuser, bit tlast, int line);
@@ -814,16 +892,28 @@ package fm_tb_pkg;
 
     function void flush();
       foreach (expected[ctx]) expected[ctx].delete();
+      foreach (record[ctx]) record[ctx].delete();
+      records_due = '{default: 0};
+      records_seen = '{default: 0};
       waiting = 0;
     endfunction
 
     function bit empty();
+      for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+        if (recorded[ctx] && records_seen[ctx] < records_due[ctx]) return 0;
+      end
       return waiting == 0;
     endfunction
 
     function void observe(int unsigned ctx, bit [31:0] data, bit tuser, bit tlast);
       fm_beat_t want;
       last_beat = $time;
+      observed++;
+      if (ctx < contexts && recorded[ctx]) begin
+        record[ctx].push_back('{data: data, tuser: tuser, tlast: tlast, line: 0});
+        if (tuser && tlast) records_seen[ctx]++;
+        return;
+      end
       if (ctx >= contexts || expected[ctx].size() == 0) begin
         fm_log::fail($sformatf(
                      "ctx %0d beat %0d: extra beat tdata %08x tuser %0d tlast %0d",
@@ -863,6 +953,13 @@ package fm_tb_pkg;
     // One line per context still waiting for beats
     function void report_missing();
       for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
+        if (recorded[ctx] && records_seen[ctx] < records_due[ctx])
+          fm_log::fail($sformatf(
+                       "ctx %0d (CMP): %0d of %0d status records seen",
+                       ctx,
+                       records_seen[ctx],
+                       records_due[ctx]
+                       ));
         if (expected[ctx].size() != 0)
           fm_log::fail($sformatf(
                        "ctx %0d beat %0d (line %0d): expected tdata %08x tuser %0d tlast %0d, seen nothing (%0d beats missing)",
@@ -875,6 +972,147 @@ package fm_tb_pkg;
                        expected[ctx].size()
                        ));
       end
+    endfunction
+
+    // A tap beat may sit at another place of the record, so its tlast is not compared
+    local function void pair_beat(int unsigned one, int unsigned two, int unsigned burst,
+                                  string what, fm_beat_t want, fm_beat_t seen,
+                                  ref int unsigned reported, input bit moved = 1'b0);
+      pair_compared++;
+      if (want.data == seen.data && want.tuser == seen.tuser &&
+          (moved || want.tlast == seen.tlast)) begin
+        fm_log::pass();
+        return;
+      end
+      reported++;
+      fm_log::fail($sformatf(
+                   "CMP %0d %0d burst %0d %s: ctx %0d has tdata %08x tuser %0d tlast %0d, ctx %0d has tdata %08x tuser %0d tlast %0d",
+                   one,
+                   two,
+                   burst,
+                   what,
+                   one,
+                   want.data,
+                   want.tuser,
+                   want.tlast,
+                   two,
+                   seen.data,
+                   seen.tuser,
+                   seen.tlast
+                   ));
+    endfunction
+
+    // Burst by burst: the same data beats, status beats 0 to 2 equal, and each antenna's taps
+    // (and filter taps) of the two-antenna context equal to the one-antenna context's. The
+    // record length tells the filter beats (F more) and the timing beats (the last 2) apart.
+    function void compare_pair(int unsigned one, int unsigned two, int unsigned taps,
+                               int unsigned ff_taps);
+      int unsigned i;
+      int unsigned j;
+      int unsigned burst;
+      int unsigned length;
+      int unsigned other_length;
+      int unsigned extra;
+      int unsigned half;
+      int unsigned ff_half;
+      int unsigned reported;
+
+      half = taps / 2;
+      ff_half = ff_taps / 2;
+      i = 0;
+      j = 0;
+      burst = 0;
+      reported = 0;
+      while (i < record[one].size() || j < record[two].size()) begin
+        // Data beats
+        while (i < record[one].size() && j < record[two].size() && !record[one][i].tuser &&
+               !record[two][j].tuser) begin
+          pair_beat(one, two, burst, $sformatf("data beat at %0d", i), record[one][i],
+                    record[two][j], reported);
+          i++;
+          j++;
+        end
+        if (i < record[one].size() && j < record[two].size() &&
+            record[one][i].tuser != record[two][j].tuser) begin
+          fm_log::fail($sformatf(
+                       "CMP %0d %0d burst %0d: the data beats differ in number (ctx %0d beat %0d, ctx %0d beat %0d)",
+                       one,
+                       two,
+                       burst,
+                       one,
+                       i,
+                       two,
+                       j
+                       ));
+          return;
+        end
+
+        // Status record
+        length = 0;
+        while (i + length < record[one].size() && !record[one][i+length].tlast) length++;
+        other_length = 0;
+        while (j + other_length < record[two].size() && !record[two][j+other_length].tlast)
+        other_length++;
+        if (i + length >= record[one].size() || j + other_length >= record[two].size()) begin
+          fm_log::fail($sformatf(
+                       "CMP %0d %0d burst %0d: ctx %0d has %0d beats left and ctx %0d %0d, not both a whole burst",
+                       one,
+                       two,
+                       burst,
+                       one,
+                       record[one].size() - i,
+                       two,
+                       record[two].size() - j
+                       ));
+          return;
+        end
+        length++;
+        other_length++;
+        extra = length - 3 - taps;
+        if (length != other_length || length < 3 + taps ||
+            !(extra == 0 || extra == 2 || extra == ff_taps || extra == ff_taps + 2)) begin
+          fm_log::fail($sformatf(
+                       "CMP %0d %0d burst %0d: status records of %0d and %0d beats",
+                       one,
+                       two,
+                       burst,
+                       length,
+                       other_length
+                       ));
+          return;
+        end
+        for (int unsigned k = 0; k < 3; k++) begin
+          pair_beat(one, two, burst, $sformatf("status beat %0d", k), record[one][i+k],
+                    record[two][j+k], reported);
+        end
+        for (int unsigned k = 0; k < half; k++) begin
+          for (int unsigned a = 0; a < 2; a++) begin
+            pair_beat(one, two, burst, $sformatf("tap %0d against antenna %0d tap %0d", k, a, k),
+                      record[one][i+3+k], record[two][j+3+a*half+k], reported, 1'b1);
+          end
+        end
+        if (extra >= ff_taps) begin
+          for (int unsigned k = 0; k < ff_half; k++) begin
+            for (int unsigned a = 0; a < 2; a++) begin
+              pair_beat(one, two, burst, $sformatf(
+                        "filter tap %0d against antenna %0d filter tap %0d", k, a, k),
+                        record[one][i+3+taps+k], record[two][j+3+taps+a*ff_half+k], reported, 1'b1);
+            end
+          end
+        end
+        if (extra == 2 || extra == ff_taps + 2) begin
+          for (int unsigned k = length - 2; k < length; k++) begin
+            pair_beat(one, two, burst, $sformatf("timing beat %0d", k), record[one][i+k],
+                      record[two][j+k], reported);
+          end
+        end
+        i += length;
+        j += length;
+        burst++;
+      end
+      if (burst == 0) fm_log::fail($sformatf("CMP %0d %0d: no burst to compare", one, two));
+      $display("CMP %0d %0d: %0d bursts compared, %0d mismatching beats", one, two, burst,
+               reported);
     endfunction
   endclass
 
@@ -911,6 +1149,76 @@ package fm_tb_pkg;
     endtask
   endclass
 
+  // Random second-antenna halves in the samples of one-antenna contexts (+high_half_seed=<n>
+  // with +high_half_ctx=<ctx>,<ctx>... or all). They replace whatever high half the case gives,
+  // and the expected beats stay those of the case.
+  class fm_high_half;
+    localparam int unsigned Half = InBeatW / 2;
+
+    fm_rng rng;
+    bit enabled;
+    bit named[MaxContexts];
+    longint unsigned filled;
+
+    function new(int unsigned contexts);
+      int unsigned seed;
+      string list;
+      string word;
+      bit any;
+      enabled = $value$plusargs("high_half_seed=%d", seed);
+      if (!enabled) return;
+      rng  = new("high_half", seed);
+      list = "";
+      void'($value$plusargs("high_half_ctx=%s", list));
+      any = 1'b0;
+      if (list == "") begin
+        fm_log::fail("+high_half_seed needs +high_half_ctx=<ctx>,<ctx>... or all");
+        enabled = 1'b0;
+        return;
+      end
+      if (list == "all") begin
+        for (int unsigned ctx = 0; ctx < contexts; ctx++) named[ctx] = 1'b1;
+        any = contexts != 0;
+      end else begin
+        word = "";
+        for (int i = 0; i <= list.len(); i++) begin
+          if (i == list.len() || list[i] == ",") begin
+            if (word.len() == 0 || word.atoi() >= int'(contexts) || $sformatf(
+                    "%0d", word.atoi()
+                ) != word) begin
+              fm_log::fail($sformatf("+high_half_ctx=%s: '%s' is not a context", list, word));
+              enabled = 1'b0;
+              return;
+            end
+            named[word.atoi()] = 1'b1;
+            any = 1'b1;
+            word = "";
+          end else begin
+            word = {word, list.substr(i, i)};
+          end
+        end
+      end
+      if (!any) begin
+        fm_log::fail("+high_half_seed needs +high_half_ctx=<ctx>,<ctx>... or all");
+        enabled = 1'b0;
+      end
+    endfunction
+
+    function bit [InBeatW-1:0] fill(int unsigned ctx, bit [InBeatW-1:0] data);
+      if (!enabled || !named[ctx]) return data;
+      filled++;
+      return {Half'(rng.next()), data[Half-1:0]};
+    endfunction
+
+    // A run that filled nothing has not tested anything
+    function void report();
+      if (!enabled) return;
+      $display("HIGH_HALF %0d sample beats given a random second-antenna half", filled);
+      if (filled == 0) fm_log::fail("+high_half_seed: no sample of the named contexts");
+      else fm_log::pass();
+    endfunction
+  endclass
+
   // Runs one case file against the engine
   class fm_env;
     virtual fm_tb_if vif;
@@ -936,6 +1244,7 @@ package fm_tb_pkg;
     fm_stream_source source;
     fm_stream_sink sink;
     fm_scoreboard scoreboard;
+    fm_high_half high_half;
     int current_line;
 
     // The next sample goes out at once: after a reset, or after the command before QUICK
@@ -974,6 +1283,7 @@ package fm_tb_pkg;
       axil.back_to_back  = $test$plusargs("axil_back_to_back");
       sink.stall_percent = 0;
       if ($value$plusargs("bp=%d", percent)) sink.stall_percent = percent;
+      high_half = new(contexts);
     endfunction
 
     local function string where();
@@ -996,8 +1306,26 @@ package fm_tb_pkg;
                 scoreboard.expected[ctx].size()
             )
           };
+        if (scoreboard.records_seen[ctx] < scoreboard.records_due[ctx])
+          text = {
+            text,
+            $sformatf(
+                "; ctx %0d: %0d status records to come",
+                ctx,
+                scoreboard.records_due[ctx] - scoreboard.records_seen[ctx]
+            )
+          };
       end
       return text;
+    endfunction
+
+    // CMP pairs at the end of the run
+    local function void compare_pairs();
+      fm_pkg::fm_cfg_t engine;
+      engine = (build == "large") ? fm_pkg::FM_CFG_LARGE : fm_pkg::FM_CFG_SMALL;
+      foreach (test_case.compare_one[i])
+      scoreboard.compare_pair(test_case.compare_one[i], test_case.compare_two[i], int'(engine.taps),
+                              int'(engine.ff_taps));
     endfunction
 
     // Ends the run and never returns
@@ -1021,12 +1349,16 @@ package fm_tb_pkg;
         end
       end
 
+      compare_pairs();
+      high_half.report();
+
       // A case without O lines expects silence on the output, so its register checks count
       if (test_case.outputs != 0 && scoreboard.compared == 0)
         fm_log::fail("no output beat was compared");
       if (test_case.outputs == 0 && axil.checks == 0) fm_log::fail("no check ran");
-      $display("case %s: %0d checks, %0d output beats compared, %0d failures", test_case.name,
-               fm_log::checks, scoreboard.compared, fm_log::failures);
+      $display("case %s: %0d checks, %0d output beats compared, %0d by CMP, %0d failures",
+               test_case.name, fm_log::checks, scoreboard.compared, scoreboard.pair_compared,
+               fm_log::failures);
       if (axil.outstanding() != 0)
         fm_log::fail($sformatf("%0d register accesses never answered", axil.outstanding()));
       if (fm_log::failures == 0) $display("TEST PASSED");
@@ -1051,9 +1383,9 @@ package fm_tb_pkg;
       quiet = 0;
       while (!(source.idle() && scoreboard.empty()) && !reset_due) begin
         last_in  = source.accepted;
-        last_out = scoreboard.compared;
+        last_out = scoreboard.observed;
         @(vif.cb);
-        if (source.accepted == last_in && scoreboard.compared == last_out) quiet++;
+        if (source.accepted == last_in && scoreboard.observed == last_out) quiet++;
         else quiet = 0;
         if (quiet >= stall_cycles) begin
           fm_log::fail(
@@ -1153,7 +1485,8 @@ package fm_tb_pkg;
         case (cmd.kind)
           CmdWrite, CmdRead: register_access(cmd);
           CmdSample: begin
-            source.push(cmd.ctx, cmd.data[23:0], cmd.tlast, cmd.line);
+            source.push(cmd.ctx, high_half.fill(cmd.ctx, cmd.sample), cmd.tlast, cmd.line);
+            if (cmd.tlast && scoreboard.recorded[cmd.ctx]) scoreboard.expect_record(cmd.ctx);
             if (prompt) source.offer_now(cmd.ctx, prompt_after_reset);
           end
           CmdOutput: scoreboard.expect_beat(cmd.ctx, cmd.data, cmd.tuser, cmd.tlast, cmd.line);
@@ -1171,7 +1504,7 @@ package fm_tb_pkg;
           prompt = 1'b1;
           prompt_after_reset = 1'b0;
           axil.quick = 1'b1;
-        end else if (!(cmd.kind inside {CmdReset, CmdBuild, CmdOutput})) begin
+        end else if (!(cmd.kind inside {CmdReset, CmdBuild, CmdOutput, CmdCompare})) begin
           prompt = 1'b0;
         end
       end
@@ -1204,6 +1537,10 @@ package fm_tb_pkg;
         finish();
       end
       if (!test_case.load(case_path, build, contexts)) finish();
+      foreach (test_case.compare_one[i]) begin
+        scoreboard.recorded[test_case.compare_one[i]] = 1'b1;
+        scoreboard.recorded[test_case.compare_two[i]] = 1'b1;
+      end
 
       fork
         watchdog();
