@@ -9,7 +9,7 @@ its winning predecessor's state and updates it with the winning branch's error, 
 Polydoros and Tzou).
 
 ```
- s_axis: T/2 samples, context in tuser                       m_axis: symbols, LLRs, status
+ s_axis: T/2 samples of 1 or 2 antennas, context in tuser    m_axis: symbols, LLRs, status
         |                                                                   ^
         |                                                              +---------+
         |                                                              | egress  |
@@ -46,6 +46,7 @@ Polydoros and Tzou).
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
 | per-context queues of 64 samples in both builds, input room signal, drop rules for disable, reset and enable, output backpressure | in place |
 | SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
+| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) | in place, synthesis and statistics not yet run |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
 *Fennimore-MLSE interface specification*. *Fennimore-MLSE architecture* describes the units
@@ -68,6 +69,9 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 | small build, 16 states, M = 4, SOVA window 32 | at least 18 Msym/s | 19.04 Msym/s | `make test` (`top_sova_throughput_small_16state`) |
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | above the one-step traceback limit of 107 Msym/s | 132.85 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
 | large build, 64 states, M = 4, 5 taps, one context, timing epoch on | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_timing_throughput_large_1ctx`) |
+| large build, 64 states, M = 4, two antennas of 4 taps, 8 contexts | at least 36 Msym/s | 36.55 Msym/s | `make test` (`top_ant2_throughput_large_8ctx`) |
+| large build, same configuration, one context | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_ant2_throughput_large_1ctx`) |
+| small build, 16 states, M = 4, two antennas of 2 taps | at least 18 Msym/s | 19.06 Msym/s | `make test` (`top_ant2_throughput_small_16state`) |
 
 The figures count data symbols from the first accepted input beat to the last output beat
 at a 320 MHz clock in simulation.
