@@ -198,8 +198,8 @@ lane (see Soft output).
 
 The select bus repeats only the record fields that a unit reads after selection, because
 ``fm_acs`` carries them from issue to select in its header ring. These are m_log, z, nu, l,
-est, mu, g1, g2, ff_mode, ff_len, ff_mu, from_saved, sova_win, slot_base, ff_base and
-llr_shift, plus forget and rls_base in a build with RLS, and of the INIT values the channel
+est, mu, g1, g2, ff_mode, ff_len, ff_mu, from_saved, sova_win, slot_base, ff_base,
+llr_shift and two_antennas, plus forget and rls_base in a build with RLS, and of the INIT values the channel
 taps of the build, the phase and the frequency. Every other field of ``sel.cfg`` and
 ``sel.init`` is zero. A unit that needs another field after selection must add it to the
 header ring.
@@ -230,12 +230,14 @@ RLS estimator
 -------------
 
 An RLS context keeps its taps f_0 .. f_3 and its P matrix together in the RLS memory of
-``fm_est_rls``, one entry of 640 bits per survivor (ten P entries of up to two 32-bit
-components, stored as 16 words, and four taps). At issue both memories are read, and
-``fm_est`` takes taps 0 to 3 for the ISI sum, f_0 and the FINAL read-out from the RLS
-memory when the record selects RLS. The LMS path still copies every winner's taps in the
-ordinary tap memory with a zero gradient, which keeps taps 4 to 7 as the specification
-requires. The RLS source entries travel through a ``fm_survivor_buf`` of their own, so
+``fm_est_rls``, one entry of 768 bits per survivor (ten P entries of up to two 32-bit
+components, stored as 16 words, four taps, and antenna 1's four taps at the top). At issue
+both memories are read, and ``fm_est`` takes taps 0 to 3 for the ISI sum, f_0 and the FINAL
+read-out from the RLS memory when the record selects RLS, and in a two-antenna context
+antenna 1's taps (slot taps 4 to 7) as well. The LMS path still copies every winner's taps
+in the ordinary tap memory with a zero gradient, which keeps taps 4 to 7 of a one-antenna
+context as the specification requires. The RLS source entries travel through a
+``fm_survivor_buf`` of their own (a delay line of 32 entries of 768 bits per lane), so
 P and taps of one survivor always move together, and each destination on the select bus
 takes its winner's entry, updates it and writes it to the other bank. No other
 survivor's P can reach a destination.
@@ -271,10 +273,10 @@ entry is the same as with whole products. The table counts cycles after the sele
    * - 18 .. 19
      - gain k, products with the halves of y, then their sum and the variable rounding shift
    * - 20 .. 21
-     - rank-one products k·ûᴴ with the halves of û and tap products e·kᴴ (b-by-b), then the
-       rounded sums
+     - rank-one products k·ûᴴ with the halves of û and tap products e·kᴴ (b-by-b) of each
+       antenna, then the rounded sums
    * - 22
-     - subtraction from P, new taps and their saturation
+     - subtraction from P, new taps of both antennas and their saturation
    * - 23 .. 24
      - scaling by 1/w, products with the halves of v, then their sum
    * - 25
@@ -317,8 +319,8 @@ Front filter
 ------------
 
 ``fm_ffe`` sits ahead of the rotator and stays out of the recursion loop. In mode 1 every
-survivor slot of the filter pool holds the survivor's taps and its next output z, so the
-rotator of step j takes z straight from the slot read at issue, just as it takes the
+survivor slot of the filter pool holds the survivor's taps and its next output z (one per
+antenna), so the rotator of step j takes z straight from the slot read at issue, just as it takes the
 sample in bypass. While step j runs, ``fm_ffe`` forms each source's look-ahead sum P on
 the pair of symbol j + 1 and keeps it with the source in its own ``fm_survivor_buf``.
 After selection a destination needs only its winner's P, one product α·ε·c_j with the
@@ -372,7 +374,8 @@ Filter pool
 The filter slot memory is one ``fm_ram_1r1w`` of two banks, each of 256 slots in the
 large build and 128 in the small build. Banks alternate with the step exactly as the
 slot pool does. A slot holds the build's filter taps (16 or 8 complex, 16 bits per
-component) and z (24 bits). The pool is cut into blocks of 16 slots, since a mode-1
+component) and the next output z of each antenna (24 bits each), 560 bits in the large
+build and 304 in the small build. The pool is cut into blocks of 16 slots, since a mode-1
 context never has more than 16 survivors. ``FF.base`` names the context's block, and the
 slot of state s is 16·base + s. The build check refuses a block beyond the pool, and a
 block that another mode-1 context owns while it is enabled, frozen or still has work in
@@ -388,15 +391,19 @@ a burst aborted before its INIT, reads no pair and gets zeros. The pair travels 
 issue bus (``ahead``) beside the bypass sample. ``fm_burst`` issues a symbol step in a
 filter mode only when the next pair is queued or the burst's TLAST is, and for the last
 symbol it reads the popped pair instead and the scheduler zeroes ``ahead``. ``fm_ffe``
-keeps the N_f + 2 newest samples of each context in a history memory, read and rewritten
-once per step, and in a second copy that the select side reads for x_j. The two oldest
-samples serve mode 2, which updates with x_(j-1).
+keeps the N_f + 2 newest samples of each antenna in a history row per context, read and
+rewritten once per step, and in a second copy that the select side reads for x_j. The two
+oldest samples serve mode 2, which updates with x_(j-1). A row holds F + 4 samples (480
+bits in the large build, 288 in the small build). A two-antenna context keeps antenna 0 in
+samples 0 .. F/2 + 1 and antenna 1 from sample F/2 + 2, and a one-antenna context uses up
+to F + 2 samples for antenna 0.
 
 Shared filter
 ~~~~~~~~~~~~~
 
-In mode 2 ``fm_ffe`` keeps one record per context: taps, the output z_j of the next step,
-and ε* of the last finished step. The record is read at every issue cycle of step j and
+In mode 2 ``fm_ffe`` keeps one record per context with the taps and the output z_j of the
+next step for each antenna (560 bits in the large build, 304 in the small build), and
+beside it ε* of the last finished step for each antenna (64 bits). The record is read at every issue cycle of step j and
 z_j goes to every column. The update starts at the step's last issue cycle and rewrites
 the record with b^(j+1) and z_(j+1) eleven cycles later, long before the context's next
 step. ε* comes from a running best-state reduction over the select lanes that follows
@@ -972,9 +979,9 @@ Timing epoch
 requirements' later work. It is built like ``fm_phase``: a ping-pong slot memory of its own
 with the slot pool's rows and columns, a source delay line in ``fm_survivor_buf``, and
 copy-on-select from the select bus. A slot holds τ, δ, the detector value φ of the
-survivor's last step, and the sample r and derivative r' that the survivor's next step
-rotates, 24 + 24 + 16 + 24 + 32 = 120 bits. The large build has 8 columns × 2 banks × 512
-rows of it and the small build 1 × 2 × 128. In timing mode the rotator of ``fm_phase``
+survivor's last step, and for each antenna the sample r and derivative r' that the
+survivor's next step rotates, 24 + 24 + 16 + 2 × (24 + 32) = 176 bits. The large build has
+8 columns × 2 banks × 512 rows of it and the small build 1 × 2 × 128. In timing mode the rotator of ``fm_phase``
 takes r from ``fm_timing`` at stage 3 instead of the bypass sample, so the branch lanes,
 the ACS and every other unit see an ordinary sample.
 
@@ -995,16 +1002,19 @@ so nothing but the detector follows selection:
      - the four coefficient sets of the step, from the seven samples s(2j - 1) .. s(2j + 5),
        with additions only
    * - 4 .. 10
-     - Horner's rule in μ: three multiply and add steps for the sample and two for the
-       derivative, then r_next and r'_next enter the survivor buffer with τ', δ' and the
-       source's own r'
+     - Horner's rule in μ for each antenna: three multiply and add steps for the sample and
+       two for the derivative, then r_next and r'_next enter the survivor buffer with τ', δ'
+       and the source's own r'
    * - StSel + 1
      - the winner's values leave the buffer
    * - StSel + 3
-     - ε of the select lane arrives from ``fm_phase``, and the two products of
-       Re{conj(ε)·r'} are formed
+     - ε of the select lane arrives from ``fm_phase`` for each antenna, and the products of
+       Re{conj(ε_a)·r'_a} are formed, two per antenna
+   * - StSel + 4
+     - the four products and the rounding constant are summed exactly, and φ is rounded and
+       saturated into the write register
    * - StSel + 5 (StWrite)
-     - φ, rounded and saturated, is written with the winner's τ', δ', r_next and r'_next
+     - φ is written with the winner's τ', δ', r_next and r'_next
 
 The plan had the destination store the updated drift and a correction c = -γ_t1·φ_t after
 selection. ε reaches the select side only two stages before StWrite, and the two gain
@@ -1039,9 +1049,11 @@ pair as before. A bank is read only for a pair that the mode uses and, once the 
 TLAST is queued, only for a pair below its symbol count, and an INIT that issues after its
 burst was aborted reads neither bank. A pair beyond that can belong to the next burst and
 be written in the same cycle, which the RAM wrapper flags as a collision. Both builds keep
-64 samples per context, so each bank holds 16 pairs of 50 bits per context. In the small
-build a bank is 128 words (6,400 bits), above the 4,096 bits at which the wrapper maps
-onto a macro, so each bank is one ``fakeregfile_128x64``.
+64 beats per context, so each bank holds 16 pair words per context. A word is 98 bits, the
+two 48-bit beats of the pair and the last and odd flags. A bank of the large build is
+1,024 words on 8 × 2 ``fakeregfile_128x64`` tiles, and a bank of the small build 128 words
+on two tiles side by side, so the queues take 32 tiles in the large build and 4 in the
+small build.
 
 With timing, a symbol step issues when the queue holds max(2, tail_len) pairs after its
 own or the burst's TLAST, and INIT when it holds pairs 0 and 1 or the TLAST. INIT's wait and
@@ -1097,12 +1109,13 @@ reason 17 enforces.
 Release gate
 ~~~~~~~~~~~~
 
-The feature lands unit by unit. Until every unit is in and the top-level two-antenna
-tests pass, ``fm_regs_check`` treats it as a feature that the release does not contain.
-A commit with ``EST.two_antennas`` set is refused with reason 15 and BUILD1 bit 26 reads
-0, and one localparam in ``fm_regs_check`` and the model's ``RELEASE_FEATURES`` open it
-together. Unit testbenches drive ``cfg.two_antennas`` on the unit directly, and the
-top-level two-antenna tests stay in the known-issues list until the gate opens.
+The feature has a gate, the parameter ``TwoAntennaRelease`` of ``fm_regs``, which passes it
+to ``fm_regs_check`` and to BUILD1 bit 26. It is 1 in this release, so BUILD1 bit 26 reads
+1 and a commit with ``EST.two_antennas`` set is checked by the per-antenna limits of reason
+17. With the parameter at 0, such a commit is refused with reason 15 (a feature that the
+release does not contain) and BUILD1 bit 26 reads 0. The reference model has the same
+switch in ``RELEASE_FEATURES``. ``fm_regs_tb`` builds the register block with the gate
+closed and ``fm_regs_ant2_tb`` with it open, so both sides of it are tested.
 
 What each unit adds
 ~~~~~~~~~~~~~~~~~~~
@@ -1111,7 +1124,9 @@ The shared fields are in ``fm_pkg``: ``Antennas`` and ``InBeatW`` (48), the
 ``two_antennas`` field of ``fm_ctx_cfg_t``, antenna 1's ``ant1_sample``, ``ant1_ahead``
 and ``ant1_ahead2`` on the issue bus, ``ant1_y_rot``, ``ant1_isi`` and ``ant1_f0`` on the
 forward bus, and ``ant1_e`` in ``fm_bm_t`` and in the select lane. The ports between units
-that carry antenna 1 sit beside their antenna-0 twins at the same stage.
+that carry antenna 1 sit beside their antenna-0 twins at the same stage. In a one-antenna
+context antenna 1's values are zero or ignored, and ``fm_sched``, ``fm_ffe`` and ``fm_est``
+assert that the antenna-1 values they send are zero there.
 
 .. list-table::
    :header-rows: 1
@@ -1119,16 +1134,19 @@ that carry antenna 1 sit beside their antenna-0 twins at the same stage.
    * - unit
      - what it adds
    * - ``fm_ingress``
-     - keeps the whole 48-bit beat in its queue and pops antenna 1's samples with antenna
+     - keeps the whole 48-bit beat in its skid register, in the waiting first half of each
+       context and in the 98-bit queue words, and pops antenna 1's samples with antenna
        0's. Pairing, room, drops and the two-bank read do not change
    * - ``fm_sched``
      - puts antenna 1's popped sample and pairs on the issue bus by the rules of antenna
        0's, zeroed in the same cases and whenever ``two_antennas`` is clear
    * - ``fm_regs``
-     - EST bit 10 in the pending, frozen and active copies, reason 17 and the gate in
-       ``fm_regs_check``, BUILD1 bit 26, and the ``SAVED_ANTENNAS`` flag per context. INIT
-       takes the saved channel and filter taps only when that flag matches the context's
-       antenna count
+     - EST bit 10 in the pending, frozen and active copies (pending mask 0xFFFF_07F3),
+       reason 17 and the gate in ``fm_regs_check``, BUILD1 bit 26, and the
+       ``SAVED_ANTENNAS`` flag per context. INIT takes the saved channel and filter taps
+       only when that flag matches the context's antenna count, and tells the estimator so
+       with the ``taps_saved`` bit of the INIT values. Without ``FF.init`` each antenna's
+       half of the filter taps starts from the unit tap b_1 = 1.0
    * - ``fm_ffe``
      - a second filter per survivor (mode 1) or per context (mode 2) in the other half of
        the filter taps, with its own look-ahead sum, lag product, next output and update.
@@ -1136,34 +1154,44 @@ that carry antenna 1 sit beside their antenna-0 twins at the same stage.
        ``fm_phase`` as ``rot_in1`` beside ``rot_in``, and its history samples go to
        ``fm_timing`` as ``tim_behind1`` beside the antenna-0 samples at ``StBehind``
    * - ``fm_timing``
-     - a second interpolator pair per column, working at the same point as the first,
-       antenna 1's next sample and derivative in the slot, and the timing detector summed
-       over both antennas before its rounding. The sample goes to ``fm_phase`` as
-       ``tim_rot1`` beside ``tim_rot``
+     - a second interpolator pair per column (``u_interp1_re``, ``u_interp1_im``) working
+       at the same point as the first on antenna 1's window from ``ant1_ahead``,
+       ``ant1_ahead2`` and ``tim_behind1``, antenna 1's next sample and derivative in the
+       slot, and the timing detector summed over both antennas in stage 18, the stage of
+       the write register. The sample goes to ``fm_phase`` as ``tim_rot1`` beside
+       ``tim_rot``, under the shared ``tim_rot_valid``
    * - ``fm_phase``
      - a second rotator per column with the same C and S, ``ant1_y_rot`` on the forward
-       bus, the phase detector summed over both antennas before its rounding, and antenna
-       1's filter-frame error as ``sel_eps1`` beside ``sel_eps`` at ``StEps``, which
-       ``fm_ffe`` and ``fm_timing`` take
+       bus, and the phase detector's four products and its rounding half summed in the
+       existing adder stage 17, so the write stays at StWrite. Antenna 1's filter-frame
+       error goes out as ``sel_eps1`` beside ``sel_eps`` at ``StEps``, and ``fm_ffe`` and
+       ``fm_timing`` take it
    * - ``fm_est``
      - antenna 1's ISI from taps T/2 .. T/2 + L over the same tail, ``ant1_isi`` and
        ``ant1_f0`` on the forward bus, and antenna 1's LMS update from ``ant1_e`` over the
        same regressor. That is the same number of b-by-m products as one antenna with
-       twice the taps
+       twice the taps. The LMS write stays 3 cycles after the select cycle
    * - ``fm_est_rls``
-     - antenna 1's taps in the RLS entry. P, u, s, the reciprocal and the gain k stay
-       shared, because both antennas have the same symbol regressor, and only the tap
-       products e·conj(k) are doubled
+     - antenna 1's taps at the top of the RLS entry. P, u, s, the reciprocal and the gain k
+       stay shared, because both antennas have the same symbol regressor, and only the tap
+       products e·conj(k) are doubled, beside antenna 0's in stages 20 to 22 after the
+       select cycle, so the write stays 26 cycles after it. A flop per context keeps the
+       ``taps_saved`` bit of the last INIT
    * - ``fm_branch``
-     - a second f_0·a product and a second squarer per lane, and the exact sum of both
-       squared distances ahead of the shift and the clamp to 4095. ``ant1_e`` of the
-       subset minimum goes out in ``fm_bm_t``
+     - a second error per lane between stages 6 and 7, with the same column multiplexer and
+       shift-and-add factors, four squares between stages 7 and 8 (antenna 1's are zeroed
+       there in a one-antenna context), and their exact 33-bit sum between stages 8 and 9,
+       followed by the shift and the clamp to 4095. The clamp is decided on the unshifted
+       sum in parallel with the shift. ``ant1_e`` of the subset minimum goes out in
+       ``fm_bm_t``
    * - ``fm_acs``
-     - carries ``ant1_e`` of the winner to the select lane. The metric is already
-       summed, so the metric width, the modulo rule and the spread bound do not change
+     - carries ``ant1_e`` of the winner to the select lane, and ``two_antennas`` in its
+       header ring to ``sel.cfg``. The metric is already summed, so the metric width, the
+       modulo rule and the spread bound do not change
    * - ``fm_burst``, ``fm_egress``
-     - nothing new in the record. It has the same beats, so the grant is the same, and the
-       final bus and saved taps keep the slot order
+     - the saved-state write carries the burst's antenna count to ``fm_regs``. The status
+       record has the same beats, so the grant is the same, and the final bus and saved
+       taps keep the slot order
 
 ``fm_smu`` and ``fm_sova`` do not change. Neither does the step geometry, so a
 two-antenna context takes the issue cycles of the same one-antenna configuration.
@@ -1175,64 +1203,89 @@ The saved antenna count is a flop per context beside the other saved-state flags
 state present, ``SAVED_FF``, ``SAVED_TIMING`` and the RLS flag of ``fm_est_rls``). It must
 not sit in the saved-state memory, because reset does not clear that memory, and a
 from_saved INIT before any FINAL would then pick saved or initial taps from whatever the
-memory held at power-up. ``rst_n`` and a context reset clear it, and a FINAL that writes
-the saved state sets it to the burst's antenna count. A context reset keeps the saved
-state itself, so afterwards a saved state from a two-antenna burst counts as a
-one-antenna one.
+memory held at power-up. ``rst_n`` and every CTRL write with the reset bit (bit 1) set
+clear it, and every write of the saved state sets it to the burst's antenna count. A
+context reset keeps the saved state itself, so afterwards a saved state from a
+two-antenna burst counts as a one-antenna one. The saved-state memory also stores the
+count and ``taps_saved``, because both are fields of ``fm_init_t``, but nothing reads
+them back from there.
 
 At INIT the channel taps and filter taps come from the saved state only when the saved
 count matches the context's, and otherwise from the initial registers (or the unit tap,
-b_1 = 1.0 on each antenna). θ, ω, τ and δ follow their own rules whatever the count. RLS
-restores P only together with the taps. A P that a one-antenna burst left converged would
-otherwise meet taps restarted from ``INIT_TAPS``, and its small gain would hold the taps
-near the start for tens of symbols.
+b_1 = 1.0 on each antenna). θ, ω, τ and δ follow their own rules whatever the count.
+``fm_est_rls`` captures ``taps_saved`` at INIT and restores P only when from_saved is set,
+the saved burst ran RLS and the taps came from the saved state. A P that a one-antenna
+burst left converged would otherwise meet taps restarted from ``INIT_TAPS``, and its small
+gain would hold the taps near the start for tens of symbols.
 
 Memories that grow
 ~~~~~~~~~~~~~~~~~~
 
-The channel tap memory, the saved taps, the tails, metrics, phase, decision ring and the
-soft-output windows keep their widths. The memories that grow are listed below. How each
-one is widened (a wider word, a second memory, the packing) is decided by the unit that
-owns it, and its width is given here once that unit has fixed it.
+The channel tap memory, the saved taps and saved P, the tails, metrics, the phase slot
+(48 bits), the decision ring and the soft-output windows keep their widths. The entries
+below are wider in both builds, whatever the antenna count of the context.
 
 .. list-table::
    :header-rows: 1
 
-   * - memory
+   * - entry
      - owner
-     - what it gains
-   * - sample-pair queues
+     - bits (large, small)
+     - antenna 1's part
+   * - sample-pair queue word
      - ``fm_ingress``
-     - antenna 1's two samples in every pair word
-   * - front-filter slots
+     - 98, 98
+     - the high half of both beats of the pair
+   * - front-filter slot
      - ``fm_ffe``
-     - a second next output z in every slot entry and in the source delay line. The
-       entry's taps already hold both antennas' filters
-   * - front-filter history
+     - 560, 304
+     - z of antenna 1 (24 bits). The taps already hold both antennas' filters
+   * - front-filter survivor buffer
      - ``fm_ffe``
-     - antenna 1's samples in both copies
-   * - shared front filter
+     - 760, 496
+     - antenna 1's look-ahead sum and lag product
+   * - front-filter history row
      - ``fm_ffe``
-     - antenna 1's next output and ε* in the per-context record
-   * - timing slots
+     - 480, 288
+     - two more samples, F + 4 in all
+   * - shared filter record
+     - ``fm_ffe_shared``
+     - 560, 304
+     - z of antenna 1
+   * - shared filter best error
+     - ``fm_ffe_shared``
+     - 64, 64
+     - ε* of antenna 1
+   * - timing slot
      - ``fm_timing``
-     - antenna 1's next sample and derivative in every slot and in the source delay line
-   * - RLS entries
+     - 176, 176
+     - next sample (24 bits) and derivative (32 bits) of antenna 1
+   * - timing survivor buffer
+     - ``fm_timing``
+     - 224, 224
+     - the same and the source's own derivative of antenna 1
+   * - phase survivor buffer
+     - ``fm_phase``
+     - 145, 145
+     - antenna 1's y' and an antenna flag
+   * - RLS entry and its lane delay line
      - ``fm_est_rls``
-     - antenna 1's taps f_(1,0) .. f_(1,3) beside P and antenna 0's taps
+     - 768, none
+     - antenna 1's taps f_(1,0) .. f_(1,3)
+
+The queue words double the queue tiles, to 32 in the large build and 4 in the small build
+(see Timing epoch). The skid register and the waiting first half of each context hold
+48-bit beats.
 
 Recursion loop
 ~~~~~~~~~~~~~~
 
-Every addition sits beside the antenna-0 work of the same stage, so most of it costs area
-and not latency. The new additions in series are the sum of the two squared distances in
-``fm_branch``, and the sums of the phase and timing detectors after selection. The rule is
-that the recursion loop may grow by at most one cycle, and every throughput figure of the
-README must still hold. We prefer to keep every stage number of ``fm_pkg``, and a unit that
-needs one more cycle says so before any ``St*`` constant changes, because a new constant
-moves every context, one-antenna contexts included. With one more cycle a 64-state QPSK
-context alone starts a step every 28 cycles instead of 27, 11.4 Msym/s at 320 MHz against
-the 10 Msym/s target. The aggregate figures depend on issue cycles only and do not move.
+Every addition sits beside the antenna-0 work of the same stage, and no stage constant of
+``fm_pkg`` changed, so the recursion loop, the step spacing and the issue cycles of every
+configuration are those of one antenna. The sums in series went into stages that had room
+for them: the branch lanes add the squares of both antennas in their own stage ahead of
+the shift, the phase detector sums its products in its existing adder stage 17, and the
+timing detector sums its products in stage 18 beside its write register.
 
 Ingress drops
 -------------
@@ -1280,7 +1333,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 8 complex taps
    * - RLS taps and P
      - ``fm_est_rls``
-     - 4 columns × 2 banks × 256 rows × 640 bits
+     - 4 columns × 2 banks × 256 rows × 768 bits
    * - saved P
      - ``fm_est_rls``
      - 64 contexts × 512 bits
@@ -1289,7 +1342,7 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 8 columns × 2 banks × 512 rows × 48 bits
    * - timing epoch, drift, detector, next sample and derivative
      - ``fm_timing``
-     - 8 columns × 2 banks × 512 rows × 120 bits
+     - 8 columns × 2 banks × 512 rows × 176 bits
    * - decision ring
      - ``fm_smu_ring``
      - 4 column pairs × 2 step-parity banks × 16 groups × 2,048 words × 2 entries of 28 bits
@@ -1304,16 +1357,17 @@ Memories hold data only. Every per-context control field sits in flops reset by
      - 4 walkers × 2 blocks × 32 symbols × (4 + 20) bits
    * - sample-pair queues
      - ``fm_ingress``
-     - 2 banks by bit 0 of the slot pointer × 64 contexts × 16 pairs
+     - 2 banks by bit 0 of the slot pointer × 64 contexts × 16 pairs × 98 bits
    * - front-filter slots
      - ``fm_ffe``
-     - 2 banks × 256 slots × (16 complex taps + z)
+     - 2 banks × 256 slots × 560 bits (16 complex taps and z of each antenna)
    * - front-filter history
      - ``fm_ffe``
-     - 2 copies × 64 contexts × 18 samples
+     - 2 copies × 64 contexts × 20 samples (480 bits)
    * - shared front filter
      - ``fm_ffe``
-     - 64 contexts × (16 complex taps + z + ε*)
+     - 64 contexts × 560 bits (16 complex taps and z of each antenna), and 64 contexts ×
+       64 bits (ε* of each antenna)
    * - pending configuration and tables
      - ``fm_regs``
      - per context, SUBSET as one row of 1,024 bits
@@ -1350,17 +1404,17 @@ wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays 
      - kept in
      - reason
    * - active record ``active_cfg``
-     - 221
+     - 222
      - flops
      - a port of ``fm_regs``, and ``fm_burst`` reads several of its fields for every
        context in the same cycle
-   * - enable, enable request, reset, frozen, active, saved-state flags, commit and
-       enable requests of the check
-     - 8
+   * - enable, enable request, reset, frozen, active, saved-state flags (saved state
+       present, saved antenna count), commit and enable requests of the check
+     - 9
      - flops
      - read for every context at once (burst control, round-robin pick of the check)
    * - ERR and build check reasons
-     - 16
+     - 17
      - flops
      - reset to 0, and several event ports set bits of different contexts in one cycle
    * - slot, RLS and filter ranges, active and frozen
@@ -1383,12 +1437,12 @@ wrapper would keep it in flops anyway, because ``fm_ram_1r1w`` maps only arrays 
      - ``fm_ram_1r1w``
      - read one context at a time
    * - active known symbols, code table, initial values, saved state
-     - 3,076 (large), 2,308 (small)
+     - 3,080 (large), 2,312 (small)
      - ``fm_ram_1r1w``
      - read one context at a time
 
-Counted from these widths, the per-context state comes to 31,680 flops and 360,704 RAM
-bits in the large build (64 contexts) and 3,912 flops and 32,800 RAM bits in the small
+Counted from these widths, the per-context state comes to 31,872 flops and 360,960 RAM
+bits in the large build (64 contexts) and 3,936 flops and 32,832 RAM bits in the small
 build (8 contexts). In the small build only the pending taps, the initial values and the
 saved state exceed 4,096 bits per RAM, so the other five RAMs of the register block also
 end up in flops after synthesis.
