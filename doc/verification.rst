@@ -77,9 +77,14 @@ RESET and the beat counts of FILL and OVERFILL, which are decimal.
    * - ``RE addr rresp``
      - AXI4-Lite read with this response expected
    * - ``S ctx tdata tlast``
-     - one input sample (I in bits 11:0, Q in bits 23:12)
+     - one input beat of up to 48 bits (12 hex digits), antenna 0 in the low half (I in bits
+       11:0, Q in bits 23:12) and antenna 1 in bits 47:24. Six digits or fewer leave
+       antenna 1 at zero
    * - ``O ctx tdata tuser tlast``
      - one expected output beat of context ctx
+   * - ``CMP one two``
+     - compare the output of context two, which runs two antennas, with that of context
+       one, which runs one, instead of with expected beats (see below)
    * - ``SYNC``
      - wait until every sample so far was accepted and every expected beat so far was seen
    * - ``IDLE cycles``
@@ -111,6 +116,24 @@ The beats of one context keep their order, and the order between contexts is fre
 Beats that leave before a RESET are compared with the expected beats given before it.
 A SYNC between HOLD and RELEASE waits in vain and fails on the progress check, so a case
 lets time pass with IDLE while the output is held.
+
+CMP needs no model. The two contexts must differ, a context may be named by one CMP only,
+and a compared context may have no O lines, or the case is refused before the run. The
+testbench records every beat of both contexts and expects one status record for each S
+line of theirs with tlast set. At the end of the run it goes through the recorded beats
+burst by burst:
+
+* The data beats must be equal in number, tdata, tuser and tlast.
+* Both status records must have the same length, 3 + T beats plus 0, 2 (timing), F
+  (filter) or F + 2, with T and F the build's taps and filter taps.
+* Status beats 0 to 2 must be equal.
+* Tap beat k of context one, for k below T/2, must equal tap beat k and tap beat T/2 + k
+  of context two, so each antenna's taps match the one-antenna taps. The filter beats are
+  compared the same way with F/2. The tlast of a tap beat is not compared, because the
+  beat can sit at another place of the record.
+* The two timing beats at the end of the record must be equal.
+
+Every beat pair counts as a check, and a case whose CMP finds no burst fails.
 
 FILL and OVERFILL run on the room testbench ``fm_room_tb``, which takes the same case files
 with the driver, sink and scoreboard of ``fm_tb``. Its source sends without gaps, so the
@@ -144,6 +167,9 @@ Checks
    * - scoreboard
      - a beat differs from the next expected beat of its context, a beat arrives for a
        context with none expected, or expected beats are still missing at the end
+   * - CMP
+     - the beats of a compared pair differ by the rules of CMP, or a status record of a
+       compared context is still missing at the end
    * - register responses
      - a response code differs, or the masked read data differs
    * - room
@@ -303,6 +329,18 @@ For the small build, use ``rtl/fm_small.f`` and add ``+define+FM_TB_SMALL``.
    * - ``+axil_back_to_back``
      - off
      - issue runs of register accesses without waiting for each response
+   * - ``+high_half_seed=<n>``
+     - off
+     - replace bits 47:24 of every sample of the contexts named by ``+high_half_ctx`` with
+       random data from this seed. The expected beats stay those of the case
+   * - ``+high_half_ctx=<list>``
+     - none
+     - the contexts for ``+high_half_seed``, as decimal numbers separated by commas or
+       ``all``. It is required with ``+high_half_seed``
+
+With ``+high_half_seed`` the testbench prints how many beats it filled, and the test fails
+when none of the named contexts had a sample. The option is meant for one-antenna
+contexts, whose outputs must not depend on the high half.
 
 With ``+reset_after`` the testbench waits for the next command boundary or waiting cycle,
 resets the engine with beats pending on both streams, discards what is pending and runs
@@ -909,14 +947,12 @@ builds unless the table says otherwise.
 Two-antenna tests
 ~~~~~~~~~~~~~~~~~
 
-Two-antenna combining is not yet contained in this release, and every test in this section
-is planned. Until the feature is contained a commit with ``EST.two_antennas`` set is
-refused with reason 15, so the top-level tests below stay in ``dv/known_issues.list``,
-each with that reason, until the feature is contained. Their cases are generated with the model's
-two-antenna feature enabled, and each generator asserts on the model that the case does
-what its name says (both antennas decode, the refusal carries reason 17, the saved antenna
-count reads as intended). The unit testbenches drive ``cfg.two_antennas`` on their unit
-directly, so the units can be tested while the gate in ``fm_regs_check`` is closed.
+Every test below is a line of ``dv/tests.list`` and runs in ``make test`` like every other
+case. Their cases are generated with the model's two-antenna feature enabled, and each
+generator asserts on the model that the case does what its name says (both antennas
+decode, the refusal carries reason 17, the saved antenna count reads as intended).
+
+Results: see known issues list.
 
 .. list-table::
    :header-rows: 1
@@ -927,14 +963,16 @@ directly, so the units can be tested while the gate in ``fm_regs_check`` is clos
    * - ``top_ant2_qpsk64_lms_large``, ``top_ant2_qpsk16_lms_small``
      - large, small
      - DFSE with LMS and the phase loop at the largest per-antenna channel length (L + 1 =
-       4 and 2), 64-state and 16-state QPSK, two different channels
+       4 and 2), 64-state and 16-state QPSK, two different channels, next to a
+       one-antenna context
    * - ``top_ant2_tcm8psk_large``, ``top_ant2_tcm8psk_small``
      - large, small
-     - 4-state TCM 8-PSK with K = 0 and the phase loop, with one phase common to both
-       antennas
+     - 4-state TCM 8-PSK with K = 0 and the phase loop, with one Wiener phase common to
+       both antennas
    * - ``top_ant2_rls_large``
      - large
-     - RLS with one P per survivor and both antennas' taps updated from the shared gain
+     - RLS with one P per survivor and both antennas' taps updated from the shared gain,
+       the second burst from the saved state
    * - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_survivor_small``
      - large, small
      - filter mode 1 at N_f = 8 and 4 per antenna, with a second next output per slot
@@ -948,10 +986,10 @@ directly, so the units can be tested while the gate in ``fm_regs_check`` is clos
        detector (A3)
    * - ``top_ant2_reconfigure_large``
      - large
-     - one context switched from one antenna to two while others run, from_saved across
-       the change, the RLS burst sequence of A1, and a one-antenna LMS burst followed by a
-       two-antenna RLS burst. P must start from δ·I whenever the taps start from
-       ``INIT_TAPS``
+     - one context switched between one and two antennas while others run, from_saved
+       across each change, the RLS burst sequence of A1, and a one-antenna LMS burst
+       followed by a two-antenna RLS burst. P must start from δ·I whenever the taps start
+       from ``INIT_TAPS``
    * - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
      - large, small
      - a two-antenna from_saved INIT before any FINAL, from random initial state, and again
@@ -962,29 +1000,78 @@ directly, so the units can be tested while the gate in ``fm_regs_check`` is clos
        and 2), and the longest legal ones beside them
    * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
      - large, small
-     - one-antenna contexts fed random bits 47:24, checked against the model run with
-       those bits zero
+     - one-antenna contexts in bypass, in the filter modes and with the timing epoch, fed
+       random bits 47:24 by ``+high_half_seed`` and ``+high_half_ctx=all`` and checked
+       against the model run with those bits zero
    * - ``top_ant2_backpressure_large``
      - large
-     - output backpressure held at the FIFO limit while a two-antenna burst ends, so its
+     - output backpressure held at the FIFO limit while two-antenna bursts end, so their
        status beats must fit the unchanged grant
    * - ``top_ant2_same_samples_large``, ``top_ant2_same_samples_small``
      - large, small
-     - no model. Both antennas get the same samples and start taps, bm_shift is one higher
-       and the phase and timing gains are 0, and the two-antenna context must give exactly
-       the symbols, LLRs and antenna-0 taps of the same context run with one antenna
+     - no model (CMP). Both antennas get the same samples and start taps, bm_shift is one
+       higher and the phase gains are 0, and the two-antenna context must give exactly the
+       symbols, LLRs and, on each antenna, the taps of the same context run with one
+       antenna
    * - ``top_ant2_throughput_large_8ctx``, ``top_ant2_throughput_large_1ctx``,
        ``top_ant2_throughput_small_16state``
      - large, small
      - the throughput configurations of the README with two antennas at the largest
        per-antenna channel length, held to the same figures (36, 10 and 18 Msym/s)
 
-The ownership and copy-on-select proofs of the filter and timing memories are to be rerun
-at their widened entries once ``fm_ffe`` and ``fm_timing`` have fixed them (A3). The plan
-also has two statistical runs, 4-state DFSE on two independent Rayleigh channels and
-4-state TCM 8-PSK with a Wiener phase common to both antennas, each held within 0.3 dB of
-floating point at SER 1e-3 and printing the diversity gain over one antenna. They have no
-test names yet.
+The unit testbenches drive ``cfg.two_antennas`` on their unit directly and check antenna 1
+against their own models. Each runs in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench
+     - two-antenna additions
+   * - ``fm_branch_tb``
+     - Half of the configurations have two antennas, and antenna 1's forward values are
+       random in every cycle, which a one-antenna context must ignore. ``ant1_e`` and the
+       summed metric are checked, with columns whose four error components are -32768 (a
+       sum of 2^32) or whose sum sits at the clamp, and the run must see every bm_shift, a
+       clamp that only the sum reaches and a subset minimum that antenna 1 moves.
+   * - ``fm_acs_tb``
+     - Every branch result carries a random ``ant1_e``, and each select lane must carry the
+       winner's.
+   * - ``fm_est_tb``
+     - Two-antenna LMS bursts, and RLS bursts in the large build, check antenna 1's ISI,
+       f_0 and taps, and P at INIT is restored only when the drawn ``taps_saved`` bit is
+       set. The run must reach a saved P left for restarted taps and a saturation of
+       antenna 1 alone.
+   * - ``fm_phase_tb``
+     - Antenna 1's y' and filter-frame error ``sel_eps1`` are checked for every column and
+       lane, and the run must reach a detector that saturates only as a sum. One-antenna
+       contexts see random antenna-1 samples and errors.
+   * - ``fm_timing_tb``
+     - Antenna 1's interpolated sample (``rot_sample1``, which the top level connects to
+       ``tim_rot1``) and the summed detector are checked,
+       and the run must saturate antenna 1's sample and reach a detector that saturates
+       only as a sum. One-antenna contexts see random antenna-1 samples and errors.
+   * - ``fm_ffe_tb``
+     - Half of the bursts have two antennas with up to half the filter taps each. Antenna
+       1's output z in every slot write, ``rot_in1`` and ``tim_behind1`` are checked, with
+       more than 10 two-antenna steps in each mode and a saturation of antenna 1 alone.
+   * - ``fm_regs_tb``, ``fm_regs_ant2_tb``
+     - The EST field, reason 17 at and above every per-antenna limit (nothing from timing
+       or RLS), reason 15 and BUILD1 bit 26 as the gate gives them, ``SAVED_ANTENNAS``
+       across saved writes and context resets, and the INIT choice of saved or initial
+       taps. ``fm_regs_tb`` and ``fm_regs_small_tb`` build the block with the gate closed,
+       ``fm_regs_ant2_tb`` and ``fm_regs_ant2_small_tb`` open it with
+       ``FM_TB_ANTENNAS_OPEN``.
+   * - ``fm_control_tb``
+     - Every other context has two antennas, and every beat carries antenna 1. Antenna 1
+       must be on the issue bus beside antenna 0's sample and pairs in a two-antenna
+       context and zero in a one-antenna one (at least 100 issue cycles of each), and each
+       saved-state write must carry the burst's antenna count.
+
+The formal tasks of the filter, timing and estimator memories run on the widened entries
+(see Formal). The two statistical runs are the figures ``ant2_dfse_ser`` (4-state DFSE on
+two independent Rayleigh channels) and ``ant2_tcm_ser`` (4-state TCM 8-PSK with a Wiener
+phase common to both antennas) of ``make stats``. Each is held within 0.3 dB of floating
+point at SER 1e-3 and prints the diversity gain over antenna 0 alone.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
@@ -1093,11 +1180,11 @@ Review findings
      - ``top_queue_room_small``, ``top_queue_reset_small``
    * - Q4 reset with no current burst, and reset with an open burst behind the current one
      - ``top_queue_reset_small``, ``top_reset_open_burst_small``
-   * - A1 P restored with restarted taps after a change of antenna count (planned)
+   * - A1 P restored with restarted taps after a change of antenna count
      - ``top_ant2_reconfigure_large``
-   * - A2 saved antenna count before any FINAL and after a context reset (planned)
+   * - A2 saved antenna count before any FINAL and after a context reset
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
-   * - A3 second filter output and timing sample per slot (planned)
+   * - A3 second filter output and timing sample per slot
      - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_shared_large``,
        ``top_ant2_ff_survivor_small``, ``top_ant2_ff_shared_small``,
        ``top_ant2_timing_large``, ``top_ant2_timing_small``
@@ -1181,7 +1268,9 @@ the subset of the build check that the units rely on (legal M, n, k, Z and ν, t
 the build, slot ranges inside the pool and disjoint). The estimator is LMS or fixed and the
 front filter is off, except in the RLS and filter harnesses, which also take RLS contexts
 (forgetting factor in range, RLS ranges inside the RLS pool and disjoint) or filter
-contexts (per-survivor filters in distinct blocks, or the shared filter). After that every input is a choice that the model masks into a legal step, so
+contexts (per-survivor filters in distinct blocks, or the shared filter). The antenna
+count of every record is free, and the per-antenna limits of reason 17 are not assumed,
+so the tasks also take two-antenna records that the build check would refuse. After that every input is a choice that the model masks into a legal step, so
 no further assumption is needed and a random generator drives the same model. The model
 issues steps as the pipeline contract of the architecture allows: INIT first, then TRAIN,
 DATA, TAIL and FINAL steps in any order (TRAIN only before the first DATA or TAIL step
@@ -1229,7 +1318,7 @@ followed by the ring row of the step. A write with no owner fails.
      - ``fm_phase``
      - 5
      - bank
-   * - epoch, drift, detector, sample and derivative
+   * - epoch, drift, detector, and each antenna's sample and derivative
      - ``fm_timing``
      - 5
      - bank
@@ -1383,6 +1472,15 @@ with the run pinned to 2 cores (``taskset``).
 The rows of ``timing_owner`` and ``survivor_buf_timing_small`` come from single later runs of
 their make targets (``make formal.<name>``) on the same shared machine, and the totals above
 do not include them.
+All of these runs came before the memories were widened for two antennas. The tasks
+``timing_owner``, ``ffe_owner``, ``ffe_owner_two_columns``, ``est_owner`` and
+``est_rls_owner`` now run on the two-antenna units with the antenna count free: the
+176-bit timing slot, the filter slots, histories, records and best errors with antenna 1's
+part, the 768-bit RLS entry, and in ``fm_est`` antenna 1's ISI and LMS paths beside the
+tap memory, whose width did not change. ``ffe_owner`` and
+``ffe_owner_two_columns`` pass as proofs with it. The ingress tasks take 48-bit beats, and
+``a_queue_order`` compares both antennas of the popped sample.
+Results of the other tasks at the new widths: see known issues list.
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
@@ -1784,7 +1882,9 @@ fixed within a group, as it is for one step of one context.
 butterfly buffers in the RAM. Its source line is then only two entries deep, a case that the
 tasks at stages 2 and 6 never reach, so ``survivor_buf_timing_small`` runs the RAM task at
 stage 11. The buffer moves its state bit by bit and never looks at it, so the 2-bit state of
-the harness stands for the 136-bit source record of ``fm_timing``. The large build of
+the harness stands for the 224-bit source record of ``fm_timing``. The task stays at 2 bits
+with two antennas. At the real 224 bits ``abc bmc3`` reached depth 18 of 30 in 365 s, and
+``smtbmc bitwuzla`` passed 26 steps before a limit of 1,500 s. The large build of
 ``fm_timing`` keeps eight columns of flop buffers at stage 11, and no task covers that
 configuration. There the check is the concurrent ``a_copy_on_select`` inside
 ``fm_survivor_buf``, which runs in ``fm_timing_tb``. It also runs at the small build's
