@@ -1007,8 +1007,8 @@ Two-antenna combining was planned after the timing epoch and reviewed from the
 requirements and the changed plan alone. The review looked for faults in ordinary
 operation, at the limits, at mode changes and against the budgets, and found the three
 below.
-The feature is not yet contained in this release, so the tests that cover them are planned
-and stay in the known-issues list until it is.
+Every test named in the table is a line of ``dv/tests.list``. Results: see known issues
+list.
 
 .. list-table::
    :header-rows: 1
@@ -1034,7 +1034,7 @@ and stay in the known-issues list until it is.
      - ``top_ant2_reconfigure_large`` (one to two antennas in one context while the others
        run, from_saved across the change, this RLS sequence, and an LMS one-antenna burst
        followed by an RLS two-antenna burst)
-     - planned, known issue
+     - in ``dv/tests.list``, results in the known issues list
    * - A2
      - The saved antenna count, and with it the choice between saved and initial taps,
        could sit in the saved-state memory, which reset does not clear. A from_saved INIT
@@ -1047,7 +1047,7 @@ and stay in the known-issues list until it is.
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
        (two-antenna from_saved INIT before any FINAL from random initial state, and after
        a context reset)
-     - planned, known issue
+     - in ``dv/tests.list``, results in the known issues list
    * - A3
      - A 16-state QPSK context with two antennas in filter mode 1 (N_f = 8 per antenna)
        must keep two precomputed next outputs per destination, but the filter slot entry
@@ -1056,11 +1056,12 @@ and stay in the known-issues list until it is.
      - low
      - Every filter slot entry and its delay line hold a second next output, the shared
        filter record a second output and ε*, and every timing slot and its delay line both
-       antennas' sample and derivative. Each owning unit fixes the widened layout.
+       antennas' sample and derivative (*Fennimore-MLSE architecture*, section Two-antenna
+       combining, Memories that grow).
      - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_shared_large``,
        ``top_ant2_ff_survivor_small``, ``top_ant2_ff_shared_small``,
        ``top_ant2_timing_large``, ``top_ant2_timing_small``, and the ownership and
-       copy-on-select proofs of the filter and timing memories (``ffe_owner``,
-       ``ffe_owner_two_columns``, ``timing_owner``, ``survivor_buf_timing_small``) at the
-       new widths
-     - planned, known issue
+       copy-on-select checks of the filter and timing memories (``ffe_owner``,
+       ``ffe_owner_two_columns`` and ``timing_owner`` at the new widths, and
+       ``survivor_buf_timing_small`` at its 2-bit abstract state)
+     - in ``dv/tests.list``, results in the known issues list
