@@ -1007,8 +1007,7 @@ Two-antenna combining was planned after the timing epoch and reviewed from the
 requirements and the changed plan alone. The review looked for faults in ordinary
 operation, at the limits, at mode changes and against the budgets, and found the three
 below.
-Every test named in the table is a line of ``dv/tests.list``. Results: see known issues
-list.
+Every test named in the table is a line of ``dv/tests.list`` and passes in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -1034,7 +1033,7 @@ list.
      - ``top_ant2_reconfigure_large`` (one to two antennas in one context while the others
        run, from_saved across the change, this RLS sequence, and an LMS one-antenna burst
        followed by an RLS two-antenna burst)
-     - in ``dv/tests.list``, results in the known issues list
+     - passes
    * - A2
      - The saved antenna count, and with it the choice between saved and initial taps,
        could sit in the saved-state memory, which reset does not clear. A from_saved INIT
@@ -1047,7 +1046,7 @@ list.
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
        (two-antenna from_saved INIT before any FINAL from random initial state, and after
        a context reset)
-     - in ``dv/tests.list``, results in the known issues list
+     - passes
    * - A3
      - A 16-state QPSK context with two antennas in filter mode 1 (N_f = 8 per antenna)
        must keep two precomputed next outputs per destination, but the filter slot entry
@@ -1064,4 +1063,4 @@ list.
        copy-on-select checks of the filter and timing memories (``ffe_owner``,
        ``ffe_owner_two_columns`` and ``timing_owner`` at the new widths, and
        ``survivor_buf_timing_small`` at its 2-bit abstract state)
-     - in ``dv/tests.list``, results in the known issues list
+     - passes

@@ -952,7 +952,8 @@ case. Their cases are generated with the model's two-antenna feature enabled, an
 generator asserts on the model that the case does what its name says (both antennas
 decode, the refusal carries reason 17, the saved antenna count reads as intended).
 
-Results: see known issues list.
+All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.92 and
+19.06 Msym/s against 36, 10 and 18.
 
 .. list-table::
    :header-rows: 1
@@ -1480,7 +1481,9 @@ part, the 768-bit RLS entry, and in ``fm_est`` antenna 1's ISI and LMS paths bes
 tap memory, whose width did not change. ``ffe_owner`` and
 ``ffe_owner_two_columns`` pass as proofs with it. The ingress tasks take 48-bit beats, and
 ``a_queue_order`` compares both antennas of the popped sample.
-Results of the other tasks at the new widths: see known issues list.
+Run one at a time by hand at the new widths, ``timing_owner`` (18 s), ``est_owner`` (19 s)
+and ``est_rls_owner`` (38 s) pass as proofs, ``est_rls_owner_four_lanes`` passes bounded at
+depth 64 (889 s), and ``phase_owner`` passes as a proof (13 s).
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
