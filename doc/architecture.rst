@@ -1176,7 +1176,9 @@ assert that the antenna-1 values they send are zero there.
        stay shared, because both antennas have the same symbol regressor, and only the tap
        products e·conj(k) are doubled, beside antenna 0's in stages 20 to 22 after the
        select cycle, so the write stays 26 cycles after it. A flop per context keeps the
-       ``taps_saved`` bit of the last INIT
+       ``taps_saved`` bit of the last INIT. In a two-antenna RLS context ``fm_est`` reads
+       antenna 1's taps for ``ant1_isi``, ``ant1_f0`` and the FINAL read-out from the RLS
+       entry, as it reads antenna 0's, and the copies in the tap memory are not used
    * - ``fm_branch``
      - a second error per lane between stages 6 and 7, with the same column multiplexer and
        shift-and-add factors, four squares between stages 7 and 8 (antenna 1's are zeroed

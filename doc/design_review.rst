@@ -1064,3 +1064,75 @@ Every test named in the table is a line of ``dv/tests.list`` and passes in ``mak
        ``ffe_owner_two_columns`` and ``timing_owner`` at the new widths, and
        ``survivor_buf_timing_small`` at its 2-bit abstract state)
      - passes
+
+Two-antenna design review
+-------------------------
+
+Once the feature was built, one more reviewer read the requirements and the changed design
+alone (the two-antenna parts of the interface specification and the architecture) and
+worked cases through it. It found three faults and three ambiguities. The budgets it
+recomputed (widths of the grown memories, the 33-bit sum of squared distances, the status
+beat counts and the step rates) held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 6 30 16 10
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+     - status
+   * - B1
+     - A two-antenna burst (L = 3) saves taps 0 to 7 with ``SAVED_ANTENNAS`` set. A context
+       reset clears the count but keeps the saved state, so a later one-antenna burst with
+       L = 7 and from_saved takes antenna 1's taps as its own taps 4 to 7, and in filter
+       mode with N_f = 16 antenna 1's filter as its taps 8 to 15. This is the mix-up the
+       count exists to prevent.
+     - medium
+     - Not fixed yet. Either the reset leaves the count as it is, or the count gets a third
+       value (no count) that matches neither antenna count, so both start from the
+       initial registers. Both change the register and model rules and the cases of
+       ``top_ant2_saved_before_final_*``.
+     - none yet
+     - open, listed as known issue ``saved_antennas_after_reset``
+   * - B2
+     - The architecture did not say where a two-antenna RLS context reads antenna 1's taps.
+       Read from the tap memory, antenna 1's ISI would use taps the RLS update never
+       changes.
+     - medium
+     - The RTL reads them from the RLS entry, as for antenna 0, and the architecture now
+       says so.
+     - ``top_ant2_rls_large`` (bit-exact status taps and decisions)
+     - passes
+   * - B3
+     - The interface allowed a two-antenna context's last write to land one cycle after the
+       figures of Scheduling, but the scheduler adds no cycle for it, so the next step could
+       read a row in the cycle it is written.
+     - medium
+     - No stage changed for two antennas, so the interface now says the writes land in the
+       same cycles as for one antenna.
+     - ``top_ant2_throughput_large_1ctx`` and every bit-exact two-antenna case
+     - passes
+   * - B4
+     - Ambiguity: whether a reset of a disabled context clears ``SAVED_ANTENNAS``, where
+       section Drops said such a reset changes nothing.
+     - low
+     - Every write of CTRL bit 1 clears it, and section Drops now says so.
+     - ``fm_regs_ant2_tb``
+     - passes
+   * - B5
+     - Ambiguity: filter taps above N_f of a saved two-antenna list after a reset, read by a
+       one-antenna burst. It follows B1.
+     - low
+     - With B1.
+     - none yet
+     - open with B1
+   * - B6
+     - Ambiguity: the architecture's release gate section still described the gate as
+       closed.
+     - low
+     - The section now describes ``TwoAntennaRelease`` as open.
+     - ``fm_regs_tb`` (closed) and ``fm_regs_ant2_tb`` (open)
+     - passes

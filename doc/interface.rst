@@ -1163,7 +1163,8 @@ rules use three terms:
      - The bursts that stayed queued through the disable.
 
 A CTRL write with bit 1 set and bit 0 clear is a disable, and the reset adds nothing to it.
-A reset while the context is disabled changes nothing.
+A reset while the context is disabled changes nothing in the queue. Every write of bit 1
+clears ``SAVED_ANTENNAS`` (see INIT values).
 
 For example, take context 0 of the small build in bypass with pre_len = tail_len = 0 and
 ``m_axis_tready`` held low, so that its steps have stopped. Its queue holds the last 20
@@ -1233,7 +1234,7 @@ writes of a mode-1 context land one cycle after the other units' writes, so its 
 issues one cycle later. For example, 16-state 16-QAM in filter mode 1 has G = 1 and
 2^out = 16, so its next step can issue 36 cycles after its last issue cycle. A
 two-antenna context has the same issue cycles per step as a one-antenna context of the
-same configuration, and its last write lands at most one cycle later than these figures.
+same configuration, and its writes land in the same cycles.
 
 Registers
 ---------
