@@ -2847,11 +2847,11 @@ def symbol_words(samples) -> list[int]:
     return words
 
 
-def replay_bursts(case: Case, ctx: int, configs, samples):
+def replay_bursts(case: Case, ctx: int, configs, samples, words=symbol_words):
     """One burst per configuration, each committed before its burst so that INIT takes it"""
     for cfg, burst in zip(configs, samples):
         case.configure({ctx: cfg})
-        case.burst(ctx, symbol_words(burst), data_labels=[])
+        case.burst(ctx, words(burst), data_labels=[])
         case.sync()
     case.idle(SETTLE)
     case.counters(ctx)
@@ -5172,6 +5172,58 @@ def case_ant2_throughput_small() -> Case:
     return case
 
 
+# Statistical workloads of two antennas replayed on the RTL, from points of the quick make stats
+# run near SER 1e-3
+REPLAY_SEED_ANT2_DFSE_14DB = ch.SEED_CHANNEL_B * 100 + 50 + 3
+REPLAY_SEED_ANT2_TCM_6_5DB = ch.SEED_WIENER_PHASE * 100 + 50 + 2
+
+
+def ant2_symbol_words(samples) -> list[int]:
+    """Beats of both antennas' symbol-spaced samples"""
+    return pair_words(symbol_words(samples[0]), symbol_words(samples[1]))
+
+
+def case_stats_ant2_dfse_rayleigh() -> Case:
+    import stats
+    case = Case("stats_ant2_dfse_rayleigh", "large",
+                "bursts of the two-antenna SER workload: 4-state DFSE QPSK on two independent "
+                "Rayleigh channels of three taps at a Doppler of 0.001, LMS step 0.125, 14 dB "
+                "per antenna, each burst started from its true taps", wide=True)
+    rng = np.random.default_rng(REPLAY_SEED_ANT2_DFSE_14DB)
+    cfg, labels, clean, taps, start, energy = stats.ant2_dfse_setup(12, 61, rng)
+    samples = stats.batch_samples(clean, ch.noise_std(cfg.m_log, 14.0, energy), rng)
+    configs = []
+    for b in range(len(samples)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        configs.append(burst_cfg)
+    replay_bursts(case, 3, configs, samples, ant2_symbol_words)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps, start)
+    check_replay(case, 3, decided)
+    return case
+
+
+def case_stats_ant2_tcm_wiener() -> Case:
+    import stats
+    case = Case("stats_ant2_tcm_wiener", "large",
+                "bursts of the two-antenna SER workload: 4-state TCM 8-PSK, Wiener phase of "
+                "0.00125 rad^2 per symbol common to both antennas, loop step 0.1, 6.5 dB per "
+                "antenna, each burst started at its true phase", wide=True)
+    rng = np.random.default_rng(REPLAY_SEED_ANT2_TCM_6_5DB)
+    cfg, labels, clean, taps, start, energy = stats.ant2_tcm_setup(4, 300, rng)
+    samples = stats.batch_samples(clean, ch.noise_std(cfg.m_log, 6.5, energy), rng)
+    configs = []
+    for b in range(len(samples)):
+        burst_cfg = cfg.copy()
+        burst_cfg.init_taps = [tuple(int(v) for v in tap) for tap in taps[b]]
+        burst_cfg.init_phase = int(start[b])
+        configs.append(burst_cfg)
+    replay_bursts(case, 9, configs, samples, ant2_symbol_words)
+    decided, _ = stats.run_engine(stats.INT_ARITH, cfg, samples, taps, start)
+    check_replay(case, 9, decided)
+    return case
+
+
 CASES.update({
     "ant2_qpsk64_lms_large": lambda: case_ant2_lms("large"),
     "ant2_qpsk16_lms_small": lambda: case_ant2_lms("small"),
@@ -5197,6 +5249,8 @@ CASES.update({
     "ant2_throughput_large_8ctx": lambda: case_ant2_throughput_large(8),
     "ant2_throughput_large_1ctx": lambda: case_ant2_throughput_large(1),
     "ant2_throughput_small_16state": case_ant2_throughput_small,
+    "stats_ant2_dfse_rayleigh": case_stats_ant2_dfse_rayleigh,
+    "stats_ant2_tcm_wiener": case_stats_ant2_tcm_wiener,
 })
 
 

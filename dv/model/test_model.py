@@ -1345,7 +1345,7 @@ def test_case_files_follow_the_format():
             words_per_line.update(CMP=3)
             del words_per_line["O"]
             assert commands[-1].startswith("CMP "), path.stem
-        sample_digits = 12 if path.stem.startswith("ant2_") else 6
+        sample_digits = 12 if path.stem.startswith(("ant2_", "stats_ant2_")) else 6
         for line in commands[1:]:
             word = line.split()
             assert word[0] in words_per_line, line
