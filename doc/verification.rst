@@ -1072,7 +1072,10 @@ The formal tasks of the filter, timing and estimator memories run on the widened
 (see Formal). The two statistical runs are the figures ``ant2_dfse_ser`` (4-state DFSE on
 two independent Rayleigh channels) and ``ant2_tcm_ser`` (4-state TCM 8-PSK with a Wiener
 phase common to both antennas) of ``make stats``. Each is held within 0.3 dB of floating
-point at SER 1e-3 and prints the diversity gain over antenna 0 alone.
+point at SER 1e-3 and prints the diversity gain over antenna 0 alone. Sampled bursts of both
+are replayed on the RTL bit for bit: ``top_stats_ant2_dfse_rayleigh`` (12 bursts of 61
+symbols at 14 dB per antenna) and ``top_stats_ant2_tcm_wiener`` (4 bursts of 300 symbols at
+6.5 dB), both in the large build.
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
