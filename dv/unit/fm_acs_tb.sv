@@ -701,6 +701,7 @@ module fm_acs_tb;
     result.slot_base = cfg.slot_base;
     result.ff_base = cfg.ff_base;
     result.llr_shift = cfg.llr_shift;
+    result.two_antennas = cfg.two_antennas;
     if (CFG.rls) begin
       result.forget   = cfg.forget;
       result.rls_base = cfg.rls_base;
@@ -896,6 +897,7 @@ module fm_acs_tb;
     int unsigned data_steps;
     ctx_cfg[c].blind = $urandom % 3 == 0;
     ctx_cfg[c].llr_shift = 3'($urandom);
+    ctx_cfg[c].two_antennas = 1'($urandom);
     ctx_cfg[c].init_state = StateW'($urandom % (1 << shape[c].n));
     true_state[c] = ctx_cfg[c].init_state;
     script[c].push_back(StepInit);

@@ -979,11 +979,13 @@ module fm_regs_tb;
       init_expect.drift = act[c][WInitDrift][23:0];
       init_expect.tim_saved = 1'b0;
     end
-    // Filter start: saved filter, FF_INIT_TAPS, or a unit tap at position 1
+    // Filter start: saved filter, FF_INIT_TAPS, or a unit tap at position 1 of each antenna
     if (!(taps_saved && saved_data_m[c].ff_saved)) begin
       for (int i = 0; i < FfTapsAll; i++) begin
         if (r.ff_init) init_expect.ff_taps[i] = (i < BuildFilterTaps) ? act[c][WFfInitTaps+i] : '0;
-        else init_expect.ff_taps[i] = (i == 1) ? fm_tap_t'(32'h0000_4000) : '0;
+        else
+          init_expect.ff_taps[i] = (i == 1 || (r.two_antennas && i == BuildFilterTaps / 2 + 1)) ?
+              fm_tap_t'(32'h0000_4000) : '0;
       end
     end
     init_rd_en  = 1'b1;
