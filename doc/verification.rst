@@ -1075,7 +1075,11 @@ phase common to both antennas) of ``make stats``. Each is held within 0.3 dB of 
 point at SER 1e-3 and prints the diversity gain over antenna 0 alone. Sampled bursts of both
 are replayed on the RTL bit for bit: ``top_stats_ant2_dfse_rayleigh`` (12 bursts of 61
 symbols at 14 dB per antenna) and ``top_stats_ant2_tcm_wiener`` (4 bursts of 300 symbols at
-6.5 dB), both in the large build.
+6.5 dB), both in the large build. The full runs (``make stats STATS_ARGS="--only
+ant2_dfse_ser --only ant2_tcm_ser"``, 1,159 s) gave +0.01 dB for the DFSE workload
+(14.12 dB bit-exact against 14.11 dB per antenna, from a line through 9 points, 15.64 dB
+better than antenna 0 alone) and -0.00 dB for the TCM workload (7.22 dB against 7.22 dB,
+5 points, 2.96 dB better than one antenna).
 
 Build and run time
 ~~~~~~~~~~~~~~~~~~
@@ -2111,8 +2115,9 @@ run, and ``--mark`` records it as ``removed: line gone`` or ``removed: does not 
 Old and new text are never edited. Text that now stands on several lines of the file is
 reported as ambiguous and fails the run until the row is settled by hand.
 
-Two rows are waived as equivalent with a written reason (M009 and M012, both in the
-phase detector's saturation). Six more are proved equivalent (M036, M038, M050, M061, M064
+One row is waived as equivalent with a written reason (M009, in the phase detector's
+saturation). M012, waived for the same reason, was marked removed when two-antenna
+combining rewrote its line, as was M062. Six more are proved equivalent (M036, M038, M050, M061, M064
 and M065).
 For a row whose status begins with ``equivalent``, ``make mutants`` runs ``eqy`` with the
 script ``dv/mutants/<file>.eqy`` of the row's RTL file, reading the unchanged tree as gold

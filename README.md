@@ -46,7 +46,7 @@ Polydoros and Tzou).
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
 | per-context queues of 64 samples in both builds, input room signal, drop rules for disable, reset and enable, output backpressure | in place |
 | SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
-| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) | in place, synthesis and statistics not yet run |
+| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) | in place, its units not yet synthesized |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
 *Fennimore-MLSE interface specification*. *Fennimore-MLSE architecture* describes the units
@@ -136,7 +136,7 @@ Everything runs from the repository root. The test command is `make test`.
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net | yes |
 | `make test` | every unit and top-level test in `dv/tests.list`, ending with `N passed, N failed` (CI sets `VL_COVERAGE=1`, so the same run gathers the coverage data) | yes |
 | `make formal` | SymbiYosys checks: scheduler fairness (unbounded), copy-on-select, scheduler spacing, ingress accounting and order (bounded), the metric spread with its valid closure and metric update (bounded induction step on trellises of 2 and 4 states, coded and uncoded, and on TRAIN steps of coded trellises), and slot ownership of the metric, tap, phase, timing, tail, ring, RLS and front-filter memories (unbounded for taps, phase, timing, tails, ring, filter and one-column RLS, bounded for metrics and four-lane RLS) | yes |
-| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test, rows in parallel; rows marked equivalent go to eqy, which proves all six of them, and every other row is caught by its test but for the two waived | yes |
+| `make mutants` | the deliberate test bugs of `dv/mutants.tsv`, each applied to a copy and run against its test, rows in parallel; rows marked equivalent go to eqy, which proves all six of them, and every other row is caught by its test but for the one waived | yes |
 | `make coverage` | Verilator line and branch coverage of `rtl/` per build (merged from the instrumented `make test` run) and the test plan's cover points | yes |
 | `make stats` | statistical figures on the bit-exact and floating-point models | no |
 | `make storage` | flop and RAM bits per unit of one build (`FM_BUILD`), read by Yosys without technology mapping | no |
@@ -155,6 +155,8 @@ The statistical targets are measured on the models by `make stats`. The last run
 | LMS acquisition to MSE 0.0015, center-tap start, step 0.01, 100 bursts | at most 20% above floating point | 6,154.9 against 6,196.9 symbols, every burst acquired (`make stats STATS_ARGS="--only lms_acquisition"`) |
 | SER 1e-3, QPSK 4-state DFSE with LMS and the timing epoch, multipath with a drifting sampling instant | within 0.3 dB of floating point | +0.00 dB, 10.16 dB against 10.15 dB (`make stats STATS_ARGS="--only timing_ser"`) |
 | timing acquisition to 0.1 T/2 sample at 15 dB, 100 bursts (no target in the requirements, held to the 20% rule) | at most 20% above floating point | 21.2 against 21.2 symbols, every burst acquired (`make stats STATS_ARGS="--only timing_acquisition"`) |
+| SER 1e-3, two antennas, 4-state DFSE on two independent Rayleigh multipath channels | within 0.3 dB of floating point | +0.01 dB, 14.12 dB against 14.11 dB per antenna, 15.64 dB better than one antenna (`make stats STATS_ARGS="--only ant2_dfse_ser"`) |
+| SER 1e-3, two antennas, 4-state TCM 8-PSK, Wiener phase common to both | within 0.3 dB of floating point | -0.00 dB, 7.22 dB against 7.22 dB per antenna, 2.96 dB better than one antenna (`make stats STATS_ARGS="--only ant2_tcm_ser"`) |
 
 The SER crossings come from a line through the points near SER 1e-3, because on Rayleigh
 fading the neighbouring points differ by less than their scatter. *Verification*, section
