@@ -165,7 +165,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run`, in a fresh clone at commit `2718816` pinned to 2 cores (`taskset`) with an empty HOME and `CI=true`, passed in 75 minutes while a layout and a synthesis ran on the other six cores: lint 19 s, elab 4 min, test 33 min with 174 passed, coverage 14 s, formal 15 min, mutants 22 min (51 killed, 6 proved equivalent, 2 waived), 8,707 CPU seconds. Later commits change documents and the unit testbenches of `fm_control`, `fm_est` and `fm_phase` for their gate runs, whose RTL runs were repeated and pass. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run`, in a fresh clone at commit `31e60f9` on 8 cores with an empty HOME and `CI=true`, while syntheses shared the machine, passed in 26 minutes: lint 17 s, elab 2 min, test 12 min with 202 passed, coverage 9 s (99.4% of lines and 98.6% of branches in the large build, 99.0% and 98.6% in the small build), formal 4 min, mutants 8 min (56 killed, 6 proved equivalent, 1 waived), 7,696 CPU seconds, so about 65 minutes on two cores. Later commits change documents and the known-issue list only. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
