@@ -46,7 +46,7 @@ Polydoros and Tzou).
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
 | per-context queues of 64 samples in both builds, input room signal, drop rules for disable, reset and enable, output backpressure | in place |
 | SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
-| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) | in place, its units not yet synthesized |
+| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) | in place, synthesized in the small build only |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
 *Fennimore-MLSE interface specification*. *Fennimore-MLSE architecture* describes the units
@@ -88,7 +88,10 @@ RTL of commit `9c4d802`, and *Synthesis and layout* (section Runs at the release
 its runs so far: every unit of the small build again meets 3,125 ps after buffering and `make
 boundary-check FM_BUILD=small` passes on those runs (worst +582.6 ps), the flow's small `fm_regs`
 passes the start from X, and in the large build `fm_acs`, `fm_branch`, `fm_control` and one RLS
-lane have been run.
+lane have been run. On the head of main, with two-antenna combining, every unit of the small
+build meets 3,125 ps after buffering again and `make boundary-check FM_BUILD=small` passes (worst
++642.3 ps, section Two-antenna combining, small build); the large build has not been
+synthesized with it, so the table below describes the RTL before it.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout |
 |---|---|---|---|---|---|
