@@ -1205,12 +1205,13 @@ The saved antenna count is a flop per context beside the other saved-state flags
 state present, ``SAVED_FF``, ``SAVED_TIMING`` and the RLS flag of ``fm_est_rls``). It must
 not sit in the saved-state memory, because reset does not clear that memory, and a
 from_saved INIT before any FINAL would then pick saved or initial taps from whatever the
-memory held at power-up. ``rst_n`` and every CTRL write with the reset bit (bit 1) set
-clear it, and every write of the saved state sets it to the burst's antenna count. A
-context reset keeps the saved state itself, so afterwards a saved state from a
-two-antenna burst counts as a one-antenna one. The saved-state memory also stores the
-count and ``taps_saved``, because both are fields of ``fm_init_t``, but nothing reads
-them back from there.
+memory held at power-up. ``rst_n`` clears it, and every write of the saved state sets it
+to the burst's antenna count. A context reset keeps the saved state and leaves the count
+alone too, because the count tells how the saved tap list is ordered. Clearing it there
+would let a one-antenna burst take a two-antenna list, antenna 1's taps included, as its
+own (Design review, section Two-antenna design review, B1). The saved-state memory also
+stores the count and ``taps_saved``, because both are fields of ``fm_init_t``, but
+nothing reads them back from there.
 
 At INIT the channel taps and filter taps come from the saved state only when the saved
 count matches the context's, and otherwise from the initial registers (or the unit tap,

@@ -1041,8 +1041,9 @@ Every test named in the table is a line of ``dv/tests.list`` and passes in ``mak
        what the memory held at power-up.
      - medium
      - The saved antenna count is a flop per context beside the other saved-state flags,
-       cleared by ``rst_n`` and by a context reset and set at every FINAL that writes the
-       saved state (``SAVED_ANTENNAS``).
+       cleared by ``rst_n`` and set at every FINAL that writes the saved state
+       (``SAVED_ANTENNAS``). The plan also cleared it at a context reset, which B1 below
+       took back.
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
        (two-antenna from_saved INIT before any FINAL from random initial state, and after
        a context reset)
@@ -1091,12 +1092,13 @@ beat counts and the step rates) held.
        mode with N_f = 16 antenna 1's filter as its taps 8 to 15. This is the mix-up the
        count exists to prevent.
      - medium
-     - Not fixed yet. Either the reset leaves the count as it is, or the count gets a third
-       value (no count) that matches neither antenna count, so both start from the
-       initial registers. Both change the register and model rules and the cases of
-       ``top_ant2_saved_before_final_*``.
-     - none yet
-     - open, listed as known issue ``saved_antennas_after_reset``
+     - The reset leaves the count as it is, so the count always describes the saved tap
+       list. A third value (no count) was not taken, because it would make a one-antenna
+       context start from ``INIT_TAPS`` after a reset where it took the saved taps before
+       the feature.
+     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``,
+       ``fm_regs_ant2_tb``
+     - fixed
    * - B2
      - The architecture did not say where a two-antenna RLS context reads antenna 1's taps.
        Read from the tap memory, antenna 1's ISI would use taps the RLS update never
@@ -1119,16 +1121,17 @@ beat counts and the step rates) held.
      - Ambiguity: whether a reset of a disabled context clears ``SAVED_ANTENNAS``, where
        section Drops said such a reset changes nothing.
      - low
-     - Every write of CTRL bit 1 clears it, and section Drops now says so.
+     - Every write of CTRL bit 1 cleared it, and section Drops said so. Since the fix of
+       B1 no write of bit 1 changes it, enabled or not.
      - ``fm_regs_ant2_tb``
      - passes
    * - B5
      - Ambiguity: filter taps above N_f of a saved two-antenna list after a reset, read by a
        one-antenna burst. It follows B1.
      - low
-     - With B1.
-     - none yet
-     - open with B1
+     - Gone with the fix of B1, because a one-antenna burst never takes a two-antenna list.
+     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+     - fixed
    * - B6
      - Ambiguity: the architecture's release gate section still described the gate as
        closed.

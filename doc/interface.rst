@@ -793,13 +793,12 @@ saves τ = δ = 0 with ``SAVED_TIMING`` clear. The same FINAL step sets ``SAVED_
 bit 0 when the burst had two antennas and clears it when it had one. The saved taps and
 filter taps keep the list order of the burst that wrote them.
 
-``SAVED_ANTENNAS`` is cleared by ``rst_n`` and by every CTRL write with bit 1 (reset) set,
-whether or not the context is enabled. A disable leaves it unchanged. A reset keeps the
-saved state itself, so after it a saved state written by a two-antenna burst counts as a
-one-antenna one. A later two-antenna burst with ``from_saved`` then
-starts its taps from ``INIT_TAPS``, and a one-antenna burst with ``from_saved`` takes the
-whole saved tap list as its own taps. θ, ω and the timing values follow their own rules
-in both cases.
+``SAVED_ANTENNAS`` is cleared by ``rst_n`` and changes only when a FINAL step writes the
+saved state. A CTRL write with bit 1 (reset) set keeps the saved state, and the count
+stays with it, because it describes the order of the saved tap list. A one-antenna burst
+with ``from_saved`` after a two-antenna burst therefore starts its taps (and filter taps)
+from the initial registers, before and after a context reset alike, and never takes
+antenna 1's taps as its own. θ, ω and the timing values follow their own rules.
 
 Bursts
 ------
@@ -1163,8 +1162,8 @@ rules use three terms:
      - The bursts that stayed queued through the disable.
 
 A CTRL write with bit 1 set and bit 0 clear is a disable, and the reset adds nothing to it.
-A reset while the context is disabled changes nothing in the queue. Every write of bit 1
-clears ``SAVED_ANTENNAS`` (see INIT values).
+A reset while the context is disabled changes nothing in the queue. No write of bit 1
+changes ``SAVED_ANTENNAS`` (see INIT values).
 
 For example, take context 0 of the small build in bypass with pre_len = tail_len = 0 and
 ``m_axis_tready`` held low, so that its steps have stopped. Its queue holds the last 20
@@ -1432,7 +1431,7 @@ effect.
    * - 0x2B8
      - SAVED_ANTENNAS
      - RO
-     - 0 the saved state was written by a two-antenna burst (cleared by a context reset,
+     - 0 the saved state was written by a two-antenna burst (cleared by ``rst_n`` only,
        see INIT values)
    * - 0x2C0 .. 0x2FC
      - SAVED_FF_TAPS
@@ -1463,7 +1462,7 @@ with every range of each other context that is frozen, enabled or still has work
 flight. CTRL.reset aborts the
 current burst and drops what is left of it (see Ingress flow control). Written with bit 0
 set it leaves the context enabled, and it keeps every configuration copy and the saved
-state, while it clears ``SAVED_ANTENNAS`` (see INIT values). Every reason that applies
+state with ``SAVED_ANTENNAS`` (see INIT values). Every reason that applies
 is set in STATUS 17:8. A context enabled with no frozen or active configuration drops its samples as a disabled context does.
 
 .. list-table:: Build check reasons (STATUS 17:8)
@@ -1573,11 +1572,9 @@ Requests that meet
    * - read of a counter while it changes
      - either value
    * - CTRL.reset of a context and the FINAL step of its current burst
-     - When the status beats carry the aborted flag, the saved state is unchanged and
-       ``SAVED_ANTENNAS`` reads 0 after the reset. Otherwise the FINAL step wrote the saved
-       state, and ``SAVED_ANTENNAS`` reads either 0 or the burst's antenna count, because
-       the order of the reset and the saved-state write is free. Software that needs a
-       known value resets the context between bursts.
+     - When the status beats carry the aborted flag, the saved state and
+       ``SAVED_ANTENNAS`` are unchanged. Otherwise the FINAL step wrote the saved state,
+       and ``SAVED_ANTENNAS`` gives the burst's antenna count.
 
 Features
 --------

@@ -994,7 +994,8 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
    * - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
      - large, small
      - a two-antenna from_saved INIT before any FINAL, from random initial state, and again
-       after a context reset, with ``SAVED_ANTENNAS`` read back (A2)
+       after a context reset, then a one-antenna from_saved burst after a reset, which must
+       start from ``INIT_TAPS``, with ``SAVED_ANTENNAS`` read back (A2, B1)
    * - ``top_ant2_refused_large``, ``top_ant2_refused_small``
      - large, small
      - every length that reason 17 refuses (L + 1 of 5 and 3, N_f of 9 and 5 in modes 1
