@@ -1877,11 +1877,8 @@ class FmModel:
         elif not enable and context.enabled:
             context.enabled = False
 
-        # Reset of an enabled context that stays enabled, disable, enable. Any write of the
-        # reset bit also makes a saved state count as one-antenna, though the saved state
-        # itself stays.
-        if value & CTRL_RESET:
-            context.saved_antennas = 0
+        # Reset of an enabled context that stays enabled, disable, enable. The saved state
+        # and its antenna count stay.
         if value & CTRL_RESET and enable and enabled:
             if accepted:
                 self._abort(ctx)

@@ -536,19 +536,30 @@ def test_saved_antenna_count_and_init_choice(est):
     model.beat(0, words[2], True)
     model.take_outputs(0)
 
-    # A context reset makes the saved state count as one-antenna but keeps it
+    # A context reset keeps the saved state and its count, enabled or not
     model.write(base + CTRL, CTRL_ENABLE | CTRL_RESET)
-    assert model.read(base + SAVED_ANTENNAS)[0] == 0
+    assert model.read(base + SAVED_ANTENNAS)[0] == 1
     assert [model.read(base + SAVED_TAPS + 4 * i)[0] for i in range(8)] == saved
+    model.write(base + CTRL, CTRL_RESET)
+    assert model.read(base + SAVED_ANTENNAS)[0] == 1
+    model.write(base + CTRL, CTRL_ENABLE | CTRL_RESET)
+    assert model.read(base + SAVED_ANTENNAS)[0] == 1
+
+    # After the reset a two-antenna burst still takes the saved taps and P
     model.beat(0, words[0], False)
     model.beat(0, words[1], False)
     runner = model.contexts[0].runner
-    assert runner.init_taps == two.init_taps[:8] and runner.init_p is None
+    assert runner.init_taps == saved_taps
+    if est == EST_RLS:
+        assert runner.init_p == saved_p
     model.beat(0, words[2], True)
     model.take_outputs(0)
+
+    # and a one-antenna burst still starts from INIT_TAPS, never from antenna 1's taps
     model.configure(0, one)
     taps, status = status_taps(short_probe(model, 0, words[:6]), build)
-    assert taps == saved_taps and status[1] == saved_theta
+    assert taps == one.init_taps and taps != saved_taps and status[1] == saved_theta
+    assert model.read(base + SAVED_ANTENNAS)[0] == 1
 
     # A one-antenna FINAL clears the count, and rst_n clears it
     model.configure(0, two)
@@ -578,16 +589,30 @@ def test_saved_filter_taps_follow_the_antenna_count():
     for i, word in enumerate(words):
         model.beat(0, word, i == len(words) - 1)
     saved_ff = model.contexts[0].saved[4]
-    one = ContextConfig(**{**cfg.__dict__, "two_antennas": False, "from_saved": True})
-    model.configure(0, one)
-    model.beat(0, words[0], False)
-    model.beat(0, words[1], False)
-    assert model.contexts[0].runner.ff_start == [(16384, 0) if i == 1 else (0, 0) for i in range(8)]
-    model.beat(0, words[2], True)
-    model.configure(0, ContextConfig(**{**cfg.__dict__, "from_saved": True}))
-    model.beat(0, words[0], False)
-    model.beat(0, words[1], False)
-    assert model.contexts[0].runner.ff_start == saved_ff and saved_ff[5] != (0, 0)
+    unit = [(16384, 0) if i == 1 else (0, 0) for i in range(8)]
+    one = ContextConfig(**{**cfg.__dict__, "two_antennas": False, "from_saved": True,
+                           "ff_taps": 8})
+    one_init = ContextConfig(**{**one.__dict__, "ff_init": True,
+                                "ff_init_taps": [(100 * i, -50 * i) for i in range(8)]})
+    two = ContextConfig(**{**cfg.__dict__, "from_saved": True})
+
+    def filter_start(config, reset=False):
+        model.configure(0, config)
+        if reset:
+            model.write(0x1000 + CTRL, CTRL_ENABLE | CTRL_RESET)
+        model.beat(0, words[0], False)
+        model.beat(0, words[1], False)
+        start = model.contexts[0].runner.ff_start
+        model.beat(0, words[2], True)
+        model.take_outputs(0)
+        return start
+
+    # A one-antenna burst starts from the unit tap or FF_INIT_TAPS, before and after a reset
+    for reset in (False, True):
+        assert filter_start(one, reset) == unit
+        assert filter_start(one_init, reset) == one_init.ff_init_taps
+        assert model.read(0x1000 + SAVED_ANTENNAS)[0] == 1
+        assert filter_start(two, reset) == saved_ff and saved_ff[5] != (0, 0)
 
 
 # High half of a one-antenna context
