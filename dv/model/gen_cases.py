@@ -4857,16 +4857,16 @@ def case_ant2_saved_before_final(build: str) -> Case:
     case = Case(f"ant2_saved_before_final_{build}", build,
                 "two-antenna from_saved INIT before any FINAL, then context resets that keep "
                 "SAVED_ANTENNAS: a two-antenna from_saved burst takes the saved taps and a "
-                "one-antenna from_saved burst with L + 1 above half the taps starts from "
+                "one-antenna from_saved burst with L + 1 at the build's tap count starts from "
                 "INIT_TAPS, with SAVED_ANTENNAS read back", ANT2_FEATURES, wide=True)
     rng = np.random.default_rng(ANT2_SEED + (40 if large else 41))
     ctx = 11 if large else 4
     two = ant2_dfse(build, from_saved=True, n=4, pre_len=8)
 
-    # L + 1 above half the build's taps, so a saved two-antenna list taken as one antenna's
-    # would put antenna 1's taps into this channel
+    # Every tap of the build, so a saved two-antenna list taken as one antenna's would put
+    # antenna 1's taps into this channel
     one = ant2_dfse(build, two_antennas=False, bm_shift=4, g1=g1_word(0.05),
-                    g2=g2_word(0.0005), from_saved=True, n=4, pre_len=8, l=5 if large else 3)
+                    g2=g2_word(0.0005), from_saved=True, n=4, pre_len=8, l=7 if large else 3)
     channels = ant2_channels(build)
     first, second, third = burst_labels([two, two, one], 120, rng)
     case.comment("no saved state yet: the taps come from INIT_TAPS")
