@@ -950,7 +950,8 @@ Two-antenna tests
 Every test below is a line of ``dv/tests.list`` and runs in ``make test`` like every other
 case. Their cases are generated with the model's two-antenna feature enabled, and each
 generator asserts on the model that the case does what its name says (both antennas
-decode, the refusal carries reason 17, the saved antenna count reads as intended).
+decode, the refusal carries reason 17, the saved antenna count reads as intended, INIT
+starts from the intended taps).
 
 All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.92 and
 19.06 Msym/s against 36, 10 and 18.
@@ -993,9 +994,17 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        from ``INIT_TAPS``
    * - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
      - large, small
-     - a two-antenna from_saved INIT before any FINAL, from random initial state, and again
-       after a context reset, then a one-antenna from_saved burst after a reset, which must
-       start from ``INIT_TAPS``, with ``SAVED_ANTENNAS`` read back (A2, B1)
+     - a two-antenna from_saved INIT before any FINAL, from random initial state. After a
+       context reset ``SAVED_ANTENNAS`` must still read 1 and a two-antenna from_saved burst
+       takes the saved taps. After a second reset a one-antenna from_saved burst with L + 1 =
+       8 and 4 must start from ``INIT_TAPS``, and ``SAVED_ANTENNAS`` reads 0 after its
+       FINAL (A2, B1)
+   * - ``top_ant2_saved_filter_large``, ``top_ant2_saved_filter_small``
+     - large, small
+     - two-antenna bursts in filter modes 1 and 2 save their filter taps, and after a
+       context reset two-antenna from_saved bursts take them. After a second reset
+       one-antenna from_saved bursts with N_f = 16 and 8 must start from ``FF_INIT_TAPS``
+       (mode 1) and the unit tap (mode 2), not from the two-antenna list (B5)
    * - ``top_ant2_refused_large``, ``top_ant2_refused_small``
      - large, small
      - every length that reason 17 refuses (L + 1 of 5 and 3, N_f of 9 and 5 in modes 1
@@ -1068,6 +1077,12 @@ against their own models. Each runs in both builds.
        must be on the issue bus beside antenna 0's sample and pairs in a two-antenna
        context and zero in a one-antenna one (at least 100 issue cycles of each), and each
        saved-state write must carry the burst's antenna count.
+
+The model's own two-antenna checks are ``model_ant2`` (``dv/model/test_ant2.py``), a pytest
+line of ``dv/tests.list``. They hold the summed metric, LMS, RLS, both filter modes and the
+timing detector against plain scalar code, and follow the saved antenna count through FINAL
+steps, context resets and ``rst_n`` together with the INIT choice of taps, P and filter taps
+that it makes.
 
 The formal tasks of the filter, timing and estimator memories run on the widened entries
 (see Formal). The two statistical runs are the figures ``ant2_dfse_ser`` (4-state DFSE on
@@ -1193,6 +1208,11 @@ Review findings
      - ``top_ant2_reconfigure_large``
    * - A2 saved antenna count before any FINAL and after a context reset
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+   * - B1 a context reset keeps the saved antenna count, so a one-antenna burst never
+       takes a two-antenna tap list
+     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+   * - B5 filter taps of a two-antenna list after a context reset
+     - ``top_ant2_saved_filter_large``, ``top_ant2_saved_filter_small``
    * - A3 second filter output and timing sample per slot
      - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_shared_large``,
        ``top_ant2_ff_survivor_small``, ``top_ant2_ff_shared_small``,
