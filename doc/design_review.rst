@@ -1130,7 +1130,7 @@ beat counts and the step rates) held.
        one-antenna burst. It follows B1.
      - low
      - Gone with the fix of B1, because a one-antenna burst never takes a two-antenna list.
-     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+     - ``top_ant2_saved_filter_large``, ``top_ant2_saved_filter_small``
      - fixed
    * - B6
      - Ambiguity: the architecture's release gate section still described the gate as
