@@ -596,7 +596,6 @@ module fm_regs
       reset_q <= '0;
       if (ctrl_write && acc_wdata[CtrlReset]) begin
         reset_q[acc_ctx] <= 1'b1;
-        saved_antennas_q[acc_ctx] <= 1'b0;
       end
 
       // Check results
@@ -640,8 +639,7 @@ module fm_regs
         active_cfg_q[take_ctx_q] <= record_cfg;
       end
 
-      // A saved state written in the cycle of a context reset is newer than the reset, so
-      // its antenna count stands.
+      // Saved state
       if (saved_wr_en) begin
         saved_exists_q[saved_wr_ctx]   <= 1'b1;
         saved_antennas_q[saved_wr_ctx] <= saved_wr_data.two_antennas;
@@ -708,6 +706,22 @@ module fm_regs
   a_rls_sat_ctx_range :
   assert property (@(posedge clk) disable iff (!checks_on)
       rls_sat_valid |-> 32'(rls_sat_ctx) < Contexts);
+
+  // A context reset leaves the saved antenna count alone, because it orders the saved taps
+  for (genvar c = 0; c < Contexts; c++) begin : g_saved_assert
+    a_saved_antennas_kept :
+    assert property (@(posedge clk) disable iff (!checks_on)
+      !(saved_wr_en && saved_wr_ctx == CW'(c)) |=> $stable(
+        saved_antennas_q[c]
+    ));
+
+    a_saved_antennas_written :
+    assert property (@(posedge clk) disable iff (!checks_on)
+      saved_wr_en && saved_wr_ctx == CW'(c) |=>
+          saved_antennas_q[c] == $past(
+        saved_wr_data.two_antennas
+    ));
+  end
 `endif
 
 endmodule

@@ -690,8 +690,6 @@ module fm_regs_tb;
       end
     end else if (word == WErr) begin
       err_m[c] = err_m[c] & ~7'(data & m);
-    end else if (word == WCtrl && strb[0] && data[1]) begin
-      saved_antennas_m[c] = 0;
     end
     check(resp == expect_resp, $sformatf(
           "write ctx %0d word %0d: resp %0d, expected %0d", c, word, resp, expect_resp));
@@ -2177,6 +2175,15 @@ module fm_regs_tb;
     saved_antennas_m[c] = two;
   endtask
 
+  // SAVED_ANTENNAS against a fixed value, apart from the model
+  task automatic saved_antennas_check(int c, bit two, string what);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axi_read(ctx_addr(c, WSavedAntennas), data, resp);
+    check(resp == Okay && data == 32'(two), $sformatf(
+          "SAVED_ANTENNAS of ctx %0d %s: %h, expected %0d", c, what, data, two));
+  endtask
+
   // One commit of an antenna case: reason 15 follows the gate, reason 17 the per-antenna limits
   task automatic try_antennas(int c, logic [31:0] trellis, logic [31:0] est, logic [31:0] ff,
                               logic [31:0] timing, bit expect_limit, string what);
@@ -2263,9 +2270,9 @@ module fm_regs_tb;
     reg_write(c, WFf, 32'h0);
     reg_write(c, WTiming, 32'h0);
 
-    // SAVED_ANTENNAS follows each saved write, and a context reset clears it but keeps the
-    // saved state. INIT of a one-antenna context with from_saved takes the saved taps only
-    // while the count matches, and θ and ω in either case.
+    // SAVED_ANTENNAS follows each saved write, and a context reset keeps it with the saved
+    // state. INIT of a one-antenna context with from_saved takes the saved taps only while
+    // the count matches, and θ and ω in either case.
     d = ctx_list[1];
     write_legal(d, 100);
     reg_write(d, WEst, 32'h0000_0231);  // LMS, from_saved
@@ -2280,10 +2287,19 @@ module fm_regs_tb;
     take(d);
     check(init_rd_data.taps_saved == 1'b0, "taps of a two-antenna saved state taken");
     reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
+    saved_antennas_check(d, 1'b1, "after a two-antenna saved write and a context reset");
     check_context(d);
     commit(d, passed);
     take(d);
-    check(init_rd_data.taps_saved == 1'b1, "saved taps not taken after the context reset");
+    check(init_rd_data.taps_saved == 1'b0,
+          "taps of a two-antenna saved state taken by one antenna after a context reset");
+    write_saved(d, 1'b0);
+    reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
+    saved_antennas_check(d, 1'b0, "after a one-antenna saved write and a context reset");
+    commit(d, passed);
+    take(d);
+    check(init_rd_data.taps_saved == 1'b1,
+          "one-antenna saved taps not taken after a context reset");
 
     // With the feature contained, the same choice for a two-antenna context
     if (AntennasOpen) begin
@@ -2300,9 +2316,11 @@ module fm_regs_tb;
       reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
       write_saved(d, 1'b1);
       reg_write(d, WCtrl, 32'(enable_m[d]) | 32'h2);
+      saved_antennas_check(d, 1'b1, "after two context resets around a two-antenna saved write");
       commit(d, passed);
       take(d);
-      check(init_rd_data.taps_saved == 1'b0, "taps saved before a context reset taken");
+      check(init_rd_data.taps_saved == 1'b1,
+            "taps of a two-antenna saved state not taken after a context reset");
       reg_write(d, WEst, 32'h0000_0231);
     end
 
