@@ -1093,9 +1093,10 @@ beat counts and the step rates) held.
        count exists to prevent.
      - medium
      - The reset leaves the count as it is, so the count always describes the saved tap
-       list. A third value (no count) was not taken, because it would make a one-antenna
-       context start from ``INIT_TAPS`` after a reset where it took the saved taps before
-       the feature.
+       list. This takes back the plan's rule that a context reset clears it. A third value
+       (no count) was not taken, because it would make a one-antenna context start from
+       ``INIT_TAPS`` after a reset where it took the saved taps before the feature. The
+       expected values of ``top_ant2_saved_before_final_*`` changed with the rule.
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``,
        ``fm_regs_ant2_tb``
      - fixed

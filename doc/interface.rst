@@ -795,10 +795,13 @@ filter taps keep the list order of the burst that wrote them.
 
 ``SAVED_ANTENNAS`` is cleared by ``rst_n`` and changes only when a FINAL step writes the
 saved state. A CTRL write with bit 1 (reset) set keeps the saved state, and the count
-stays with it, because it describes the order of the saved tap list. A one-antenna burst
-with ``from_saved`` after a two-antenna burst therefore starts its taps (and filter taps)
-from the initial registers, before and after a context reset alike, and never takes
-antenna 1's taps as its own. θ, ω and the timing values follow their own rules.
+stays with it, because it describes the order of the saved tap list. When the saved state
+was last written by a two-antenna burst, a one-antenna burst with ``from_saved`` therefore
+starts its channel taps from ``INIT_TAPS`` and its filter taps from ``FF_INIT_TAPS`` or the
+unit tap, before and after a context reset alike, and never takes antenna 1's taps as its
+own. θ, ω and the timing values follow their own rules, so they are restored even when the
+taps restart. Software that changes the antenna count and wants the burst to start from
+``INIT_PHASE`` as well clears ``from_saved`` for that burst.
 
 Bursts
 ------
@@ -1431,8 +1434,8 @@ effect.
    * - 0x2B8
      - SAVED_ANTENNAS
      - RO
-     - 0 the saved state was written by a two-antenna burst (cleared by ``rst_n`` only,
-       see INIT values)
+     - 0 the saved state was written by a two-antenna burst (cleared by ``rst_n``, written
+       by every FINAL that writes the saved state, unchanged by CTRL, see INIT values)
    * - 0x2C0 .. 0x2FC
      - SAVED_FF_TAPS
      - RO
@@ -1575,6 +1578,9 @@ Requests that meet
      - When the status beats carry the aborted flag, the saved state and
        ``SAVED_ANTENNAS`` are unchanged. Otherwise the FINAL step wrote the saved state,
        and ``SAVED_ANTENNAS`` gives the burst's antenna count.
+   * - read of ``SAVED_ANTENNAS`` while a burst of the context is current or queued
+     - The FINAL of that burst may still write it, so the value predicts the INIT choice
+       of a later burst only when no burst of the context is current or queued.
 
 Features
 --------
