@@ -70,13 +70,13 @@ done
 # Build and run times, slowest first
 echo "slowest builds (seconds):"
 for file in "$root"/_sim/*/build_seconds; do
-  [[ -e $file ]] && printf '%6d  %s\n' "$(cat "$file")" "$(basename "$(dirname "$file")")"
+  if [[ -e $file ]]; then printf '%6d  %s\n' "$(cat "$file")" "$(basename "$(dirname "$file")")"; fi
 done | sort -rn | head -8
 echo "slowest runs (seconds):"
 for file in "$root"/*/run_seconds; do
-  [[ -e $file ]] && printf '%6d  %s\n' "$(cat "$file")" "$(basename "$(dirname "$file")")"
+  if [[ -e $file ]]; then printf '%6d  %s\n' "$(cat "$file")" "$(basename "$(dirname "$file")")"; fi
 done | sort -rn | head -8
-cpu=$(cat "$root"/_sim/*/build_cpu_seconds 2>/dev/null | awk '{ s += $1 } END { print s + 0 }')
+cpu=$({ cat "$root"/_sim/*/build_cpu_seconds 2>/dev/null || true; } | awk '{ s += $1 } END { print s + 0 }')
 echo "build CPU $cpu s in all, wall time $(($(date +%s) - start)) s with $jobs jobs"
 
 # Coverage data of this run, which make coverage merges instead of building every test again
