@@ -255,6 +255,12 @@ module fm_acs_select
     a_select_lane_valid :
     assert property (@(posedge clk) disable iff (!sva_armed)
         sel.lane[lane].valid |-> sel.valid && lane < Columns);
+
+    // fm_branch zeroes antenna 1's error of a one-antenna step, and it must arrive unchanged
+    a_one_antenna_error_zero :
+    assert property (@(posedge clk) disable iff (!sva_armed)
+        sel.valid && sel.lane[lane].valid && !sel.cfg.two_antennas |->
+        sel.lane[lane].ant1_e == '0);
   end
 `endif
 

@@ -626,6 +626,14 @@ module fm_branch
   assert property (@(posedge clk) disable iff (!sva_armed)
       issue.valid && issue.step != StepFinal |->
       32'(issue.x_base) + (32'(1) << issue.geom.xc_log) <= (32'(1) << issue.cfg.k));
+
+  // Antenna 1 of a one-antenna context
+  for (genvar lane = 0; lane < LanesAll; lane++) begin : g_lane_one_antenna
+    a_one_antenna_error_zero :
+    assert property (@(posedge clk) disable iff (!sva_armed)
+        issue.valid && issue.step != StepFinal && !issue.cfg.two_antennas |->
+        ##StBm bm[lane].ant1_e == '0);
+  end
 `endif
 
 endmodule

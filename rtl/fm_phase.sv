@@ -558,6 +558,19 @@ module fm_phase
       assert property (@(posedge clk) disable iff (!rst_n) sel.valid |-> !sel.lane[c].valid);
     end
   end
+
+  // Antenna 1 of a one-antenna context
+  a_one_antenna_forward_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue.valid && !issue.cfg.two_antennas |-> ##StFwd fwd_y1 == '0);
+
+  // INIT has no winner, so its error is left out
+  for (genvar c = 0; c < Cols; c++) begin : g_sva_eps1
+    a_one_antenna_eps_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel.valid && sel.step != StepInit && sel.step != StepFinal && sel.lane[c].valid &&
+        !sel.cfg.two_antennas |-> ##(StEps - StSel) sel_eps1[c] == '0);
+  end
 `endif
 
 endmodule

@@ -202,7 +202,8 @@ module fm_acs_tb;
         end
         b.subset = subset;
         b.e = $urandom;
-        b.ant1_e = $urandom;
+        // fm_branch gives a one-antenna step a zero antenna-1 error
+        b.ant1_e = ctx_cfg[c].two_antennas ? $urandom : 0;
         // A few early steps drop random branches, kept short so the spread stays bounded
         drop = step == StepData && steps_since_init[c] < 3 && !shape[c].r1 && $urandom % 5 == 0;
         for (int unsigned p = 0; p < 16; p++) begin
