@@ -615,20 +615,14 @@ module fm_timing
     end
   end
 
-  // Antenna 1 of a one-antenna context: the rotator input, the interpolated sample and
-  // derivative, and the slot write
+  // Antenna 1 of a one-antenna context: the interpolated sample and derivative, and the slot
+  // write. The rotator sample and the source's own derivative are read back from the slot, so
+  // they are zero only where the step's burst wrote that slot, and are left to the write.
   for (genvar c = 0; c < Cols; c++) begin : g_sva_one_antenna
-    a_one_antenna_rotator_zero :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        issue.valid && issue.src[c].valid && issue.cfg.tim_on && !issue.cfg.two_antennas &&
-        (issue.step == StepTrain || issue.step == StepData || issue.step == StepTail) |->
-        ##StRotIn rot_sample1[c] == '0);
-
     a_one_antenna_next_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
         issue.valid && issue.src[c].valid && !issue.cfg.two_antennas |->
-        ##BufStage src_state[c].sample1 == '0 && src_state[c].deriv1 == '0 &&
-        src_state[c].own_deriv1 == '0);
+        ##BufStage src_state[c].sample1 == '0 && src_state[c].deriv1 == '0);
 
     a_one_antenna_slot_zero :
     assert property (@(posedge clk) disable iff (!rst_n)

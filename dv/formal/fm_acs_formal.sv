@@ -168,6 +168,7 @@ module fm_acs_formal
     logic [2:0]                        k;
     logic [2:0]                        z;
     logic [3:0]                        nu;
+    logic                              two_antennas;
     logic [GMaxAll-1:0][StateW-1:0]    source;
     logic [CodeRowLen-1:0][LabelW-1:0] code_table;
   } branch_rule_t;
@@ -192,6 +193,7 @@ module fm_acs_formal
     rule_q[0].k <= issue.cfg.k;
     rule_q[0].z <= issue.cfg.z;
     rule_q[0].nu <= issue.cfg.nu;
+    rule_q[0].two_antennas <= issue.cfg.two_antennas;
     for (int c = 0; c < GMaxAll; c++) begin
       rule_q[0].source[c] <= issue.src[c].state;
     end
@@ -227,6 +229,8 @@ module fm_acs_formal
         StepTail:  bm[i].allowed = rule.known == x;
         default:   bm[i].allowed = 1'b1;
       endcase
+      // Antenna 1 gives a one-antenna step no error, as fm_branch gives it
+      if (!rule.two_antennas) bm[i].ant1_e = '0;
       // A parallel symbol never beats its subset minimum, as fm_branch gives it
       for (int t = 0; t < 3; t++) begin
         if (bm[i].flip_bm[t] < bm[i].bm) bm[i].flip_bm[t] = bm[i].bm;
