@@ -1125,8 +1125,9 @@ The shared fields are in ``fm_pkg``: ``Antennas`` and ``InBeatW`` (48), the
 and ``ant1_ahead2`` on the issue bus, ``ant1_y_rot``, ``ant1_isi`` and ``ant1_f0`` on the
 forward bus, and ``ant1_e`` in ``fm_bm_t`` and in the select lane. The ports between units
 that carry antenna 1 sit beside their antenna-0 twins at the same stage. In a one-antenna
-context antenna 1's values are zero or ignored, and ``fm_sched``, ``fm_ffe`` and ``fm_est``
-assert that the antenna-1 values they send are zero there.
+context antenna 1's values are zero or ignored, and every unit that sends antenna-1 values
+(``fm_sched``, ``fm_ffe``, ``fm_est``, ``fm_phase``, ``fm_timing``, ``fm_branch`` and
+``fm_acs``) asserts that they are zero there.
 
 .. list-table::
    :header-rows: 1

@@ -1035,8 +1035,9 @@ against their own models. Each runs in both builds.
        sum of 2^32) or whose sum sits at the clamp, and the run must see every bm_shift, a
        clamp that only the sum reaches and a subset minimum that antenna 1 moves.
    * - ``fm_acs_tb``
-     - Every branch result carries a random ``ant1_e``, and each select lane must carry the
-       winner's.
+     - Every branch result of a two-antenna step carries a random ``ant1_e``, and each
+       select lane must carry the winner's. A one-antenna step's results carry zero, as
+       ``fm_branch`` gives them.
    * - ``fm_est_tb``
      - Two-antenna LMS bursts, and RLS bursts in the large build, check antenna 1's ISI,
        f_0 and taps, and P at INIT is restored only when the drawn ``taps_saved`` bit is
@@ -1067,6 +1068,50 @@ against their own models. Each runs in both builds.
        must be on the issue bus beside antenna 0's sample and pairs in a two-antenna
        context and zero in a one-antenna one (at least 100 issue cycles of each), and each
        saved-state write must carry the burst's antenna count.
+
+Every unit that sends antenna-1 values also asserts that they are zero in a one-antenna
+context. Each assertion takes the antenna count of the issue or select cycle that the
+value belongs to and checks the value at the stage where it leaves. They hold in the unit
+testbenches of both builds, in the formal twins of ``fm_phase``, ``fm_timing`` and
+``fm_acs``, and in the top-level two-antenna tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - assertions
+     - values checked
+   * - ``fm_sched``
+     - ``a_one_antenna_high_half_zero``
+     - ``ant1_sample``, ``ant1_ahead`` and ``ant1_ahead2`` on the issue bus
+   * - ``fm_ffe``
+     - ``a_one_antenna_quiet``
+     - ``rot_in1`` and ``tim_behind1``
+   * - ``fm_est``
+     - ``a_one_antenna_ant1_zero`` in ``fm_est_isi``, ``a_one_antenna_step_zero`` in
+       ``fm_est_lms``
+     - ``ant1_isi`` and ``ant1_f0`` on the forward bus, and antenna 1's LMS step size
+   * - ``fm_phase``
+     - ``a_one_antenna_forward_zero``, ``a_one_antenna_eps_zero``
+     - ``fwd_y1`` at StFwd of every issue cycle, and ``sel_eps1`` at StEps of every select
+       lane of a TRAIN, DATA or TAIL step. An INIT step has no winner, so its error is
+       not checked
+   * - ``fm_timing``
+     - ``a_one_antenna_next_zero``, ``a_one_antenna_slot_zero``,
+       ``a_one_antenna_rotator_zero``
+     - antenna 1's interpolated sample and derivative at the survivor buffer (stage 11),
+       the slot write at StWrite, and ``rot_sample1`` at StRotIn of a timing TRAIN, DATA
+       or TAIL step. The last is checked only on slots that a write has left with a zero
+       antenna-1 part since reset, because the memory is not reset and the formal twin
+       reads slots that no step of the burst wrote
+   * - ``fm_branch``
+     - ``a_one_antenna_error_zero``
+     - ``ant1_e`` of every branch result at StBm
+   * - ``fm_acs``
+     - ``a_one_antenna_error_zero`` in ``fm_acs_select``
+     - ``ant1_e`` of every select lane. ``fm_acs`` passes on the error that ``fm_branch``
+       gives, so this holds only with ``fm_branch``'s zero, and the ``fm_acs`` testbench and
+       formal harness give one-antenna steps a zero ``ant1_e``
 
 The formal tasks of the filter, timing and estimator memories run on the widened entries
 (see Formal). The two statistical runs are the figures ``ant2_dfse_ser`` (4-state DFSE on

@@ -615,9 +615,29 @@ module fm_timing
     end
   end
 
-  // Antenna 1 of a one-antenna context: the interpolated sample and derivative, and the slot
-  // write. The rotator sample and the source's own derivative are read back from the slot, so
-  // they are zero only where the step's burst wrote that slot, and are left to the write.
+  // Antenna 1 of a one-antenna context: the interpolated sample and derivative, the slot write
+  // and the rotator sample read back from the slot
+  logic [Depth-1:0] quiet_q     [Cols];
+  logic             symbol_step;
+
+  // The memory is not reset, so a slot counts as quiet only once a write left its antenna-1
+  // part zero. The formal twin reads slots that no step of the burst wrote.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Cols; c++) begin
+        quiet_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Cols; c++) begin
+        if (wr_en[c]) begin
+          quiet_q[c][wr_addr[c]] <= wr_data[c].sample1 == '0 && wr_data[c].deriv1 == '0;
+        end
+      end
+    end
+  end
+
+  assign symbol_step = issue.step == StepTrain || issue.step == StepData || issue.step == StepTail;
+
   for (genvar c = 0; c < Cols; c++) begin : g_sva_one_antenna
     a_one_antenna_next_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -628,6 +648,11 @@ module fm_timing
     assert property (@(posedge clk) disable iff (!rst_n)
         sel.valid && sel.step != StepFinal && sel.lane[c].valid && !sel.cfg.two_antennas |->
         ##(StWrite - StSel) wr_en[c] && wr_data[c].sample1 == '0 && wr_data[c].deriv1 == '0);
+
+    a_one_antenna_rotator_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_en[c] && quiet_q[c][rd_addr[c]] && issue.cfg.tim_on && symbol_step &&
+        !issue.cfg.two_antennas |-> ##StRotIn rot_sample1[c] == '0);
   end
 `endif
 
