@@ -614,6 +614,46 @@ module fm_timing
       assert property (@(posedge clk) disable iff (!rst_n) sel.valid |-> !sel.lane[c].valid);
     end
   end
+
+  // Antenna 1 of a one-antenna context: the interpolated sample and derivative, the slot write
+  // and the rotator sample read back from the slot
+  logic [Depth-1:0] quiet_q     [Cols];
+  logic             symbol_step;
+
+  // The memory is not reset, so a slot counts as quiet only once a write left its antenna-1
+  // part zero. The formal twin reads slots that no step of the burst wrote.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < Cols; c++) begin
+        quiet_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < Cols; c++) begin
+        if (wr_en[c]) begin
+          quiet_q[c][wr_addr[c]] <= wr_data[c].sample1 == '0 && wr_data[c].deriv1 == '0;
+        end
+      end
+    end
+  end
+
+  assign symbol_step = issue.step == StepTrain || issue.step == StepData || issue.step == StepTail;
+
+  for (genvar c = 0; c < Cols; c++) begin : g_sva_one_antenna
+    a_one_antenna_next_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue.valid && issue.src[c].valid && !issue.cfg.two_antennas |->
+        ##BufStage src_state[c].sample1 == '0 && src_state[c].deriv1 == '0);
+
+    a_one_antenna_slot_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sel.valid && sel.step != StepFinal && sel.lane[c].valid && !sel.cfg.two_antennas |->
+        ##(StWrite - StSel) wr_en[c] && wr_data[c].sample1 == '0 && wr_data[c].deriv1 == '0);
+
+    a_one_antenna_rotator_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_en[c] && quiet_q[c][rd_addr[c]] && issue.cfg.tim_on && symbol_step &&
+        !issue.cfg.two_antennas |-> ##StRotIn rot_sample1[c] == '0);
+  end
 `endif
 
 endmodule
