@@ -1005,6 +1005,14 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        context reset two-antenna from_saved bursts take them. After a second reset
        one-antenna from_saved bursts with N_f = 16 and 8 must start from ``FF_INIT_TAPS``
        (mode 1) and the unit tap (mode 2), not from the two-antenna list (B5)
+   * - ``top_ant2_saved_reset_mid_burst_large``, ``top_ant2_saved_reset_mid_burst_small``
+     - large, small
+     - a one-antenna burst saves its state, then a two-antenna burst gets a context reset
+       after 70 of its 140 symbols, long before its TLAST. Its status beats carry the
+       aborted flag, and ``SAVED_ANTENNAS`` and the saved taps must still be those of the
+       one-antenna burst. A two-antenna from_saved burst must then start from
+       ``INIT_TAPS`` and set the count to 1, and a one-antenna from_saved burst after it
+       must start from ``INIT_TAPS`` and clear it (B1)
    * - ``top_ant2_refused_large``, ``top_ant2_refused_small``
      - large, small
      - every length that reason 17 refuses (L + 1 of 5 and 3, N_f of 9 and 5 in modes 1
@@ -1082,8 +1090,8 @@ against their own models. Each runs in both builds.
 The model's own two-antenna checks are ``model_ant2`` (``dv/model/test_ant2.py``), a pytest
 line of ``dv/tests.list``. They hold the summed metric, LMS, RLS, both filter modes and the
 timing detector against plain scalar code, and follow the saved antenna count through FINAL
-steps, context resets and ``rst_n`` together with the INIT choice of taps, P and filter taps
-that it makes.
+steps, context resets between bursts and in mid-burst, and ``rst_n``, together with the INIT
+choice of taps, P and filter taps that it makes.
 
 Every unit that sends antenna-1 values also asserts that they are zero in a one-antenna
 context. Each assertion takes the antenna count of the issue or select cycle that the
@@ -1255,7 +1263,8 @@ Review findings
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
    * - B1 a context reset keeps the saved antenna count, so a one-antenna burst never
        takes a two-antenna tap list
-     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
+     - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``,
+       ``top_ant2_saved_reset_mid_burst_large``, ``top_ant2_saved_reset_mid_burst_small``
    * - B5 filter taps of a two-antenna list after a context reset
      - ``top_ant2_saved_filter_large``, ``top_ant2_saved_filter_small``
    * - A3 second filter output and timing sample per slot

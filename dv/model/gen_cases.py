@@ -4740,17 +4740,20 @@ def case_ant2_timing(build: str) -> Case:
     return case
 
 
+def ant2_burst_words(cfg: ContextConfig, labels, rng, channels, snr) -> list[int]:
+    n_symbols = len(labels)
+    phase = ch.frequency_offset(n_symbols, 0.0003, float(rng.uniform(-0.3, 0.3)))
+    if cfg.two_antennas:
+        return ant2_words(2, labels, channels[0], channels[1], snr, rng, phase=phase)
+    low = channel_words(2, labels, channels[0], snr + 4, rng, phase=phase)
+    return pair_words(low, [int(v) for v in rng.integers(0, 1 << 24, len(low))])
+
+
 def ant2_burst(case: Case, ctx: int, cfg: ContextConfig, labels, rng,
                channels=(RLS_CHANNEL, ANT2_MULTIPATH4), snr=18, probed=False):
     """One burst of ctx with the antenna count of cfg; a one-antenna burst carries random
     bits 47:24. A probed burst returns the model's runner as its INIT left it."""
-    n_symbols = len(labels)
-    phase = ch.frequency_offset(n_symbols, 0.0003, float(rng.uniform(-0.3, 0.3)))
-    if cfg.two_antennas:
-        words = ant2_words(2, labels, channels[0], channels[1], snr, rng, phase=phase)
-    else:
-        low = channel_words(2, labels, channels[0], snr + 4, rng, phase=phase)
-        words = pair_words(low, [int(v) for v in rng.integers(0, 1 << 24, len(low))])
+    words = ant2_burst_words(cfg, labels, rng, channels, snr)
     if probed:
         return send_probed(case, ctx, words, data_part(cfg, labels))
     case.send(ctx, words, data_labels=data_part(cfg, labels))
@@ -4980,6 +4983,73 @@ def case_ant2_saved_filter(build: str) -> Case:
     settle(0)
     for ctx in contexts:
         check_decoded(case, ctx, 0.05)
+    return case
+
+
+def case_ant2_saved_reset_mid_burst(build: str) -> Case:
+    large = build == "large"
+    taps = BUILDS[build].taps
+    case = Case(f"ant2_saved_reset_mid_burst_{build}", build,
+                "CTRL.reset in the middle of a two-antenna burst that follows a one-antenna "
+                "FINAL: the aborted burst leaves the saved state and SAVED_ANTENNAS at 0, so "
+                "the next two-antenna from_saved burst starts from INIT_TAPS and sets the count, "
+                "and a one-antenna from_saved burst after it starts from INIT_TAPS again",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (44 if large else 45))
+    ctx = 10 if large else 3
+    two = ant2_dfse(build, from_saved=True, n=4, pre_len=8)
+    one = ant2_dfse(build, two_antennas=False, bm_shift=4, g1=g1_word(0.05),
+                    g2=g2_word(0.0005), from_saved=True, n=4, pre_len=8, l=7 if large else 3)
+    channels = ant2_channels(build)
+    first, cut, third, fourth = burst_labels([one, two, two, one], 140, rng)
+    context = case.model.contexts[ctx]
+
+    def settle(count):
+        case.sync()
+        case.idle(SETTLE)
+        ant2_counters(case, ctx)
+        saved_antennas(case, ctx, count)
+
+    case.comment("one-antenna burst with no saved state yet: INIT_TAPS, the count stays 0")
+    case.configure({ctx: one})
+    assert context.saved is None
+    runner = ant2_burst(case, ctx, one, first, rng, channels=channels, probed=True)
+    assert runner.init_taps == one.init_taps[:taps]
+    settle(0)
+    kept = context.saved
+
+    # The reset comes while the context waits for samples, long before TLAST, so the burst
+    # is aborted and its FINAL cannot write the saved state
+    case.comment("two-antenna burst reset after 70 of its 140 symbols")
+    recommit(case, ctx, two)
+    saved_antennas(case, ctx, 0)
+    words = ant2_burst_words(two, cut, rng, channels, 18)
+    stalled_send(case, ctx, two, words, 70)
+    runner = context.runner
+    assert runner.init_taps == two.init_taps[:taps] != kept[0]
+    assert runner.steps == 70 - two.tail_len and not runner.tlast
+    case.write(case.ctx_addr(ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    assert context.runner is None and context.dropping
+    assert context.last_flags & 0x08, f"{case.name}: burst not aborted"
+    assert context.saved is kept and context.saved_antennas == 0
+    case.send(ctx, words[140:], last=True)
+    settle(0)
+    case.read(case.ctx_addr(ctx, DROPPED))
+    case.read(case.ctx_addr(ctx, ERR), 0x10)
+
+    case.comment("two-antenna from_saved burst: the count 0 does not match, INIT_TAPS")
+    runner = ant2_burst(case, ctx, two, third, rng, channels=channels, probed=True)
+    assert runner.init_taps == two.init_taps[:taps] != kept[0]
+    settle(1)
+
+    case.comment("one-antenna from_saved burst: the count 1 does not match, INIT_TAPS")
+    recommit(case, ctx, one)
+    saved_antennas(case, ctx, 1)
+    saved = context.saved
+    runner = ant2_burst(case, ctx, one, fourth, rng, channels=channels, probed=True)
+    assert runner.init_taps == one.init_taps[:taps] != saved[0]
+    settle(0)
+    check_decoded(case, ctx, 0.05)
     return case
 
 
@@ -5346,6 +5416,8 @@ CASES.update({
     "ant2_saved_before_final_small": lambda: case_ant2_saved_before_final("small"),
     "ant2_saved_filter_large": lambda: case_ant2_saved_filter("large"),
     "ant2_saved_filter_small": lambda: case_ant2_saved_filter("small"),
+    "ant2_saved_reset_mid_burst_large": lambda: case_ant2_saved_reset_mid_burst("large"),
+    "ant2_saved_reset_mid_burst_small": lambda: case_ant2_saved_reset_mid_burst("small"),
     "ant2_refused_large": lambda: case_ant2_refused("large"),
     "ant2_refused_small": lambda: case_ant2_refused("small"),
     "ant2_high_half_ignored_large": lambda: case_ant2_high_half("large"),

@@ -578,6 +578,50 @@ def test_saved_antenna_count_and_init_choice(est):
     assert model.read(base + SAVED_ANTENNAS)[0] == 0
 
 
+def test_reset_in_mid_burst_keeps_the_saved_state_and_count():
+    model = FmModel("large", ALL_FEATURES)
+    rng = np.random.default_rng(18)
+    base = 0x1000
+    one = ContextConfig(m_log=2, n=2, k=1, z=1, l=2, est=EST_LMS, mu=2000, g1=3000, pre_len=4,
+                        tail_len=1, from_saved=True,
+                        init_taps=[(7000, 100), (900, 0), (0, 300)] + [(0, 0)] * 5)
+    two = ContextConfig(**{**one.__dict__, "two_antennas": True,
+                           "init_taps": [(6000, 0), (800, 0), (0, 0), (0, 0), (0, 5000),
+                                         (300, 0), (0, 0), (0, 0)]})
+    words = [sample_word(*v) for v in rng.integers(-900, 900, (80, 4))]
+
+    # One-antenna FINAL
+    model.configure(0, one)
+    for i, word in enumerate(words):
+        model.beat(0, word, i == len(words) - 1)
+    model.take_outputs(0)
+    saved = model.contexts[0].saved
+    saved_taps = [model.read(base + SAVED_TAPS + 4 * i)[0] for i in range(8)]
+    assert saved is not None and model.read(base + SAVED_ANTENNAS)[0] == 0
+
+    # A two-antenna burst reset after 20 of its 40 symbols is aborted and saves nothing
+    model.configure(0, two)
+    for word in words[:40]:
+        model.beat(0, word, False)
+    assert model.contexts[0].runner.steps == 20 - two.tail_len
+    model.write(base + CTRL, CTRL_ENABLE | CTRL_RESET)
+    flags = [beat[0] for beat in model.take_outputs(0) if beat[1] == 1][0] >> 24
+    assert flags & 0x08
+    assert model.contexts[0].saved is saved and model.read(base + SAVED_ANTENNAS)[0] == 0
+    assert [model.read(base + SAVED_TAPS + 4 * i)[0] for i in range(8)] == saved_taps
+    for i, word in enumerate(words[40:]):
+        model.beat(0, word, i == len(words) - 41)
+    assert model.contexts[0].runner is None and not model.take_outputs(0)
+
+    # The next two-antenna burst starts from INIT_TAPS and its FINAL sets the count
+    model.beat(0, words[0], False)
+    model.beat(0, words[1], False)
+    assert model.contexts[0].runner.init_taps == two.init_taps
+    for i, word in enumerate(words[2:]):
+        model.beat(0, word, i == len(words) - 3)
+    assert model.read(base + SAVED_ANTENNAS)[0] == 1
+
+
 def test_saved_filter_taps_follow_the_antenna_count():
     model = FmModel("small", ALL_FEATURES)
     rng = np.random.default_rng(17)
