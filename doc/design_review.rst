@@ -1098,6 +1098,7 @@ beat counts and the step rates) held.
        ``INIT_TAPS`` after a reset where it took the saved taps before the feature. The
        expected values of ``top_ant2_saved_before_final_*`` changed with the rule.
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``,
+       ``top_ant2_saved_reset_mid_burst_large``, ``top_ant2_saved_reset_mid_burst_small``,
        ``fm_regs_ant2_tb``
      - fixed
    * - B2
