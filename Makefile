@@ -21,6 +21,10 @@ ORFS_WORK = $(CURDIR)/build/orfs/$(FM_BUILD)$(if $(FM_UNIT),_$(FM_UNIT))
 # the lane's own run linked in
 FM_LINK_NETLISTS = $(if $(filter fm_est_large,$(FM_DESIGN)_$(FM_BUILD)),\
   $(CURDIR)/build/orfs/$(FM_BUILD)_fm_est_rls_lane/results/asap7/fm_est_rls_lane/base/1_2_yosys.v)
+# Black boxes of the run. Their instances lose their parameters so that OpenSTA can read the
+# netlist, and the flow stops at its netlist, because OpenROAD's database needs a LEF for a box
+FM_BLACKBOXES = $(if $(filter fm_est_large,$(FM_DESIGN)_$(FM_BUILD)),fm_est_rls_lane)
+ORFS_RESULTS = $(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base
 ORFS_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FM_ROOT=$(CURDIR) FM_BUILD=$(FM_BUILD) \
             FM_DESIGN=$(FM_DESIGN) WORK_HOME=$(ORFS_WORK)
 
@@ -90,7 +94,10 @@ synth pnr:
 	@[[ -f rtl/fm_mlse_$(FM_BUILD).sv ]] || { echo "rtl/fm_mlse_$(FM_BUILD).sv does not exist yet"; exit 1; }
 	@[[ -z "$(FM_UNIT)" || "$(FM_UNIT)" == fm_est_rls_lane ]] || grep -qE '^  $(FM_UNIT)( #\(| u_)' rtl/fm_mlse.sv || \
 	  { echo "FM_UNIT must name a unit that fm_mlse instantiates, or fm_est_rls_lane"; exit 1; }
-	$(MAKE) -C $$FLOW_HOME $(ORFS_ARGS) $(if $(filter synth,$@),synth,finish)
+	@[[ -z "$(FM_BLACKBOXES)" || $@ == synth ]] || { echo "$(FM_DESIGN) has black boxes and cannot be laid out"; exit 1; }
+	$(if $(FM_BLACKBOXES),$(MAKE) -C $$FLOW_HOME $(ORFS_ARGS) $(ORFS_RESULTS)/1_2_yosys.v)
+	$(if $(FM_BLACKBOXES),python3 syn/unbox_params.py $(ORFS_RESULTS)/1_2_yosys.v $(FM_BLACKBOXES))
+	$(if $(FM_BLACKBOXES),,$(MAKE) -C $$FLOW_HOME $(ORFS_ARGS) $(if $(filter synth,$@),synth,finish))
 	@for netlist in $(FM_LINK_NETLISTS); do [[ -f $$netlist ]] || { echo "$$netlist is missing, run its unit first"; exit 1; }; done
 	$(if $(filter synth,$@),FM_LIBS="$$($(MAKE) -s -C $$FLOW_HOME $(ORFS_ARGS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  FM_NETLIST=$(ORFS_WORK)/results/asap7/$(FM_DESIGN)/base/1_2_yosys.v FM_TOP=$(FM_DESIGN) \
