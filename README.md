@@ -8,6 +8,11 @@ its winning predecessor's state and updates it with the winning branch's error, 
 "Per-Survivor Processing: A General Approach to MLSE in Uncertain Environments" (Raheli,
 Polydoros and Tzou).
 
+Version 1.0 is the RTL of commit `9c4d802`, with every feature below but two-antenna
+combining, and the synthesis figures of the table below describe it. Two-antenna
+combining followed on main and passes its tests, but the large build has not yet been
+synthesized with it, so it is not part of a release yet.
+
 ```
  s_axis: T/2 samples of 1 or 2 antennas, context in tuser    m_axis: symbols, LLRs, status
         |                                                                   ^
@@ -78,56 +83,59 @@ at a 320 MHz clock in simulation.
 
 ## Synthesis and layout
 
+Release 1.0 is the RTL of commit `9c4d802`: every feature above but two-antenna combining,
+which landed after it on main. Its synthesis runs and the layouts of `fm_est` and `fm_phase`
+were made on a checkout of that commit, and *Synthesis and layout* (section Runs at the release
+commit) gives them in full. The older layouts in the table name their commit.
+
 The whole large build does not fit through synthesis on this machine, so `make synth
 FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the configuration of `FM_BUILD`
 with the same flow settings and constraints. The table gives each unit's cells and its worst
 slack at the WC corner after the buffering that OpenROAD adds ahead of placement (`make
-timing-buffered`, run by `make synth`), with ideal clocks. The large build's runs of all but
-`fm_timing`, `fm_egress`, `fm_regs` and `fm_smu` came before the timing epoch. Release 1.0 is the
-RTL of commit `9c4d802`, and *Synthesis and layout* (section Runs at the release commit) gives
-its runs so far: every unit of the small build again meets 3,125 ps after buffering and `make
-boundary-check FM_BUILD=small` passes on those runs (worst +582.6 ps), the flow's small `fm_regs`
-passes the start from X, and in the large build `fm_acs`, `fm_branch`, `fm_control` and one RLS
-lane have been run. On the head of main, with two-antenna combining, every unit of the small
-build meets 3,125 ps after buffering again and `make boundary-check FM_BUILD=small` passes (worst
-+642.3 ps, section Two-antenna combining, small build); the large build has not been
-synthesized with it, so the table below describes the RTL before it.
+timing-buffered`, run by `make synth`), with ideal clocks and the 3,125-ps clock. A unit run
+gives every port an external delay of 1,000 ps, and `make boundary-check` then times every
+connection between the units from the units' own port reports.
 
-| unit | large build cells | large build slack | small build cells | small build slack | layout |
+| unit | large build cells | large build slack | small build cells | small build slack | layout (small build) |
 |---|---|---|---|---|---|
-| `fm_acs` | 442,655 | +1,399 ps | 115,094 | +1,484 ps | small build: not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%) |
-| `fm_branch` | 241,981 | +198 ps | 31,196 | +402 ps | small build: passes `make pnr-check` and `make gatesim` |
-| `fm_control` | 247,169 | +380 ps | 58,129 | +888 ps | not run |
-| `fm_egress` | 19,058 | +1,646 ps | 17,331 | +1,672 ps | large build: passes `make pnr-check` |
-| `fm_est` | no netlist | one RLS lane alone: -142.3 ps register to register | 58,111 | +598 ps | not run |
-| `fm_ffe` | 748,195 | +458 ps | 432,601 | +631 ps | not run |
-| `fm_phase` | 278,471 | +447 ps | 49,340 | +536 ps | not run |
-| `fm_regs` | 250,393 | +1,218 ps | 120,743 | +1,352 ps | not run |
-| `fm_smu` | 389,316 | +1,237 ps | 139,944 | +1,591 ps | not run |
-| `fm_sova` | 1,573,793 | +1,295 ps | 79,679 | +1,587 ps | not run |
-| `fm_timing` | 304,265 | +491 ps | 37,208 | +848 ps | not run |
+| `fm_acs` | 452,601 | +1,422.6 ps | 115,094 | +1,484.0 ps | not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%, commits `0d2aaa6` and `dd65922`) |
+| `fm_branch` | 244,824 | +129.1 ps | 31,196 | +401.8 ps | passes `make pnr-check` and `make gatesim` (commit `2718816`) |
+| `fm_control` | 257,139 | +397.6 ps | 57,676 | +945.0 ps | not run |
+| `fm_egress` | 19,058 | +1,645.8 ps | 17,331 | +1,671.7 ps | large build: passes `make pnr-check` (commit `8e42d91`) |
+| `fm_est` | 3,220,861 with its four RLS lanes | +107.6 ps | 58,111 | +598.3 ps | passes `make pnr-check` (setup +410.22 ps, hold +18.18 ps) and `make gatesim` |
+| `fm_ffe` | 746,611 | +483.9 ps | 432,601 | +630.6 ps | not run |
+| `fm_phase` | 280,789 | +383.7 ps | 49,340 | +536.4 ps | routed with 0 DRC violations and setup +276.48 ps, but hold -2.64 ps on one path, so `make pnr-check` fails; passes its testbench in `make gatesim` |
+| `fm_regs` | 250,021 | +1,218.4 ps | 120,451 | +1,351.6 ps | not run |
+| `fm_reset_sync` | 5 | +2,023.3 ps | 5 | +2,023.3 ps | not run |
+| `fm_smu` | 389,316 | +1,236.5 ps | 139,944 | +1,591.1 ps | not run |
+| `fm_sova` | 1,573,793 | +1,294.7 ps | 79,679 | +1,586.5 ps | not run |
+| `fm_timing` | 304,265 | +491.1 ps | 37,208 | +847.6 ps | not run |
 
-The RLS lanes of `fm_est` miss the clock. One lane alone (`make synth FM_BUILD=large
-FM_UNIT=fm_est_rls_lane`, 504,628 cells) misses by 142.3 ps on a register path after
-buffering, and a path from the reciprocal's register takes 3,274.9 ps inside the lane. The
-whole `fm_est` has not finished synthesis in three runs, the longest 2 h 7 min, so the large
-build's `make boundary-check` cannot run. In the small build `make boundary-check` finds every
-connection between the units within 3,125 ps, the worst at +582.6 ps (`u_phase.sel_eps` to
-`u_ffe`). The whole small build with SOVA finished `make synth FM_BUILD=small` before the
+`make boundary-check` passes in both builds on the runs of the release commit: 133 connections
+in the large build with the worst at +435.9 ps and 126 in the small build with the worst at
++582.6 ps, both from `u_phase.sel_eps` to `u_ffe`. The large `fm_est` is synthesized with its
+four RLS lanes as black boxes and timed with the lane's own netlist linked in, and with them it
+meets with +107.6 ps. The whole small build with SOVA finished `make synth FM_BUILD=small` before the
 timing epoch (1,073,442 cells, 132,076 flops, 285 macros) and met 3,125 ps after buffering with
-+342.6 ps (+721.7 ps register to register).
++342.6 ps.
 
 A whole build is far too large to route here (about 30,000 cells route in an hour), so layout
-runs unit by unit (`make pnr FM_BUILD=<build> FM_UNIT=<unit>`) and `make pnr-check` reads the
-result. `fm_branch` of the small build passes with setup +304.75 ps at WC, hold +24.29 ps at BC
-and its reset's recovery and removal timed, every net routed and no router DRC violation. `fm_egress` of the large build passes with setup
-+955.42 ps at WC, hold +26.54 ps at BC and the recovery and removal of the unit's reset timed
-(+2,716.46 ps and +26.59 ps). `fm_acs` of the small build is not laid out: its first run
-stopped in global routing with 134 overflows beside its 7,539 pins at 40% utilization, and its
-second, at 25%, with 48 overflows, most of them at the edges of its memory macros. `make storage` counts the flop and RAM bits of every unit without technology
-mapping, and `make xstart` starts the RTL from X in Icarus and replays a case of the small
-build. Synthesis and layout (the document in `syn/`) has the details and the commands of every
-run.
+runs unit by unit (`make pnr FM_BUILD=<build> FM_UNIT=<unit>`), and `make pnr-check` reads the
+result: every net routed, no router DRC violation, setup at WC and hold at BC met, the reset's
+recovery and removal timed and every port constrained. `make gatesim FM_UNIT=<unit>` runs the
+unit's own testbench on the routed netlist and starts it from X. Four units have been laid
+out. `fm_est` of the small build, `fm_branch` of the small build and `fm_egress` of the large
+build pass. `fm_phase` of the small build misses hold by 2.64 ps after its two runs, on the
+write enable of one RAM tile whose clock pin sits on a long leaf wire; it has no output for the
+start from X, and its routed netlist passes its own testbench. `fm_acs` of the small build did
+not route after two runs. The small `fm_regs` netlist of the flow passes the start from X.
+`make storage` counts the flop and RAM bits of every unit without technology mapping, and
+`make xstart` starts the RTL from X in Icarus and replays a case of the small build.
+
+On the head of main, with two-antenna combining, every unit of the small build meets 3,125 ps
+after buffering again and `make boundary-check FM_BUILD=small` passes (134 connections, worst
++642.3 ps, section Two-antenna combining, small build). The large build has not been
+synthesized with two-antenna combining.
 
 ## Running the checks
 
@@ -168,7 +176,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run`, in a fresh clone at commit `31e60f9` on 8 cores with an empty HOME and `CI=true`, while syntheses shared the machine, passed in 26 minutes: lint 17 s, elab 2 min, test 12 min with 202 passed, coverage 9 s (99.4% of lines and 98.6% of branches in the large build, 99.0% and 98.6% in the small build), formal 4 min, mutants 8 min (56 killed, 6 proved equivalent, 1 waived), 7,696 CPU seconds, so about 65 minutes on two cores. Later commits change documents and the known-issue list only. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run`, in a fresh clone at commit `89f201e` on 8 cores with an empty HOME and `CI=true`, while syntheses shared the machine, passed in 24 minutes: lint 19 s, elab 2 min, test 10 min with 207 passed, coverage 11 s (99.4% of lines and 98.6% of branches in the large build, 99.0% and 98.6% in the small build), formal 3 min, mutants 8 min (56 killed, 6 proved equivalent, 1 waived), 8,303 CPU seconds, so about 70 minutes on two cores. Later commits change only the `synth` recipe of the Makefile (a unit with black boxes), a flow script and documents. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
