@@ -392,7 +392,9 @@ module fm_branch
   end
 
   // Candidate errors of both antennas
-  error_t error_q[Lanes];
+  // The lane registers below are packed arrays. As unpacked arrays Yosys infers memories from
+  // them, and in the large build two of those exceed the flow's limit of 4,096 bits.
+  error_t [Lanes-1:0] error_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -416,7 +418,7 @@ module fm_branch
   // Squares
   // A one-antenna context zeroes the second error here rather than in the error stage, which
   // holds the unit's longest path, so its square, its bm share and ant1_e are all zero.
-  square_t square_q[Lanes];
+  square_t [Lanes-1:0] square_q;
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -437,7 +439,7 @@ module fm_branch
   // The four squares form one carry-save sum with a single carry-propagate add, one bit wider
   // than a square because four full-scale errors reach 2^32. The saturation test masks the
   // unshifted sum at bit 12 + bm_shift, so it runs beside the shift instead of after it.
-  leaf_t leaf_q[Lanes];
+  leaf_t [Lanes-1:0] leaf_q;
   node_t leaf[Lanes];
   logic [DistanceW-1:0] saturation_mask;
 
@@ -470,7 +472,7 @@ module fm_branch
   // Subset minimum, first levels
   // Only the flags of a node register are reset, and with_flags joins them to the data again.
   node_t early_level[EarlyLevels+1][Lanes];
-  node_t early_q[Lanes];
+  node_t [Lanes-1:0] early_q;
   flags_t early_flags_q[Lanes];
   node_t early[Lanes];
   logic [EarlyW-1:0] early_select;
