@@ -119,6 +119,8 @@ module fm_timing_tb;
   int unsigned spanning_groups;
   int unsigned two_sample_sat;
   int unsigned two_sum_only_sat;
+  int unsigned swaps_to_one;
+  int unsigned swaps_to_two;
 
   // Burst samples of both antennas, s(m) = 0 outside 0 .. 2N - 1. Every context gets second
   // antenna samples, which a one-antenna context must ignore.
@@ -208,6 +210,7 @@ module fm_timing_tb;
     longint      init_epoch;
     longint      init_drift;
     bit          two;
+    bit          swap;          // changes its antenna count at every new burst, on the same rows
   } context_t;
 
   context_t contexts[$];
@@ -588,7 +591,7 @@ module fm_timing_tb;
 
   function automatic void add_context(int n, int k, int m_log, int z, int nu, int slot_base,
                                       bit tim_on, int g1, int g2, longint init_epoch,
-                                      longint init_drift, bit two = 1'b0);
+                                      longint init_drift, bit two = 1'b0, bit swap = 1'b0);
     context_t cx;
     cx.cfg = '0;
     cx.cfg.m_log = 3'(m_log);
@@ -622,6 +625,7 @@ module fm_timing_tb;
     cx.init_epoch = init_epoch;
     cx.init_drift = init_drift;
     cx.two = two;
+    cx.swap = swap;
     contexts.push_back(cx);
     new_burst(cx.ctx);
   endfunction
@@ -638,23 +642,25 @@ module fm_timing_tb;
   initial begin
     // Geometries of the build. Drifts sweep the epoch through every integer part into both
     // clamps, and large gains saturate the drift. The one-antenna contexts see random second
-    // antenna samples and errors, which must not matter.
+    // antenna samples and errors, which must not matter. One context of each antenna count
+    // takes the other count for its second burst on the same rows, so a one-antenna burst
+    // reads slots that a two-antenna burst left with antenna-1 values.
     if (Build.g_max == 1) begin
-      add_context(4, 2, 2, 2, 0, 0, 1, 362, 1851, 64'sh0A0000, 0);
+      add_context(4, 2, 2, 2, 0, 0, 1, 362, 1851, 64'sh0A0000, 0, 1'b0, 1'b1);
       add_context(3, 3, 3, 3, 0, 16, 1, 0, 0, -64'sh7FF000, 64'sh0A0000);
       add_context(4, 1, 1, 1, 0, 24, 1, 0, 0, 64'sh7FFF00, -64'sh0B0000);
       add_context(2, 1, 3, 2, 2, 40, 1, 65535, 65535, -64'sh200000, 64'sh7FFFF0);
       add_context(2, 2, 2, 2, 0, 44, 0, 362, 1851, 0, 0);
-      add_context(4, 2, 2, 2, 0, 48, 1, 362, 1851, -64'sh0A0000, 64'sh080000, 1'b1);
+      add_context(4, 2, 2, 2, 0, 48, 1, 362, 1851, -64'sh0A0000, 64'sh080000, 1'b1, 1'b1);
       add_context(2, 1, 3, 2, 2, 64, 1, 65535, 65535, 64'sh200000, -64'sh7FFFF0, 1'b1);
     end else begin
-      add_context(6, 2, 2, 2, 0, 0, 1, 362, 1851, 64'sh0A0000, 0);
+      add_context(6, 2, 2, 2, 0, 0, 1, 362, 1851, 64'sh0A0000, 0, 1'b0, 1'b1);
       add_context(3, 3, 3, 3, 0, 8, 1, 0, 0, -64'sh7FF000, 64'sh0A0000);
       add_context(4, 1, 1, 1, 0, 10, 1, 0, 0, 64'sh7FFF00, -64'sh0B0000);
       add_context(4, 4, 4, 2, 4, 12, 1, 65535, 65535, -64'sh200000, 64'sh7FFFF0);
       add_context(2, 1, 3, 2, 2, 28, 0, 362, 1851, 0, 0);
       add_context(8, 4, 4, 4, 0, 29, 1, 2000, 9000, 64'sh100000, -64'sh001000);
-      add_context(6, 2, 2, 2, 0, 300, 1, 362, 1851, -64'sh0A0000, 64'sh080000, 1'b1);
+      add_context(6, 2, 2, 2, 0, 300, 1, 362, 1851, -64'sh0A0000, 64'sh080000, 1'b1, 1'b1);
       add_context(4, 4, 4, 2, 4, 320, 1, 65535, 65535, 64'sh200000, -64'sh7FFFF0, 1'b1);
     end
 
@@ -723,6 +729,12 @@ module fm_timing_tb;
               contexts[c].init_epoch = longint'($signed(EpochW'($urandom)));
               contexts[c].init_drift = longint'($signed(EpochW'($urandom))) >>> 4;
               new_burst(c);
+              if (contexts[c].swap && contexts[c].bursts_done < Bursts) begin
+                contexts[c].two = !contexts[c].two;
+                contexts[c].cfg.two_antennas = contexts[c].two;
+                if (contexts[c].two) swaps_to_two++;
+                else swaps_to_one++;
+              end
             end
           end
           turn = c + 1;
@@ -888,6 +900,10 @@ module fm_timing_tb;
       fail($sformatf("only %0d second-antenna samples checked", two_rot_checks));
     if (two_sample_sat == 0) fail("coverage: second antenna's sample never saturated");
     if (two_sum_only_sat == 0) fail("coverage: no two-antenna detector saturated only as a sum");
+    $display("%s: bursts after a change to one antenna %0d, to two antennas %0d", BuildName,
+             swaps_to_one, swaps_to_two);
+    if (swaps_to_one == 0 || swaps_to_two == 0)
+      fail("coverage: no context changed its antenna count both ways");
 
     if (failures == 0 && checks > 0) begin
       $display("TEST PASSED");
