@@ -986,6 +986,13 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - large, small
      - the timing epoch with both antennas interpolated at one point and the summed
        detector (A3)
+   * - ``top_ant2_timing_mix_large``, ``top_ant2_timing_mix_small``
+     - large, small
+     - a two-antenna and a one-antenna timing context whose steps interleave, the
+       one-antenna context fed random bits 47:24. Each is then committed to the other
+       antenna count with from_saved, so INIT takes the saved epoch and drift and the taps
+       of ``INIT_TAPS``. A gate of antenna 1's window taken one stage early passes
+       ``top_ant2_timing_large`` and fails this case
    * - ``top_ant2_reconfigure_large``
      - large
      - one context switched between one and two antennas while others run, from_saved
@@ -1069,7 +1076,10 @@ against their own models. Each runs in both builds.
      - Antenna 1's interpolated sample (``rot_sample1``, which the top level connects to
        ``tim_rot1``) and the summed detector are checked,
        and the run must saturate antenna 1's sample and reach a detector that saturates
-       only as a sum. One-antenna contexts see random antenna-1 samples and errors.
+       only as a sum. One-antenna contexts see random antenna-1 samples and errors. One
+       context of each antenna count runs its second burst with the other count on the
+       same rows, so a one-antenna burst follows one that left antenna-1 values in its
+       slots.
    * - ``fm_ffe_tb``
      - Half of the bursts have two antennas with up to half the filter taps each. Antenna
        1's output z in every slot write, ``rot_in1`` and ``tim_behind1`` are checked, with

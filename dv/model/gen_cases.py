@@ -4740,6 +4740,90 @@ def case_ant2_timing(build: str) -> Case:
     return case
 
 
+def ant2_timing_context(build: str, two: bool, **fields) -> ContextConfig:
+    """Timing context at the largest per-antenna L of the build, with half the loop gains of
+    one antenna when the detectors sum two"""
+    l = 3 if build == "large" else 1
+    if two:
+        return timing_cfg(build, l=l, two_antennas=True, bm_shift=5, g1=g1_word(0.025),
+                          g2=g2_word(0.00025), tim_g1=tim_g1_word(0.025),
+                          tim_g2=tim_g2_word(0.0005), **fields)
+    return timing_cfg(build, l=l, **fields)
+
+
+def case_ant2_timing_mix(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_timing_mix_{build}", build,
+                "a two-antenna and a one-antenna timing context interleaved step by step, the "
+                "one-antenna context fed random bits 47:24, then each committed to the other "
+                "antenna count with from_saved: the epoch and drift come from the saved state "
+                "and the taps from INIT_TAPS", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (22 if large else 23))
+    first_ctx, second_ctx = (9, 33) if large else (2, 5)
+    # (paths of antenna 0, paths of antenna 1, epoch, drift) of each context's channel
+    channels = {
+        first_ctx: ([(0, 1.0), (1, 0.25 - 0.1j)], [(0, 0.8j), (1, -0.2 + 0.15j)], 0.3, 0.002),
+        second_ctx: ([(0, 0.9 + 0.2j), (1, -0.2 + 0.1j)], [(0, 0.7 - 0.3j)], -0.35, -0.0015),
+    }
+    before = {first_ctx: ant2_timing_context(build, True, init_epoch=epoch_value(0.3)),
+              second_ctx: ant2_timing_context(build, False, init_epoch=epoch_value(-0.35))}
+    # INIT_EPOCH far from the saved epoch, so that a start from it would show
+    after = {first_ctx: ant2_timing_context(build, False, from_saved=True,
+                                            init_epoch=epoch_value(-1.2)),
+             second_ctx: ant2_timing_context(build, True, from_saved=True,
+                                             init_epoch=epoch_value(1.2))}
+    set_taps2(before[first_ctx], [1.0], [0.8j], build)
+    set_taps(before[second_ctx], [1.0])
+    set_taps(after[first_ctx], [0.9])
+    set_taps2(after[second_ctx], [0.9], [0.6j], build)
+    assign_rows(before.values(), build)
+    for ctx in before:
+        after[ctx].slot_base = before[ctx].slot_base
+        timing_note(case, ctx, before[ctx], channels[ctx][2], channels[ctx][3])
+
+    def words(ctx, cfg, labels, start):
+        paths0, paths1, epoch, drift = channels[ctx]
+        epoch += drift * start
+        low = timed_words(2, labels, paths0, epoch, drift, 18, rng, freq=0.0002)
+        if cfg.two_antennas:
+            return pair_words(low, timed_words(2, labels, paths1, epoch, drift, 18, rng,
+                                               freq=0.0002))
+        return pair_words(low, [int(v) for v in rng.integers(0, 1 << 24, len(low))])
+
+    first, second = {}, {}
+    for ctx in before:
+        path, first[ctx] = make_labels(before[ctx], 220, rng)
+        _, second[ctx] = make_labels(after[ctx], 180, rng, preamble=path)
+    case.configure(before)
+    for ctx, cfg in before.items():
+        case.send(ctx, words(ctx, cfg, first[ctx], 0), data_labels=data_part(cfg, first[ctx]))
+    case.sync()
+    case.idle(SETTLE)
+    saved = {}
+    for ctx, cfg in before.items():
+        timing_counters(case, ctx)
+        saved_antennas(case, ctx, int(cfg.two_antennas))
+        saved[ctx] = case.model.contexts[ctx].saved
+        assert saved[ctx][5] is not None, f"{case.name}: context {ctx} saved no epoch"
+
+    for ctx, cfg in after.items():
+        recommit(case, ctx, cfg)
+    for ctx, cfg in after.items():
+        runner = send_probed(case, ctx, words(ctx, cfg, second[ctx], len(first[ctx])),
+                             data_part(cfg, second[ctx]))
+        assert runner.tim_start == tuple(int(v) for v in saved[ctx][5]), case.name
+        assert runner.init_taps == cfg.init_taps[: BUILDS[build].taps] != saved[ctx][0], \
+            case.name
+    case.sync()
+    case.idle(SETTLE)
+    for ctx, cfg in after.items():
+        timing_counters(case, ctx)
+        saved_antennas(case, ctx, int(cfg.two_antennas))
+    for ctx in before:
+        check_decoded(case, ctx, 0.02)
+    return case
+
+
 def ant2_burst_words(cfg: ContextConfig, labels, rng, channels, snr) -> list[int]:
     n_symbols = len(labels)
     phase = ch.frequency_offset(n_symbols, 0.0003, float(rng.uniform(-0.3, 0.3)))
@@ -5411,6 +5495,8 @@ CASES.update({
     "ant2_ff_shared_small": lambda: case_ant2_filter("small", FF_SHARED),
     "ant2_timing_large": lambda: case_ant2_timing("large"),
     "ant2_timing_small": lambda: case_ant2_timing("small"),
+    "ant2_timing_mix_large": lambda: case_ant2_timing_mix("large"),
+    "ant2_timing_mix_small": lambda: case_ant2_timing_mix("small"),
     "ant2_reconfigure_large": case_ant2_reconfigure,
     "ant2_saved_before_final_large": lambda: case_ant2_saved_before_final("large"),
     "ant2_saved_before_final_small": lambda: case_ant2_saved_before_final("small"),
