@@ -993,6 +993,11 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        antenna count with from_saved, so INIT takes the saved epoch and drift and the taps
        of ``INIT_TAPS``. A gate of antenna 1's window taken one stage early passes
        ``top_ant2_timing_large`` and fails this case
+   * - ``top_ant2_timing_reset_large``, ``top_ant2_timing_reset_small``
+     - large, small
+     - a block reset while a two-antenna and a one-antenna timing context are in mid-burst
+       with output under way, a register access in the first cycle after it, and fresh
+       bursts with the antenna counts swapped on the same slot rows
    * - ``top_ant2_reconfigure_large``
      - large
      - one context switched between one and two antennas while others run, from_saved

@@ -4824,6 +4824,62 @@ def case_ant2_timing_mix(build: str) -> Case:
     return case
 
 
+def case_ant2_timing_reset(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_timing_reset_{build}", build,
+                "block reset while a two-antenna and a one-antenna timing context are in "
+                "mid-burst, a register access in the first cycle after it, then fresh bursts "
+                "with the antenna counts swapped on the same rows", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (24 if large else 25))
+    first_ctx, second_ctx = (12, 50) if large else (4, 7)
+    paths0, paths1 = [(0, 1.0), (1, 0.3 + 0.1j)], [(0, -0.6 + 0.6j), (1, 0.2j)]
+    epoch, drift = -0.25, 0.0015
+
+    def configs(two_first: bool) -> dict[int, ContextConfig]:
+        out = {first_ctx: ant2_timing_context(build, two_first, init_epoch=epoch_value(epoch)),
+               second_ctx: ant2_timing_context(build, not two_first,
+                                               init_epoch=epoch_value(epoch))}
+        for cfg in out.values():
+            if cfg.two_antennas:
+                set_taps2(cfg, [1.0], [-0.6 + 0.6j], build)
+        assign_rows(out.values(), build)
+        return out
+
+    def words(cfg, labels):
+        low = timed_words(2, labels, paths0, epoch, drift, 18, rng, freq=0.0002)
+        if cfg.two_antennas:
+            return pair_words(low, timed_words(2, labels, paths1, epoch, drift, 18, rng,
+                                               freq=0.0002))
+        return pair_words(low, [int(v) for v in rng.integers(0, 1 << 24, len(low))])
+
+    # Both contexts in mid-burst. Beats that left before the reset are compared, the rest are
+    # discarded with the expectations.
+    cut = configs(True)
+    case.configure(cut)
+    for ctx, cfg in cut.items():
+        timing_note(case, ctx, cfg, epoch, drift)
+        case.send(ctx, words(cfg, make_labels(cfg, 300, rng)[1]))
+    case.idle(2500 if large else 5000)
+    case.reset(20)
+    case.read(case.ctx_addr(first_ctx, EST))
+    case.read(case.ctx_addr(second_ctx, BURSTS))
+    case.read(REG_GLB_ERR)
+
+    fresh = configs(False)
+    assert [cfg.slot_base for cfg in fresh.values()] == [cfg.slot_base for cfg in cut.values()]
+    case.configure(fresh)
+    labels = {ctx: make_labels(cfg, 200, rng)[1] for ctx, cfg in fresh.items()}
+    for ctx, cfg in fresh.items():
+        case.send(ctx, words(cfg, labels[ctx]), data_labels=data_part(cfg, labels[ctx]))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx, cfg in fresh.items():
+        timing_counters(case, ctx)
+        saved_antennas(case, ctx, int(cfg.two_antennas))
+        check_decoded(case, ctx, 0.02)
+    return case
+
+
 def ant2_burst_words(cfg: ContextConfig, labels, rng, channels, snr) -> list[int]:
     n_symbols = len(labels)
     phase = ch.frequency_offset(n_symbols, 0.0003, float(rng.uniform(-0.3, 0.3)))
@@ -5497,6 +5553,8 @@ CASES.update({
     "ant2_timing_small": lambda: case_ant2_timing("small"),
     "ant2_timing_mix_large": lambda: case_ant2_timing_mix("large"),
     "ant2_timing_mix_small": lambda: case_ant2_timing_mix("small"),
+    "ant2_timing_reset_large": lambda: case_ant2_timing_reset("large"),
+    "ant2_timing_reset_small": lambda: case_ant2_timing_reset("small"),
     "ant2_reconfigure_large": case_ant2_reconfigure,
     "ant2_saved_before_final_large": lambda: case_ant2_saved_before_final("large"),
     "ant2_saved_before_final_small": lambda: case_ant2_saved_before_final("small"),
