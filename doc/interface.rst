@@ -145,7 +145,8 @@ ready, and ready may depend on valid.
 
 Both antennas of a beat are sampled at the same T/2 instant. A one-antenna context ignores
 bits 47:24, so its outputs are exactly those it gives with zeros there. A beat is one
-sample in every rule of flow control, drops and bursts, whatever the antenna count.
+sample in every rule of flow control, drops and bursts, whatever the antenna count. For
+example, antenna 0 at (3, -2) and antenna 1 at (-1, 4) make the beat 0x004FFFFFE003.
 
 Reset
 -----
@@ -347,7 +348,8 @@ formed from x_(a,j+1) and x_(a,j) by the rule above. The step size α is shared.
 antenna's error e_a is taken back to the filter frame with the same C and S, which gives
 ε_a. The filter taps are stored, loaded and reported as one list of the build's F taps
 (F = 16 large, 8 small), in which antenna a's tap i is entry a·F/2 + i. Entries N_f to
-F/2 - 1 of each antenna are 0 and never change.
+F/2 - 1 of each antenna are 0 and never change. Antenna 1's start taps in ``FF_INIT_TAPS``
+therefore begin at 0x0E0 in the large build and at 0x0D0 in the small build.
 
 Per-survivor filter (mode 1)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -496,7 +498,10 @@ With two antennas the detector sums both antennas exactly before its one roundin
 
 - φ_t(d) = sat_16(rnd(Σ_a (ε_a.re·r'_a(w).re + ε_a.im·r'_a(w).im), 2))
 
-and r_a(d), r'_a(d) are r_next and r'_next of w for each antenna.
+and r_a(d), r'_a(d) are r_next and r'_next of w for each antenna. For example, ε_0 = (6, -8)
+with r'_0(w) = (-35, 14) and ε_1 = (5, 6) with r'_1(w) = (21, 9) give the terms -322 and
+159, so φ_t(d) = rnd(-163, 2) = -41. Rounding each antenna's term first would give
+-80 + 40 = -40.
 
 So the destination's next step uses the winner's predicted sample, and the correction of
 this step's error acts one symbol later through φ_t(d). φ_t is the gradient of \|ε\|²/2 in
@@ -651,8 +656,9 @@ gives 291.
 
 In a two-antenna context the T taps of a survivor (T = 8 large, 4 small) hold both
 antennas. Antenna a's tap i is tap a·T/2 + i of the list, which is also the order of
-``INIT_TAPS``, ``SAVED_TAPS`` and the status beats (see Status beats for an example). The
-taps of an antenna above L are copied, like the taps above L of one antenna. The
+``INIT_TAPS``, ``SAVED_TAPS`` and the status beats (see Status beats for an example), so
+antenna 1's taps begin at ``INIT_TAPS`` 0x050 in the large build and 0x048 in the small
+build. The taps of an antenna above L are copied, like the taps above L of one antenna. The
 destination updates both antennas from the same winning symbol and tail, with the errors
 of the winning candidate:
 
@@ -669,6 +675,43 @@ A destination counts one saturation event when any tap component of either anten
 saturates. The phase detector of a two-antenna context with antennas of equal power gives
 about twice φ, so the same loop needs half the gains, while μ and α keep their meaning per
 antenna.
+
+For example, let the candidate of the example in Branch error and metric win, with
+μ = 583 (0.01). Its errors e_0 = (6, -8) and e_1 = (5, 6) update the taps of each antenna
+over the same regressor â_0 = (17, 17) and â_1 = (-17, -17):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tap
+     - old value
+     - e_a·conj(â_i)
+     - rnd(μ·(e_a·conj(â_i)), 14)
+     - new value
+   * - f_(0,0)
+     - (7373, 1229)
+     - (-34, -238)
+     - (-1, -8)
+     - (7372, 1221)
+   * - f_(0,1)
+     - (2458, -819)
+     - (34, 238)
+     - (1, 8)
+     - (2459, -811)
+   * - f_(1,0)
+     - (-2458, 5734)
+     - (187, 17)
+     - (7, 1)
+     - (-2451, 5735)
+   * - f_(1,1)
+     - (1638, 1638)
+     - (-187, -17)
+     - (-7, -1)
+     - (1631, 1637)
+
+The phase detector takes ŝ_0 = (30, 50) - (6, -8) = (24, 58) and ŝ_1 = (-63, 6) - (5, 6) =
+(-68, 0). Its terms are 50·24 - 30·58 = -540 and 6·(-68) - (-63)·0 = -408, so
+φ = rnd(-948, 6) = -15. Rounding each antenna's term first would give -8 - 6 = -14.
 
 RLS estimator
 ~~~~~~~~~~~~~
@@ -755,6 +798,13 @@ forget = 0xF800 and a = (24, -24) gives u = (16,493,051,904, -16,493,051,904), s
 û_0 = 64,425,984 and k_0 = rnd(64,425,984·10,746,863, 27) = 5,158,612, which is 0.0192,
 the floating-point δ·24/(w + 11.52).
 
+With two antennas the same k_0 and k_1 = -5,158,612 serve both. Say antenna 0 starts from
+f_(0,0) = (8192, 0) with the error e_0 = (40, -12), antenna 1 from f_(1,0) = (4096, 2048)
+with e_1 = (-20, 32), and both f_(a,1) from 0. Then rnd(e_0·conj(k_0), 17) = (1574, -472)
+and rnd(e_1·conj(k_0), 17) = (-787, 1259), so f_(0,0) becomes (9766, -472) and f_(1,0)
+becomes (3309, 3307). Because k_1 = -k_0, f_(0,1) becomes (-1574, 472) and f_(1,1)
+becomes (787, -1259). P is updated once, exactly as for one antenna.
+
 INIT values
 ~~~~~~~~~~~
 
@@ -780,8 +830,9 @@ filter passes s(2j) as the bypass does. In mode 1 every slot gets the start taps
 first output z_0 = sat_12(rnd(Σ_{i<N_f} b_i·x_0[i], 14)) of those taps, and in mode 2 the
 context's filter is set the same way. x_0 holds s(1) and s(0), and zeros. In a
 two-antenna context the unit tap is b_(a,1) = 1.0 on each antenna, which is entries 1 and
-F/2 + 1 of the filter list, and every antenna gets its own first output z_(a,0) from
-x_(a,0), which holds s_a(1) and s_a(0).
+F/2 + 1 of the filter list (1 and 9 in the large build, 1 and 5 in the small build), and
+every antenna gets its own first output z_(a,0) from x_(a,0), which holds s_a(1) and
+s_a(0).
 
 The FINAL step of a burst that is neither short nor aborted writes the saved state from
 the terminal survivor: its channel taps, θ and ω, and in filter modes its filter taps (in
@@ -1441,7 +1492,7 @@ effect.
      - RO
      - saved filter taps, as FF_INIT_TAPS
 
-Counters are 32 bits and saturate. Every register resets to 0.
+Counters are 32 bits and saturate. Every register but ID, BUILD0 and BUILD1 resets to 0.
 
 Configuration life cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1502,7 +1553,10 @@ is set in STATUS 17:8. A context enabled with no frozen or active configuration 
 
 Reason 17 is the only check that depends on the antenna count. A two-antenna RLS context
 keeps the limits of reason 10, and a two-antenna context in bypass keeps those of reason
-11 for ``FF.taps``.
+11 for ``FF.taps``. For example, a two-antenna context of the large build passes with
+L = 3 and is refused with reason 17 alone with L = 4. In filter mode 1 or 2 it passes with
+N_f = 8 and is refused with reason 17 with N_f = 9, and in bypass ``FF.taps`` up to 16
+passes. In the small build the same limits are L = 1 and N_f = 4.
 
 A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and

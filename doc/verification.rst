@@ -1093,6 +1093,18 @@ timing detector against plain scalar code, and follow the saved antenna count th
 steps, context resets between bursts and in mid-burst, and ``rst_n``, together with the INIT
 choice of taps, P and filter taps that it makes.
 
+``model_ant2_examples`` (``dv/model/test_ant2_examples.py``) runs the two-antenna worked
+examples of the interface specification on the model: the summed metric, the LMS, RLS,
+phase and timing updates, the reason 17 limits, the input beat, the status record and the
+start addresses of antenna 1. Its expected values were computed apart from the model.
+``model_regs_header`` (``dv/model/test_regs_header.py``) reads the register tables, the
+build check reasons and the beat layouts of the interface specification and requires the
+same offsets, bit positions and widths of ``sw/fm_mlse_regs.h`` and of the address
+constants of ``fm_pkg``, with every field define of the header accounted for. It also
+holds the pending fields against the model's write masks and the reset values against the
+model. Its own cases plant one mismatch at a time in a copy of each file and require that
+it is reported.
+
 Every unit that sends antenna-1 values also asserts that they are zero in a one-antenna
 context. Each assertion takes the antenna count of the issue or select cycle that the
 value belongs to and checks the value at the stage where it leaves. They hold in the unit
