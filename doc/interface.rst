@@ -549,7 +549,15 @@ subscript a names the antenna and a alone is the candidate symbol:
 The subset minimum, the ACS and the soft output take this bm wherever they use a branch
 metric, and the error of a candidate is the pair e_0, e_1. As for one antenna, a saturated
 e_a or bm is not counted. With antennas of equal power the sum is about twice the d2 of
-one antenna, so bm_shift one higher keeps the metric scale of a one-antenna context.
+one antenna, so bm_shift one higher keeps the metric scale of a one-antenna context. When
+both antennas get the same samples and the same taps, the sum is exactly 2·d2 and
+(2·d2) >> (bm_shift + 1) equals d2 >> bm_shift, so with the phase and timing gains at 0
+such a context gives exactly the symbols, LLRs and taps (in both halves) of the one-antenna
+context.
+
+The sum weighs the two antennas alike. It is maximal-ratio combining only when both
+antennas carry the same noise power, so the channelizer upstream must scale each antenna
+to the same noise power.
 
 For example, take a two-antenna QPSK context with L = 1 and bm_shift = 4, a source whose
 tail label 1 is 2 (â_1 = (-17, -17)) and the candidate with label 0 (a = (17, 17)). The
