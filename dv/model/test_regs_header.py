@@ -212,7 +212,7 @@ FLAG_NAMES = {"FM_BEAT_LOCK": "FM_FLAGS_LOCK", "FM_BEAT_SHORT": "FM_FLAGS_SHORT"
 FIELD_PREFIXES = ("FM_BUILD0_", "FM_BUILD1_", "FM_GLB_", "FM_CTRL_", "FM_STATUS_", "FM_REASON_",
                   "FM_ERR_", "FM_TRELLIS_", "FM_EST_", "FM_MU_", "FM_PHASE_", "FM_FF_", "FM_BURST_",
                   "FM_OUTPUT_", "FM_POOL_", "FM_ANGLE_", "FM_TIMING_", "FM_EPOCH_", "FM_SAVED_",
-                  "FM_FLAGS_", "FM_BEAT_")
+                  "FM_FLAGS_", "FM_BEAT_", "FM_TAP_")
 
 ACCESS = {"RO", "RW", "W1C", "pending", "RW / W"}
 
@@ -425,6 +425,21 @@ def problems(src: dict[str, str]) -> list[str]:
     if antennas != ["1 or 2", "1 or 2"]:
         out.append("the Builds table does not give 1 or 2 antennas in both builds")
 
+    # Tap words of INIT_TAPS, FF_INIT_TAPS, their saved copies and the status beats
+    for name in ("INIT_TAPS", "FF_INIT_TAPS"):
+        m = re.search(r"re (\d+):(\d+), im (\d+):(\d+)", registers.get(name, (0, 0, "", ""))[3])
+        if not m:
+            out.append(f"{name}: no re and im fields")
+            continue
+        check_field(name, "re", int(m.group(1)), int(m.group(2)), "FM_TAP_RE")
+        check_field(name, "im", int(m.group(3)), int(m.group(4)), "FM_TAP_IM")
+    for name, source in (("SAVED_TAPS", "INIT_TAPS"), ("SAVED_FF_TAPS", "FF_INIT_TAPS")):
+        if f"as {source}" not in registers.get(name, (0, 0, "", ""))[3]:
+            out.append(f"{name} no longer has the layout of {source}")
+    tap_beat = dict((r[0], r[1]) for r in status_rows).get("3 + i", "")
+    if "re in bits 15:0, im in bits 31:16" not in tap_beat:
+        out.append("the tap beats no longer have the layout of FM_TAP_RE and FM_TAP_IM")
+
     # KNOWN and SUBSET packing
     used.update({"FM_KNOWN_WORDS", "FM_KNOWN_TAIL_FIRST", "FM_LABELS_PER_WORD", "FM_LABEL_SHIFT",
                  "FM_LABEL_MASK"})
@@ -539,6 +554,7 @@ PLANTED = [
     ("pkg", "RegBuild1 = 20'h0_0008", "RegBuild1 = 20'h0_000C"),
     ("pkg", "localparam int unsigned Antennas = 2;", "localparam int unsigned Antennas = 1;"),
     ("header", "#define FM_EPOCH_FRAC 22u", "#define FM_EPOCH_FRAC 21u"),
+    ("header", "#define FM_TAP_IM_SHIFT 16u", "#define FM_TAP_IM_SHIFT 15u"),
 ]
 
 
