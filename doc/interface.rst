@@ -555,10 +555,6 @@ both antennas get the same samples and the same taps, the sum is exactly 2·d2 a
 such a context gives exactly the symbols, LLRs and taps (in both halves) of the one-antenna
 context.
 
-The sum weighs the two antennas alike. It is maximal-ratio combining only when both
-antennas carry the same noise power, so the channelizer upstream must scale each antenna
-to the same noise power.
-
 For example, take a two-antenna QPSK context with L = 1 and bm_shift = 4, a source whose
 tail label 1 is 2 (â_1 = (-17, -17)) and the candidate with label 0 (a = (17, 17)). The
 taps are about 0.9 + 0.15j and 0.3 - 0.1j on antenna 0 and -0.3 + 0.7j and 0.2 + 0.2j on
@@ -595,6 +591,10 @@ antenna 1. Values are (re, im) in their stored units.
 For antenna 0, e.re = rnd(30·2048 + 55709 - 104448, 11) = rnd(12701, 11) = 6. The sum is
 d2_0 + d2_1 = 161, so bm = 161 >> 4 = 10. Shifting each antenna before the sum would give
 6 + 3 = 9, which is not the rule.
+
+The sum weighs the two antennas alike. It is maximal-ratio combining only when both
+antennas carry the same noise power, so the channelizer upstream must scale each antenna
+to the same noise power.
 
 Candidate validity
 ~~~~~~~~~~~~~~~~~~
