@@ -1017,6 +1017,12 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - large, small
      - every length that reason 17 refuses (L + 1 of 5 and 3, N_f of 9 and 5 in modes 1
        and 2), and the longest legal ones beside them
+   * - ``top_ant2_short_filter_large``, ``top_ant2_short_filter_small``
+     - large, small
+     - short bursts in filter modes 1 and 2 with two antennas, one from the unit taps and
+       one from ``FF_INIT_TAPS`` with every entry non-zero, beside a one-antenna context in
+       mode 2. The status beats must carry the filter taps that INIT wrote in both halves of
+       the list, with entries N_f to F/2 - 1 of each antenna at 0
    * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
      - large, small
      - one-antenna contexts in bypass, in the filter modes and with the timing epoch, fed

@@ -42,6 +42,16 @@ module fm_burst_status
 
   localparam int unsigned ThrW = BmW + 5;
 
+  localparam int unsigned HalfFfTaps = int'(CFG.ff_taps) / Antennas;
+
+  // Filter tap i within N_f, counted in its antenna's half of the list with two antennas
+  function automatic logic in_filter(int i, logic [4:0] len, logic two);
+    if (two && i >= HalfFfTaps) begin
+      return 5'(i - HalfFfTaps) < len;
+    end
+    return 5'(i) < len;
+  endfunction
+
   // FINAL read-out, then lock and outputs
   logic                    status_final;
   logic                    fs1_valid_q;
@@ -160,7 +170,9 @@ module fm_burst_status
       status_d.taps = hold_init_q.taps;
       status_d.ff_on = active_cfg[hold_ctx_q].ff_mode != FfBypass;
       for (int i = 0; i < FfTapsAll; i++) begin
-        if (status_d.ff_on && 5'(i) < active_cfg[hold_ctx_q].ff_len) begin
+        if (status_d.ff_on && in_filter(
+                i, active_cfg[hold_ctx_q].ff_len, active_cfg[hold_ctx_q].two_antennas
+            )) begin
           status_d.ff_taps[i] = hold_init_q.ff_taps[i];
         end
       end

@@ -5433,6 +5433,54 @@ CASES.update({
 })
 
 
+def case_ant2_short_filter(build: str) -> Case:
+    large = build == "large"
+    half_ff = ANT2_HALF_FF[build]
+    case = Case(f"ant2_short_filter_{build}", build,
+                "short bursts in filter modes 1 and 2 with two antennas and with one: the status "
+                "beats give the filter taps that INIT wrote, antenna 1's half included",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (60 if large else 61))
+    # Every FF_INIT_TAPS entry non-zero, so that each antenna's taps from N_f up must read 0
+    start = [(1000 * (i + 1), -300 * (i + 1)) for i in range(16)]
+    shared = ant2_filter(build, FF_SHARED, slot_base=0)
+    survivor = ant2_filter(build, FF_SURVIVOR, slot_base=16, ff_base=1, ff_taps=half_ff - 1,
+                           ff_init=True, ff_init_taps=list(start))
+    single = ff_qpsk16(mode=FF_SHARED, taps=3, slot_base=32, ff_init=True, ff_init_taps=list(start))
+    configs = {1: shared, 2: survivor, 4: single}
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        # Ten symbols against pre_len + tail_len + 1 = 27
+        _, labels = make_labels(cfg, 10, rng)
+        case.comment(f"context {ctx}: short burst of ten symbols")
+        if cfg.two_antennas:
+            words = ant2_words(2, labels, [1.0], [0.8j], 20, rng)
+        else:
+            words = pair_words(channel_words(2, labels, [1.0], 20, rng),
+                               [int(v) for v in rng.integers(0, 1 << 24, 20)])
+        case.burst(ctx, words)
+        case.sync()
+        case.idle(SETTLE)
+        record = [int(line.split()[2], 16) for line in case.lines
+                  if line.startswith(f"O {ctx:x} ") and line.split()[3] == "1"]
+        taps = BUILDS[build].taps
+        assert len(record) == 3 + taps + BUILDS[build].ff_taps and record[0] >> 25 & 1, \
+            f"{case.name}: context {ctx} sent no short-burst record with filter taps"
+        if cfg.two_antennas:
+            ant1_unit = record[3 + taps + BUILDS[build].ff_taps // 2 + 1]
+            assert ant1_unit != 0, f"{case.name}: antenna 1 of {ctx} has no filter in the record"
+        case.read(case.ctx_addr(ctx, ERR), 0x0C)
+        case.read(case.ctx_addr(ctx, LAST_FLAGS))
+        saved_antennas(case, ctx, 0)
+    return case
+
+
+CASES.update({
+    "ant2_short_filter_large": lambda: case_ant2_short_filter("large"),
+    "ant2_short_filter_small": lambda: case_ant2_short_filter("small"),
+})
+
+
 # Cases with FILL and OVERFILL, which only the room testbench runs
 ROOM_CASES = {"queue_room_small", "queue_reset_small"}
 
