@@ -1023,6 +1023,13 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        one from ``FF_INIT_TAPS`` with every entry non-zero, beside a one-antenna context in
        mode 2. The status beats must carry the filter taps that INIT wrote in both halves of
        the list, with entries N_f to F/2 - 1 of each antenna at 0
+   * - ``top_ant2_status_taps_large``, ``top_ant2_status_taps_small``
+     - large, small
+     - two-antenna bursts below the longest per-antenna lengths with every ``INIT_TAPS`` and
+       ``FF_INIT_TAPS`` entry non-zero: the example of Status beats (L = 2 in filter mode 1
+       with N_f = 6), LMS with L = 1 and RLS with L = 2 in the large build, and L = 0 with
+       N_f = 3 in the small build. Each antenna's taps above L must keep their start values
+       and its filter taps from N_f up must be 0
    * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
      - large, small
      - one-antenna contexts in bypass, in the filter modes and with the timing epoch, fed

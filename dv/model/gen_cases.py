@@ -5475,9 +5475,75 @@ def case_ant2_short_filter(build: str) -> Case:
     return case
 
 
+def case_ant2_status_taps(build: str) -> Case:
+    large = build == "large"
+    taps, ff_taps = BUILDS[build].taps, BUILDS[build].ff_taps
+    case = Case(f"ant2_status_taps_{build}", build,
+                "two-antenna bursts below the longest per-antenna lengths, with every INIT_TAPS "
+                "and FF_INIT_TAPS entry non-zero: the status beats keep each antenna's taps above "
+                "L at their start values and its filter taps from N_f up at 0",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (62 if large else 63))
+    # Taps that adapt start on the channel, the others at values of their own
+    channels = ([1.0, 0.35 - 0.1j], [0.7j, -0.2 + 0.25j]) if large else ([1.0], [0.7j])
+    half = taps // 2
+    start = [(700 * (i + 1), 200 - 90 * i) for i in range(8)]
+    for a in range(2):
+        for i, tap in enumerate(channels[a]):
+            start[a * half + i] = q13(tap)
+    ff_start = [(900 * (i + 1), -250 * (i + 1)) for i in range(16)]
+
+    # The example of Status beats: L = 2 in mode 1 with N_f = 6 (large), L = 0 and N_f = 3 (small)
+    n_taps = 6 if large else 3
+    filtered = ff_qpsk16(mode=FF_SURVIVOR, taps=n_taps, ff_mu=ff_alpha(0.02, n_taps),
+                         l=2 if large else 0, n=4 if large else 2, two_antennas=True, bm_shift=5,
+                         g1=g1_word(0.025), g2=g2_word(0.00025), slot_base=0, ff_base=2,
+                         ff_init=True, ff_init_taps=list(ff_start))
+    filtered.init_taps = list(start)
+    lms = ant2_dfse(build, l=1 if large else 0, n=4 if large else 2, tail_len=2,
+                    slot_base=32 if large else 16)
+    lms.init_taps = list(start)
+    configs = {3: filtered, 5: lms}
+    if large:
+        rls = rls_qpsk64(slot_base=64, rls_base=32, two_antennas=True, bm_shift=5, l=2,
+                         g1=g1_word(0.025), g2=g2_word(0.00025))
+        rls.init_taps = list(start)
+        configs[7] = rls
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        _, labels = make_labels(cfg, 140, rng)
+        if cfg.ff_mode == FF_SURVIVOR:
+            words = pair_words(half_words(2, labels, FF_PATHS, FF_TIMING, 20, rng),
+                               half_words(2, labels, ANT2_FF_PATHS, 0.2, 20, rng))
+        else:
+            words = ant2_words(2, labels, channels[0], channels[1], 20, rng)
+        case.comment(f"context {ctx}: L = {cfg.l} per antenna")
+        case.burst(ctx, words, data_labels=data_part(cfg, labels))
+        case.sync()
+        case.idle(SETTLE)
+        ant2_counters(case, ctx)
+        record = [int(line.split()[2], 16) for line in case.lines
+                  if line.startswith(f"O {ctx:x} ") and line.split()[3] == "1"]
+        assert len(record) == 3 + taps + (ff_taps if cfg.ff_mode else 0), \
+            f"{case.name}: context {ctx} sent {len(record)} status beats"
+        for a in range(2):
+            for i in range(cfg.l + 1, half):
+                re, im = start[a * half + i]
+                assert record[3 + a * half + i] == (re & 0xFFFF) | (im & 0xFFFF) << 16, \
+                    f"{case.name}: antenna {a} tap {i} of {ctx} left its start value"
+            if cfg.ff_mode:
+                for i in range(cfg.ff_taps, ff_taps // 2):
+                    assert record[3 + taps + a * ff_taps // 2 + i] == 0, \
+                        f"{case.name}: antenna {a} filter tap {i} of {ctx} is not 0"
+    check_decoded(case, 5, 0.05)
+    return case
+
+
 CASES.update({
     "ant2_short_filter_large": lambda: case_ant2_short_filter("large"),
     "ant2_short_filter_small": lambda: case_ant2_short_filter("small"),
+    "ant2_status_taps_large": lambda: case_ant2_status_taps("large"),
+    "ant2_status_taps_small": lambda: case_ant2_status_taps("small"),
 })
 
 
