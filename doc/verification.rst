@@ -1038,6 +1038,14 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        with N_f = 6), LMS with L = 1 and RLS with L = 2 in the large build, and L = 0 with
        N_f = 3 in the small build. Each antenna's taps above L must keep their start values
        and its filter taps from N_f up must be 0
+   * - ``top_ant2_reconfigure_modes_large``, ``top_ant2_reconfigure_modes_small``
+     - large, small
+     - one 16-state context changes its antenna count at every burst: one antenna in filter
+       mode 2, two with the timing epoch, two in filter mode 1, one in bypass, each later
+       one with from_saved. The first change is committed while its burst waits in the
+       middle (a frozen EST write is refused), the next burst is queued behind TLAST and the
+       output is held across the boundary. A two-antenna context and a one-antenna timing
+       context run beside it. Only the filter-mode burst takes the saved taps
    * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
      - large, small
      - one-antenna contexts in bypass, in the filter modes and with the timing epoch, fed

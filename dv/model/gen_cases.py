@@ -5539,11 +5539,119 @@ def case_ant2_status_taps(build: str) -> Case:
     return case
 
 
+def case_ant2_reconfigure_modes(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_reconfigure_modes_{build}", build,
+                "one 16-state context changes its antenna count at every burst, through filter "
+                "mode 2, the timing epoch, filter mode 1 and bypass, with from_saved. The first "
+                "change is committed while its burst waits in the middle, and the output is held "
+                "across that burst boundary. A two-antenna and a one-antenna timing context run "
+                "beside it", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (64 if large else 65))
+    ctx, pair_ctx, timed_ctx = (9, 20, 41) if large else (2, 5, 7)
+    common = dict(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01), pre_len=16,
+                  tail_len=2, tb_depth=24, lock_thr=40, slot_base=0)
+    two = dict(two_antennas=True, bm_shift=5, g1=g1_word(0.025), g2=g2_word(0.00025))
+    one = dict(bm_shift=4, g1=g1_word(0.05), g2=g2_word(0.0005))
+    shared1 = ContextConfig(**common, **one, ff_mode=FF_SHARED, ff_taps=4, ff_mu=ff_alpha(0.02, 4))
+    set_taps(shared1, [1.0, 0.0])
+    timed2 = ContextConfig(**common, **two, from_saved=True, tim_on=True,
+                           tim_g1=tim_g1_word(0.025), tim_g2=tim_g2_word(0.0005),
+                           init_epoch=epoch_value(0.3))
+    set_taps2(timed2, [1.0, 0.25 - 0.1j], [0.8j, -0.2 + 0.15j], build)
+    survivor2 = ContextConfig(**common, **two, from_saved=True, ff_mode=FF_SURVIVOR, ff_taps=4,
+                              ff_mu=ff_alpha(0.02, 4), ff_base=1)
+    set_taps2(survivor2, [1.0], [1.0], build)
+    bypass1 = ContextConfig(**common, **one, from_saved=True)
+    set_taps(bypass1, [1.0, 0.25 - 0.1j])
+    plan = [shared1, timed2, survivor2, bypass1]
+
+    paired = ant2_dfse(build, slot_base=64 if large else 32)
+    timed = timing_cfg(build, slot_base=192 if large else 64, init_epoch=epoch_value(-0.2))
+    timing_note(case, ctx, timed2, 0.3, 0.0)
+    timing_note(case, timed_ctx, timed, -0.2, 0.0)
+    case.configure({ctx: shared1, pair_ctx: paired, timed_ctx: timed})
+
+    path = None
+    bursts = []
+    for cfg in plan:
+        path, labels = make_labels(cfg, 150, rng, preamble=path)
+        if cfg.tim_on:
+            words = pair_words(timed_words(2, labels, [(0, 1.0), (1, 0.25 - 0.1j)], 0.3, 0.0, 20,
+                                           rng),
+                               timed_words(2, labels, [(0, 0.8j), (1, -0.2 + 0.15j)], 0.3, 0.0,
+                                           20, rng))
+        elif cfg.ff_mode:
+            low = half_words(2, labels, FF_PATHS, FF_TIMING, 20, rng)
+            high = half_words(2, labels, ANT2_FF_PATHS, 0.2, 20, rng) if cfg.two_antennas else \
+                [int(v) for v in rng.integers(0, 1 << 24, len(low))]
+            words = pair_words(low, high)
+        else:
+            words = pair_words(channel_words(2, labels, [1.0, 0.25 - 0.1j], 20, rng),
+                               [int(v) for v in rng.integers(0, 1 << 24, 2 * len(labels))])
+        bursts.append((words, data_part(cfg, labels)))
+
+    def takes_saved(cfg) -> bool:
+        context = case.model.contexts[ctx]
+        return bool(cfg.from_saved and context.saved is not None
+                    and context.saved_antennas == int(cfg.two_antennas))
+
+    def neighbours(count):
+        for _ in range(count):
+            _, labels = make_labels(paired, 200, rng)
+            case.send(pair_ctx, ant2_words(2, labels, *ant2_channels(build), 16, rng),
+                      data_labels=data_part(paired, labels))
+            _, labels = make_labels(timed, 200, rng)
+            words = timed_words(2, labels, [(0, 1.0)], -0.2, 0.0, 20, rng)
+            case.send(timed_ctx, pair_words(words, [int(v) for v in
+                                                    rng.integers(0, 1 << 24, len(words))]),
+                      data_labels=data_part(timed, labels))
+
+    # Burst 0 waits in the middle while the change to two antennas is committed
+    words, data = bursts[0]
+    stalled_send(case, ctx, shared1, words, 70)
+    neighbours(1)
+    recommit(case, ctx, timed2)
+    case.write(case.ctx_addr(ctx, EST), 0, expect=SLVERR)
+    case.read(case.ctx_addr(ctx, ERR), 0x2)
+    case.write(case.ctx_addr(ctx, ERR), 0x2)
+    case.hold()
+    case.send(ctx, words[140:], data_labels=data)
+    assert not takes_saved(timed2), f"{case.name}: two antennas take one-antenna taps"
+    case.send(ctx, bursts[1][0], data_labels=bursts[1][1])
+    neighbours(1)
+    case.wait_output()
+    case.idle(4000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    saved_antennas(case, ctx, 1)
+    ant2_counters(case, ctx)
+    timing_counters(case, ctx)
+
+    # Later changes between bursts while the others run
+    for index in (2, 3):
+        recommit(case, ctx, plan[index])
+        neighbours(1)
+        assert takes_saved(plan[index]) == (index == 2), f"{case.name}: INIT choice of {index}"
+        case.send(ctx, bursts[index][0], data_labels=bursts[index][1])
+        case.sync()
+        case.idle(SETTLE)
+        saved_antennas(case, ctx, int(plan[index].two_antennas))
+        ant2_counters(case, ctx)
+    for other in (pair_ctx, timed_ctx):
+        ant2_counters(case, other)
+    check_decoded(case, pair_ctx, 0.05)
+    return case
+
+
 CASES.update({
     "ant2_short_filter_large": lambda: case_ant2_short_filter("large"),
     "ant2_short_filter_small": lambda: case_ant2_short_filter("small"),
     "ant2_status_taps_large": lambda: case_ant2_status_taps("large"),
     "ant2_status_taps_small": lambda: case_ant2_status_taps("small"),
+    "ant2_reconfigure_modes_large": lambda: case_ant2_reconfigure_modes("large"),
+    "ant2_reconfigure_modes_small": lambda: case_ant2_reconfigure_modes("small"),
 })
 
 
