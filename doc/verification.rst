@@ -1046,6 +1046,13 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        middle (a frozen EST write is refused), the next burst is queued behind TLAST and the
        output is held across the boundary. A two-antenna context and a one-antenna timing
        context run beside it. Only the filter-mode burst takes the saved taps
+   * - ``top_ant2_block_reset_large``, ``top_ant2_block_reset_small``
+     - large, small
+     - ``rst_n`` in the middle of a two-antenna from_saved burst, after an earlier one saved
+       its state, with a one-antenna burst in flight beside it. In the first cycle after
+       reset a beat with TLAST for the context is offered and ``SAVED_ANTENNAS`` is read, and
+       they must be dropped and read 0. The same configuration committed again must start
+       from ``INIT_TAPS`` and ``INIT_PHASE``, and set the count after its FINAL (A2)
    * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
      - large, small
      - one-antenna contexts in bypass, in the filter modes and with the timing epoch, fed

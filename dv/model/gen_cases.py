@@ -5645,6 +5645,56 @@ def case_ant2_reconfigure_modes(build: str) -> Case:
     return case
 
 
+def case_ant2_block_reset(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_block_reset_{build}", build,
+                "rst_n in the middle of a two-antenna from_saved burst after another one saved "
+                "its state: SAVED_ANTENNAS reads 0 in the first cycle after reset, a beat in that "
+                "cycle is dropped, and the next two-antenna from_saved burst starts from "
+                "INIT_TAPS and INIT_PHASE", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (66 if large else 67))
+    ctx, other = (33, 4) if large else (6, 1)
+    cfg = ant2_dfse(build, from_saved=True, init_phase=phase_word(0.3), slot_base=0)
+    single = ant2_dfse(build, two_antennas=False, bm_shift=4, g1=g1_word(0.05),
+                       g2=g2_word(0.0005), slot_base=64 if large else 32)
+    channels = ant2_channels(build)
+    path, first = make_labels(cfg, 160, rng)
+    bursts = [make_labels(cfg, 160, rng, preamble=path)[1] for _ in range(2)]
+    case.configure({ctx: cfg, other: single})
+    case.burst(ctx, ant2_words(2, first, *channels, 16, rng), data_labels=data_part(cfg, first))
+    case.sync()
+    case.idle(SETTLE)
+    saved_antennas(case, ctx, 1)
+
+    case.comment("second burst and a one-antenna burst in flight, then rst_n")
+    words = ant2_words(2, bursts[0], *channels, 16, rng)
+    case.send(ctx, words[:180], last=False)
+    _, alone = make_labels(single, 120, rng)
+    case.send(other, pair_words(channel_words(2, alone, channels[0], 20, rng),
+                                [int(v) for v in rng.integers(0, 1 << 24, 240)]), output=False)
+    case.idle(400)
+    case.reset(6)
+    case.send(ctx, words[180:181], last=True, output=False)
+    saved_antennas(case, ctx, 0)
+    case.sync()
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(ctx, DROPPED))
+    case.saved_state(ctx)
+
+    case.comment("the same configuration again: no saved state, so INIT_TAPS and INIT_PHASE")
+    case.configure({ctx: cfg})
+    runner = send_probed(case, ctx, ant2_words(2, bursts[1], *channels, 16, rng),
+                         data_part(cfg, bursts[1]))
+    assert list(runner.init_taps) == list(cfg.init_taps[: BUILDS[build].taps]) \
+        and runner.init_theta == cfg.init_phase, f"{case.name}: INIT took a saved state"
+    case.sync()
+    case.idle(SETTLE)
+    saved_antennas(case, ctx, 1)
+    ant2_counters(case, ctx)
+    check_decoded(case, ctx, 0.02)
+    return case
+
+
 CASES.update({
     "ant2_short_filter_large": lambda: case_ant2_short_filter("large"),
     "ant2_short_filter_small": lambda: case_ant2_short_filter("small"),
@@ -5652,6 +5702,8 @@ CASES.update({
     "ant2_status_taps_small": lambda: case_ant2_status_taps("small"),
     "ant2_reconfigure_modes_large": lambda: case_ant2_reconfigure_modes("large"),
     "ant2_reconfigure_modes_small": lambda: case_ant2_reconfigure_modes("small"),
+    "ant2_block_reset_large": lambda: case_ant2_block_reset("large"),
+    "ant2_block_reset_small": lambda: case_ant2_block_reset("small"),
 })
 
 
