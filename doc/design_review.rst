@@ -1046,7 +1046,8 @@ Every test named in the table is a line of ``dv/tests.list`` and passes in ``mak
        took back.
      - ``top_ant2_saved_before_final_large``, ``top_ant2_saved_before_final_small``
        (two-antenna from_saved INIT before any FINAL from random initial state, and after
-       a context reset)
+       a context reset), ``top_ant2_block_reset_large``, ``top_ant2_block_reset_small``
+       (the same INIT after ``rst_n`` in mid-burst)
      - passes
    * - A3
      - A 16-state QPSK context with two antennas in filter mode 1 (N_f = 8 per antenna)
