@@ -1035,8 +1035,8 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - large, small
      - two-antenna bursts below the longest per-antenna lengths with every ``INIT_TAPS`` and
        ``FF_INIT_TAPS`` entry non-zero: the example of Status beats (L = 2 in filter mode 1
-       with N_f = 6), LMS with L = 1 and RLS with L = 2 in the large build, and L = 0 with
-       N_f = 3 in the small build. Each antenna's taps above L must keep their start values
+       with N_f = 6), LMS with L = 1 and RLS with L = 2 in the large build, L = 0 with
+       N_f = 3 in the small build, and filter mode 2 with N_f = 3 in both. Each antenna's taps above L must keep their start values
        and its filter taps from N_f up must be 0
    * - ``top_ant2_reconfigure_modes_large``, ``top_ant2_reconfigure_modes_small``
      - large, small

@@ -5479,8 +5479,8 @@ def case_ant2_status_taps(build: str) -> Case:
     large = build == "large"
     taps, ff_taps = BUILDS[build].taps, BUILDS[build].ff_taps
     case = Case(f"ant2_status_taps_{build}", build,
-                "two-antenna bursts below the longest per-antenna lengths, with every INIT_TAPS "
-                "and FF_INIT_TAPS entry non-zero: the status beats keep each antenna's taps above "
+                "two-antenna bursts below the longest per-antenna lengths in filter modes 1 and 2, "
+                "with every INIT_TAPS and FF_INIT_TAPS entry non-zero: the status beats keep each antenna's taps above "
                 "L at their start values and its filter taps from N_f up at 0",
                 ANT2_FEATURES, wide=True)
     rng = np.random.default_rng(ANT2_SEED + (62 if large else 63))
@@ -5503,7 +5503,12 @@ def case_ant2_status_taps(build: str) -> Case:
     lms = ant2_dfse(build, l=1 if large else 0, n=4 if large else 2, tail_len=2,
                     slot_base=32 if large else 16)
     lms.init_taps = list(start)
-    configs = {3: filtered, 5: lms}
+    shared = ff_qpsk16(mode=FF_SHARED, taps=3, ff_mu=ff_alpha(0.02, 3), l=1 if large else 0,
+                       n=4 if large else 2, two_antennas=True, bm_shift=5, g1=g1_word(0.025),
+                       g2=g2_word(0.00025), slot_base=48 if large else 24, ff_init=True,
+                       ff_init_taps=list(ff_start))
+    shared.init_taps = list(start)
+    configs = {3: filtered, 5: lms, 6: shared}
     if large:
         rls = rls_qpsk64(slot_base=64, rls_base=32, two_antennas=True, bm_shift=5, l=2,
                          g1=g1_word(0.025), g2=g2_word(0.00025))
