@@ -772,6 +772,14 @@ Its ``test_events`` also ends one burst that is short but not odd and one that i
 not short, each with GLB_ERR clear, and reads GLB_ERR, the context's ERR and LAST_FLAGS
 after each. Either flag alone must set GLB_ERR bit 2, which catches M049.
 
+``unit_regs_header`` (``dv/unit/test_regs_header.py``) reads the register header used by
+software against the tables of the interface specification. It checks the offset of
+every global and context register (the first and last index of the indexed ones), the
+shift and mask of every field with a range, each single-bit flag of CTRL, STATUS, ERR,
+GLB_ERR and the saved-state flags, the build check reasons, the build limits and the
+status beat counts and flags. A header with ``SAVED_ANTENNAS``, ``EST.two_antennas``,
+BUILD1 bit 26 or reason 17 moved by one bit fails it.
+
 The front filter, the RLS estimator and SOVA are contained in this release, and their
 cases run in ``make test`` like every other case.
 
@@ -1029,6 +1037,34 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - large, small
      - every length that reason 17 refuses (L + 1 of 5 and 3, N_f of 9 and 5 in modes 1
        and 2), and the longest legal ones beside them
+   * - ``top_ant2_short_filter_large``, ``top_ant2_short_filter_small``
+     - large, small
+     - short bursts in filter modes 1 and 2 with two antennas, one from the unit taps and
+       one from ``FF_INIT_TAPS`` with every entry non-zero, beside a one-antenna context in
+       mode 2. The status beats must carry the filter taps that INIT wrote in both halves of
+       the list, with entries N_f to F/2 - 1 of each antenna at 0
+   * - ``top_ant2_status_taps_large``, ``top_ant2_status_taps_small``
+     - large, small
+     - two-antenna bursts below the longest per-antenna lengths with every ``INIT_TAPS`` and
+       ``FF_INIT_TAPS`` entry non-zero: the example of Status beats (L = 2 in filter mode 1
+       with N_f = 6), LMS with L = 1 and RLS with L = 2 in the large build, L = 0 with
+       N_f = 3 in the small build, and filter mode 2 with N_f = 3 in both. Each antenna's taps above L must keep their start values
+       and its filter taps from N_f up must be 0
+   * - ``top_ant2_reconfigure_modes_large``, ``top_ant2_reconfigure_modes_small``
+     - large, small
+     - one 16-state context changes its antenna count at every burst: one antenna in filter
+       mode 2, two with the timing epoch, two in filter mode 1, one in bypass, each later
+       one with from_saved. The first change is committed while its burst waits in the
+       middle (a frozen EST write is refused), the next burst is queued behind TLAST and the
+       output is held across the boundary. A two-antenna context and a one-antenna timing
+       context run beside it. Only the filter-mode burst takes the saved taps
+   * - ``top_ant2_block_reset_large``, ``top_ant2_block_reset_small``
+     - large, small
+     - ``rst_n`` in the middle of a two-antenna from_saved burst, after an earlier one saved
+       its state, with a one-antenna burst in flight beside it. In the first cycle after
+       reset a beat with TLAST for the context is offered and ``SAVED_ANTENNAS`` is read, and
+       they must be dropped and read 0. The same configuration committed again must start
+       from ``INIT_TAPS`` and ``INIT_PHASE``, and set the count after its FINAL (A2)
    * - ``top_ant2_high_half_ignored_large``, ``top_ant2_high_half_ignored_small``
      - large, small
      - one-antenna contexts in bypass, in the filter modes and with the timing epoch, fed

@@ -5577,6 +5577,285 @@ CASES.update({
 })
 
 
+def case_ant2_short_filter(build: str) -> Case:
+    large = build == "large"
+    half_ff = ANT2_HALF_FF[build]
+    case = Case(f"ant2_short_filter_{build}", build,
+                "short bursts in filter modes 1 and 2 with two antennas and with one: the status "
+                "beats give the filter taps that INIT wrote, antenna 1's half included",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (60 if large else 61))
+    # Every FF_INIT_TAPS entry non-zero, so that each antenna's taps from N_f up must read 0
+    start = [(1000 * (i + 1), -300 * (i + 1)) for i in range(16)]
+    shared = ant2_filter(build, FF_SHARED, slot_base=0)
+    survivor = ant2_filter(build, FF_SURVIVOR, slot_base=16, ff_base=1, ff_taps=half_ff - 1,
+                           ff_init=True, ff_init_taps=list(start))
+    single = ff_qpsk16(mode=FF_SHARED, taps=3, slot_base=32, ff_init=True, ff_init_taps=list(start))
+    configs = {1: shared, 2: survivor, 4: single}
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        # Ten symbols against pre_len + tail_len + 1 = 27
+        _, labels = make_labels(cfg, 10, rng)
+        case.comment(f"context {ctx}: short burst of ten symbols")
+        if cfg.two_antennas:
+            words = ant2_words(2, labels, [1.0], [0.8j], 20, rng)
+        else:
+            words = pair_words(channel_words(2, labels, [1.0], 20, rng),
+                               [int(v) for v in rng.integers(0, 1 << 24, 20)])
+        case.burst(ctx, words)
+        case.sync()
+        case.idle(SETTLE)
+        record = [int(line.split()[2], 16) for line in case.lines
+                  if line.startswith(f"O {ctx:x} ") and line.split()[3] == "1"]
+        taps = BUILDS[build].taps
+        assert len(record) == 3 + taps + BUILDS[build].ff_taps and record[0] >> 25 & 1, \
+            f"{case.name}: context {ctx} sent no short-burst record with filter taps"
+        if cfg.two_antennas:
+            ant1_unit = record[3 + taps + BUILDS[build].ff_taps // 2 + 1]
+            assert ant1_unit != 0, f"{case.name}: antenna 1 of {ctx} has no filter in the record"
+        case.read(case.ctx_addr(ctx, ERR), 0x0C)
+        case.read(case.ctx_addr(ctx, LAST_FLAGS))
+        saved_antennas(case, ctx, 0)
+    return case
+
+
+def case_ant2_status_taps(build: str) -> Case:
+    large = build == "large"
+    taps, ff_taps = BUILDS[build].taps, BUILDS[build].ff_taps
+    case = Case(f"ant2_status_taps_{build}", build,
+                "two-antenna bursts below the longest per-antenna lengths in filter modes 1 and 2, "
+                "with every INIT_TAPS and FF_INIT_TAPS entry non-zero: the status beats keep each antenna's taps above "
+                "L at their start values and its filter taps from N_f up at 0",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (62 if large else 63))
+    # Taps that adapt start on the channel, the others at values of their own
+    channels = ([1.0, 0.35 - 0.1j], [0.7j, -0.2 + 0.25j]) if large else ([1.0], [0.7j])
+    half = taps // 2
+    start = [(700 * (i + 1), 200 - 90 * i) for i in range(8)]
+    for a in range(2):
+        for i, tap in enumerate(channels[a]):
+            start[a * half + i] = q13(tap)
+    ff_start = [(900 * (i + 1), -250 * (i + 1)) for i in range(16)]
+
+    # The example of Status beats: L = 2 in mode 1 with N_f = 6 (large), L = 0 and N_f = 3 (small)
+    n_taps = 6 if large else 3
+    filtered = ff_qpsk16(mode=FF_SURVIVOR, taps=n_taps, ff_mu=ff_alpha(0.02, n_taps),
+                         l=2 if large else 0, n=4 if large else 2, two_antennas=True, bm_shift=5,
+                         g1=g1_word(0.025), g2=g2_word(0.00025), slot_base=0, ff_base=2,
+                         ff_init=True, ff_init_taps=list(ff_start))
+    filtered.init_taps = list(start)
+    lms = ant2_dfse(build, l=1 if large else 0, n=4 if large else 2, tail_len=2,
+                    slot_base=32 if large else 16)
+    lms.init_taps = list(start)
+    shared = ff_qpsk16(mode=FF_SHARED, taps=3, ff_mu=ff_alpha(0.02, 3), l=1 if large else 0,
+                       n=4 if large else 2, two_antennas=True, bm_shift=5, g1=g1_word(0.025),
+                       g2=g2_word(0.00025), slot_base=48 if large else 24, ff_init=True,
+                       ff_init_taps=list(ff_start))
+    shared.init_taps = list(start)
+    configs = {3: filtered, 5: lms, 6: shared}
+    if large:
+        rls = rls_qpsk64(slot_base=64, rls_base=32, two_antennas=True, bm_shift=5, l=2,
+                         g1=g1_word(0.025), g2=g2_word(0.00025))
+        rls.init_taps = list(start)
+        configs[7] = rls
+    case.configure(configs)
+    for ctx, cfg in configs.items():
+        _, labels = make_labels(cfg, 140, rng)
+        if cfg.ff_mode == FF_SURVIVOR:
+            words = pair_words(half_words(2, labels, FF_PATHS, FF_TIMING, 20, rng),
+                               half_words(2, labels, ANT2_FF_PATHS, 0.2, 20, rng))
+        else:
+            words = ant2_words(2, labels, channels[0], channels[1], 20, rng)
+        case.comment(f"context {ctx}: L = {cfg.l} per antenna")
+        case.burst(ctx, words, data_labels=data_part(cfg, labels))
+        case.sync()
+        case.idle(SETTLE)
+        ant2_counters(case, ctx)
+        record = [int(line.split()[2], 16) for line in case.lines
+                  if line.startswith(f"O {ctx:x} ") and line.split()[3] == "1"]
+        assert len(record) == 3 + taps + (ff_taps if cfg.ff_mode else 0), \
+            f"{case.name}: context {ctx} sent {len(record)} status beats"
+        for a in range(2):
+            for i in range(cfg.l + 1, half):
+                re, im = start[a * half + i]
+                assert record[3 + a * half + i] == (re & 0xFFFF) | (im & 0xFFFF) << 16, \
+                    f"{case.name}: antenna {a} tap {i} of {ctx} left its start value"
+            if cfg.ff_mode:
+                for i in range(cfg.ff_taps, ff_taps // 2):
+                    assert record[3 + taps + a * ff_taps // 2 + i] == 0, \
+                        f"{case.name}: antenna {a} filter tap {i} of {ctx} is not 0"
+    check_decoded(case, 5, 0.05)
+    return case
+
+
+def case_ant2_reconfigure_modes(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_reconfigure_modes_{build}", build,
+                "one 16-state context changes its antenna count at every burst, through filter "
+                "mode 2, the timing epoch, filter mode 1 and bypass, with from_saved. The first "
+                "change is committed while its burst waits in the middle, and the output is held "
+                "across that burst boundary. A two-antenna and a one-antenna timing context run "
+                "beside it", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (64 if large else 65))
+    ctx, pair_ctx, timed_ctx = (9, 20, 41) if large else (2, 5, 7)
+    common = dict(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01), pre_len=16,
+                  tail_len=2, tb_depth=24, lock_thr=40, slot_base=0)
+    two = dict(two_antennas=True, bm_shift=5, g1=g1_word(0.025), g2=g2_word(0.00025))
+    one = dict(bm_shift=4, g1=g1_word(0.05), g2=g2_word(0.0005))
+    shared1 = ContextConfig(**common, **one, ff_mode=FF_SHARED, ff_taps=4, ff_mu=ff_alpha(0.02, 4))
+    set_taps(shared1, [1.0, 0.0])
+    timed2 = ContextConfig(**common, **two, from_saved=True, tim_on=True,
+                           tim_g1=tim_g1_word(0.025), tim_g2=tim_g2_word(0.0005),
+                           init_epoch=epoch_value(0.3))
+    set_taps2(timed2, [1.0, 0.25 - 0.1j], [0.8j, -0.2 + 0.15j], build)
+    survivor2 = ContextConfig(**common, **two, from_saved=True, ff_mode=FF_SURVIVOR, ff_taps=4,
+                              ff_mu=ff_alpha(0.02, 4), ff_base=1)
+    set_taps2(survivor2, [1.0], [1.0], build)
+    bypass1 = ContextConfig(**common, **one, from_saved=True)
+    set_taps(bypass1, [1.0, 0.25 - 0.1j])
+    plan = [shared1, timed2, survivor2, bypass1]
+
+    paired = ant2_dfse(build, slot_base=64 if large else 32)
+    timed = timing_cfg(build, slot_base=192 if large else 64, init_epoch=epoch_value(-0.2))
+    timing_note(case, ctx, timed2, 0.3, 0.0)
+    timing_note(case, timed_ctx, timed, -0.2, 0.0)
+    case.configure({ctx: shared1, pair_ctx: paired, timed_ctx: timed})
+
+    path = None
+    bursts = []
+    for cfg in plan:
+        path, labels = make_labels(cfg, 150, rng, preamble=path)
+        if cfg.tim_on:
+            words = pair_words(timed_words(2, labels, [(0, 1.0), (1, 0.25 - 0.1j)], 0.3, 0.0, 20,
+                                           rng),
+                               timed_words(2, labels, [(0, 0.8j), (1, -0.2 + 0.15j)], 0.3, 0.0,
+                                           20, rng))
+        elif cfg.ff_mode:
+            low = half_words(2, labels, FF_PATHS, FF_TIMING, 20, rng)
+            high = half_words(2, labels, ANT2_FF_PATHS, 0.2, 20, rng) if cfg.two_antennas else \
+                [int(v) for v in rng.integers(0, 1 << 24, len(low))]
+            words = pair_words(low, high)
+        else:
+            words = pair_words(channel_words(2, labels, [1.0, 0.25 - 0.1j], 20, rng),
+                               [int(v) for v in rng.integers(0, 1 << 24, 2 * len(labels))])
+        bursts.append((words, data_part(cfg, labels)))
+
+    def takes_saved(cfg) -> bool:
+        context = case.model.contexts[ctx]
+        return bool(cfg.from_saved and context.saved is not None
+                    and context.saved_antennas == int(cfg.two_antennas))
+
+    def neighbours(count):
+        for _ in range(count):
+            _, labels = make_labels(paired, 200, rng)
+            case.send(pair_ctx, ant2_words(2, labels, *ant2_channels(build), 16, rng),
+                      data_labels=data_part(paired, labels))
+            _, labels = make_labels(timed, 200, rng)
+            words = timed_words(2, labels, [(0, 1.0)], -0.2, 0.0, 20, rng)
+            case.send(timed_ctx, pair_words(words, [int(v) for v in
+                                                    rng.integers(0, 1 << 24, len(words))]),
+                      data_labels=data_part(timed, labels))
+
+    # Burst 0 waits in the middle while the change to two antennas is committed
+    words, data = bursts[0]
+    stalled_send(case, ctx, shared1, words, 70)
+    neighbours(1)
+    recommit(case, ctx, timed2)
+    case.write(case.ctx_addr(ctx, EST), 0, expect=SLVERR)
+    case.read(case.ctx_addr(ctx, ERR), 0x2)
+    case.write(case.ctx_addr(ctx, ERR), 0x2)
+    case.hold()
+    case.send(ctx, words[140:], data_labels=data)
+    assert not takes_saved(timed2), f"{case.name}: two antennas take one-antenna taps"
+    case.send(ctx, bursts[1][0], data_labels=bursts[1][1])
+    neighbours(1)
+    case.wait_output()
+    case.idle(4000)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    saved_antennas(case, ctx, 1)
+    ant2_counters(case, ctx)
+    timing_counters(case, ctx)
+
+    # Later changes between bursts while the others run
+    for index in (2, 3):
+        recommit(case, ctx, plan[index])
+        neighbours(1)
+        assert takes_saved(plan[index]) == (index == 2), f"{case.name}: INIT choice of {index}"
+        case.send(ctx, bursts[index][0], data_labels=bursts[index][1])
+        case.sync()
+        case.idle(SETTLE)
+        saved_antennas(case, ctx, int(plan[index].two_antennas))
+        ant2_counters(case, ctx)
+    for other in (pair_ctx, timed_ctx):
+        ant2_counters(case, other)
+    check_decoded(case, pair_ctx, 0.05)
+    return case
+
+
+def case_ant2_block_reset(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_block_reset_{build}", build,
+                "rst_n in the middle of a two-antenna from_saved burst after another one saved "
+                "its state: SAVED_ANTENNAS reads 0 in the first cycle after reset, a beat in that "
+                "cycle is dropped, and the next two-antenna from_saved burst starts from "
+                "INIT_TAPS and INIT_PHASE", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (66 if large else 67))
+    ctx, other = (33, 4) if large else (6, 1)
+    cfg = ant2_dfse(build, from_saved=True, init_phase=phase_word(0.3), slot_base=0)
+    single = ant2_dfse(build, two_antennas=False, bm_shift=4, g1=g1_word(0.05),
+                       g2=g2_word(0.0005), slot_base=64 if large else 32)
+    channels = ant2_channels(build)
+    path, first = make_labels(cfg, 160, rng)
+    bursts = [make_labels(cfg, 160, rng, preamble=path)[1] for _ in range(2)]
+    case.configure({ctx: cfg, other: single})
+    case.burst(ctx, ant2_words(2, first, *channels, 16, rng), data_labels=data_part(cfg, first))
+    case.sync()
+    case.idle(SETTLE)
+    saved_antennas(case, ctx, 1)
+
+    case.comment("second burst and a one-antenna burst in flight, then rst_n")
+    words = ant2_words(2, bursts[0], *channels, 16, rng)
+    case.send(ctx, words[:180], last=False)
+    _, alone = make_labels(single, 120, rng)
+    case.send(other, pair_words(channel_words(2, alone, channels[0], 20, rng),
+                                [int(v) for v in rng.integers(0, 1 << 24, 240)]), output=False)
+    case.idle(400)
+    case.reset(6)
+    case.send(ctx, words[180:181], last=True, output=False)
+    saved_antennas(case, ctx, 0)
+    case.sync()
+    case.read(REG_DROP_COUNT)
+    case.read(case.ctx_addr(ctx, DROPPED))
+    case.saved_state(ctx)
+
+    case.comment("the same configuration again: no saved state, so INIT_TAPS and INIT_PHASE")
+    case.configure({ctx: cfg})
+    runner = send_probed(case, ctx, ant2_words(2, bursts[1], *channels, 16, rng),
+                         data_part(cfg, bursts[1]))
+    assert list(runner.init_taps) == list(cfg.init_taps[: BUILDS[build].taps]) \
+        and runner.init_theta == cfg.init_phase, f"{case.name}: INIT took a saved state"
+    case.sync()
+    case.idle(SETTLE)
+    saved_antennas(case, ctx, 1)
+    ant2_counters(case, ctx)
+    check_decoded(case, ctx, 0.02)
+    return case
+
+
+CASES.update({
+    "ant2_short_filter_large": lambda: case_ant2_short_filter("large"),
+    "ant2_short_filter_small": lambda: case_ant2_short_filter("small"),
+    "ant2_status_taps_large": lambda: case_ant2_status_taps("large"),
+    "ant2_status_taps_small": lambda: case_ant2_status_taps("small"),
+    "ant2_reconfigure_modes_large": lambda: case_ant2_reconfigure_modes("large"),
+    "ant2_reconfigure_modes_small": lambda: case_ant2_reconfigure_modes("small"),
+    "ant2_block_reset_large": lambda: case_ant2_block_reset("large"),
+    "ant2_block_reset_small": lambda: case_ant2_block_reset("small"),
+})
+
+
 # Cases with FILL and OVERFILL, which only the room testbench runs
 ROOM_CASES = {"queue_room_small", "queue_reset_small"}
 
