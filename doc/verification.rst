@@ -772,14 +772,6 @@ Its ``test_events`` also ends one burst that is short but not odd and one that i
 not short, each with GLB_ERR clear, and reads GLB_ERR, the context's ERR and LAST_FLAGS
 after each. Either flag alone must set GLB_ERR bit 2, which catches M049.
 
-``unit_regs_header`` (``dv/unit/test_regs_header.py``) reads the register header used by
-software against the tables of the interface specification. It checks the offset of
-every global and context register (the first and last index of the indexed ones), the
-shift and mask of every field with a range, each single-bit flag of CTRL, STATUS, ERR,
-GLB_ERR and the saved-state flags, the build check reasons, the build limits and the
-status beat counts and flags. A header with ``SAVED_ANTENNAS``, ``EST.two_antennas``,
-BUILD1 bit 26 or reason 17 moved by one bit fails it.
-
 The front filter, the RLS estimator and SOVA are contained in this release, and their
 cases run in ``make test`` like every other case.
 

@@ -5584,7 +5584,7 @@ def case_ant2_short_filter(build: str) -> Case:
                 "short bursts in filter modes 1 and 2 with two antennas and with one: the status "
                 "beats give the filter taps that INIT wrote, antenna 1's half included",
                 ANT2_FEATURES, wide=True)
-    rng = np.random.default_rng(ANT2_SEED + (60 if large else 61))
+    rng = np.random.default_rng(ANT2_SEED + (68 if large else 69))
     # Every FF_INIT_TAPS entry non-zero, so that each antenna's taps from N_f up must read 0
     start = [(1000 * (i + 1), -300 * (i + 1)) for i in range(16)]
     shared = ant2_filter(build, FF_SHARED, slot_base=0)
