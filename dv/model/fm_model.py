@@ -1584,6 +1584,9 @@ class BurstRunner:
                 self.pre_tail_metric = int(self.engine.best_metric[-1][0])
             self.emit_blocks()
         if self.tlast:
+            # Every step may have issued before TLAST, as in bypass with tail_len 0 and an odd
+            # count, and the last blocks only fall due once N is known
+            self.emit_blocks()
             self.finish()
 
     def emit_blocks(self):

@@ -1226,6 +1226,24 @@ def test_short_and_odd_bursts():
     assert [b for b in runner.beats if b[1] == 1][0][0] >> 26 & 1
 
 
+@pytest.mark.parametrize("odd", [False, True])
+def test_last_blocks_when_every_step_ran_before_tlast(odd):
+    """In bypass with tail_len 0 every step of an odd burst issues before its TLAST sample,
+    and the blocks whose traceback start is N - 1 fall due only when N is known"""
+    cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, blind=True, pre_len=0, tail_len=0,
+                        tb_depth=27)
+    rng = np.random.default_rng(31)
+    n_symbols = 66
+    runner = BurstRunner(LARGE, cfg, cfg.init_taps, 0, 0)
+    count = 2 * n_symbols + int(odd)
+    for i in range(count):
+        runner.add((int(rng.integers(-40, 40)), int(rng.integers(-40, 40))), i == count - 1)
+    kinds = [b[1] for b in runner.beats]
+    assert runner.done and kinds.count(0) == n_symbols
+    assert kinds == [0] * n_symbols + [1] * (len(kinds) - n_symbols)
+    assert runner.beats[n_symbols][0] >> 26 & 1 == int(odd)
+
+
 # Traceback blocks
 def test_traceback_block_rule():
     """Blocks of 32 DATA symbols leave when step min(j_last + tb_depth, N - 1) is done,
