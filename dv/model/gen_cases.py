@@ -5433,6 +5433,461 @@ CASES.update({
 })
 
 
+from fm_model import (ERR_REFUSED, FORGET_MAX, REASON_ANTENNAS, REASON_BURST,  # noqa: E402
+                      REASON_ESTIMATOR, REASON_POOL, RLS_TAPS, build_check, pool_ranges)
+
+# Constrained-random mix of one- and two-antenna contexts. Every case draws its contexts,
+# bursts and reconfigurations from its own named seed, so a case can be regenerated alone.
+MIX_SEEDS = {
+    "ant2_mix_large_a": 7301,
+    "ant2_mix_large_b": 7302,
+    "ant2_mix_large_c": 7303,
+    "ant2_mix_small_a": 7311,
+    "ant2_mix_small_b": 7312,
+    "ant2_mix_small_c": 7313,
+}
+# Contexts, rounds and the symbols of one burst
+MIX_SHAPE = {"large": (6, 5, (30, 150)), "small": (4, 5, (30, 150))}
+# Largest state counts of uncoded and coded contexts
+MIX_STATES = {"large": 256, "small": 16}
+MIX_TCM_STATES = {"large": 64, "small": 16}
+
+
+def mix_channel(rng, length: int) -> list[complex]:
+    """Random taps with a decaying profile and unit energy"""
+    profile = 0.55 ** np.arange(length)
+    taps = profile * (rng.standard_normal(length) + 1j * rng.standard_normal(length))
+    taps[0] += 1.2 * np.exp(1j * rng.uniform(-np.pi, np.pi))
+    return list(taps / np.sqrt(np.sum(np.abs(taps) ** 2)))
+
+
+def mix_paths(rng) -> list[tuple[float, complex]]:
+    """Raised-cosine multipath for the front filter and the timing epoch"""
+    first = np.exp(1j * rng.uniform(-np.pi, np.pi))
+    second = rng.uniform(0.1, 0.45) * np.exp(1j * rng.uniform(-np.pi, np.pi))
+    return [(0.0, first), (float(rng.choice([0.5, 0.7, 1.0])), second)]
+
+
+def mix_trellis(build: str, rng, rls: bool) -> dict:
+    spec = BUILDS[build]
+    limit = min(MIX_STATES[build], 64 if rls else spec.states)
+    kinds = ["dfse", "dfse", "rsse", "tcm"]
+    kind = kinds[int(rng.integers(len(kinds)))]
+    if kind == "tcm":
+        n = int(rng.integers(2, int(np.log2(min(limit, MIX_TCM_STATES[build]))) + 1))
+        return dict(m_log=3, n=n, k=1, z=2, nu=2)
+    m_logs = [m for m in range(1, spec.m_log_max + 1) if (kind == "dfse" or m > 1)]
+    m_log = int(rng.choice(m_logs))
+    j = m_log if kind == "dfse" else int(rng.integers(1, m_log))
+    depths = [d for d in range(1, 9) if (1 << (j * d)) <= limit]
+    n = j * int(rng.choice(depths))
+    return dict(m_log=m_log, n=n, k=j, z=j, nu=0)
+
+
+def mix_config(build: str, rng, two: bool, area: dict) -> ContextConfig:
+    """One legal configuration inside the context's own pool rows and filter block"""
+    spec = BUILDS[build]
+    half = ANT2_HALF_TAPS[build] if two else spec.taps
+    half_ff = ANT2_HALF_FF[build] if two else spec.ff_taps
+    while True:
+        rls = spec.rls and rng.random() < 0.3
+        trellis = mix_trellis(build, rng, rls)
+        l_max = min(half, RLS_TAPS if rls else half) - 1
+        cfg = ContextConfig(**trellis, l=int(rng.integers(0, l_max + 1)), two_antennas=two,
+                            est=EST_RLS if rls else EST_LMS, bm_shift=int(rng.integers(3, 6)) + two)
+        if rls:
+            cfg.mu = int(RLS_DELTA * rng.uniform(0.5, 2.0))
+            cfg.forget = int(rng.integers(0xF000, FORGET_MAX + 1))
+        else:
+            cfg.mu = mu_word(rng.uniform(0.002, 0.03))
+        cfg.g1 = g1_word(rng.uniform(0.0, 0.1) / (1 + two))
+        cfg.g2 = g2_word(rng.uniform(0.0, 0.001) / (1 + two))
+
+        # Front filter or timing epoch, never both
+        mode = int(rng.choice([FF_BYPASS, FF_BYPASS, FF_SURVIVOR, FF_SHARED]))
+        if mode == FF_SURVIVOR and cfg.n > 4:
+            mode = FF_SHARED
+        if mode != FF_BYPASS:
+            cfg.ff_mode, cfg.ff_taps = mode, int(rng.integers(2, half_ff + 1))
+            cfg.ff_mu = ff_alpha(rng.uniform(0.0, 0.03), cfg.ff_taps)
+            cfg.ff_base = area["ff"]
+            if rng.random() < 0.4:
+                cfg.ff_init = True
+                cfg.ff_init_taps = [(int(rng.integers(-800, 801)), int(rng.integers(-800, 801)))
+                                    for _ in range(16)]
+                for off in range(0, spec.ff_taps, spec.ff_taps // 2 if two else spec.ff_taps):
+                    cfg.ff_init_taps[off + 1] = (16384 + int(rng.integers(-1500, 1501)),
+                                                 int(rng.integers(-1500, 1501)))
+        elif rng.random() < 0.4:
+            cfg.tim_on = True
+            cfg.tim_g1 = tim_g1_word(rng.uniform(0.0, 0.05))
+            cfg.tim_g2 = tim_g2_word(rng.uniform(0.0, 0.001))
+            cfg.init_epoch = epoch_value(rng.uniform(-0.6, 0.6))
+            cfg.init_drift = epoch_value(rng.uniform(-0.004, 0.004))
+
+        # Bursts
+        cfg.blind = cfg.nu == 0 and mode == FF_BYPASS and not cfg.tim_on and rng.random() < 0.15
+        cfg.pre_len = 0 if cfg.blind else int(rng.integers(4, 41 if mode or cfg.tim_on else 25))
+        cfg.tail_len = int(rng.choice([0, 1, 2, 3, 4, int(rng.integers(5, spec.tail_max + 1))]))
+        cfg.tb_depth = int(rng.integers(8, 65))
+        cfg.sova_win = 0 if rng.random() < 0.4 else int(rng.integers(1, 65))
+        cfg.llr_shift = int(rng.integers(0, 8))
+        cfg.lock_thr = int(rng.integers(0, 200))
+        cfg.from_saved = rng.random() < 0.5
+        cfg.init_state = int(rng.integers(0, cfg.states)) if rng.random() < 0.2 else 0
+        if cfg.nu:
+            cfg.subset[:8] = TCM4_SUBSET
+        cfg.slot_base, cfg.rls_base = area["slot"].start, area["rls"].start
+        rows = pool_ranges(cfg, spec)
+        if rows["slot"].stop > area["slot"].stop or ("rls" in rows and rows["rls"].stop > area["rls"].stop):
+            continue
+        assert build_check(cfg, spec, ANT2_FEATURES) == 0
+        return cfg
+
+
+def mix_set_taps(cfg: ContextConfig, build: str, channels, rng):
+    """Start taps near the channel, and random values in the taps that a two-antenna context
+    does not use, which must come back unchanged"""
+    if cfg.ff_mode or cfg.tim_on:
+        starts = [[paths[0][1]] for paths in channels]
+    else:
+        starts = [[t + 0.08 * complex(*rng.standard_normal(2)) for t in taps[: cfg.l + 1]]
+                  for taps in channels]
+    if cfg.two_antennas:
+        set_taps2(cfg, starts[0], starts[1], build)
+        half = ANT2_HALF_TAPS[build]
+        for a in range(2):
+            for i in range(cfg.l + 1, half):
+                if rng.random() < 0.5:
+                    cfg.init_taps[a * half + i] = q13(0.1 * complex(*rng.standard_normal(2)))
+    else:
+        set_taps(cfg, starts[0])
+
+
+def mix_channels(cfg: ContextConfig, rng) -> dict:
+    """Channel of each antenna, with the phase and clock that both share"""
+    out = dict(snr=float(rng.uniform(14, 24)) + (4 if cfg.m_log == 4 else 0),
+               freq=float(rng.uniform(-0.0006, 0.0006)), phase=float(rng.uniform(-0.4, 0.4)),
+               wiener=bool(rng.random() < 0.3))
+    if cfg.ff_mode:
+        out["paths"] = [mix_paths(rng) for _ in range(2)]
+        out["timing"] = [float(rng.uniform(0.0, 0.4)) for _ in range(2)]
+    elif cfg.tim_on:
+        out["paths"] = [mix_paths(rng) for _ in range(2)]
+        out["epoch"] = epoch_samples(cfg.init_epoch) + float(rng.uniform(-0.2, 0.2))
+        out["drift"] = float(rng.uniform(-0.003, 0.003))
+    else:
+        out["taps"] = [mix_channel(rng, cfg.l + 1) for _ in range(2)]
+        out["fading"] = bool(rng.random() < 0.3)
+    return out
+
+
+def mix_words(cfg: ContextConfig, labels, chan: dict, rng) -> list[int]:
+    """48-bit beats of one burst; a one-antenna context gets random bits 47:24"""
+    n_symbols = len(labels)
+    if chan["wiener"]:
+        phase = ch.wiener_phase(n_symbols, rng, start=chan["phase"])
+    else:
+        phase = ch.frequency_offset(n_symbols, chan["freq"], chan["phase"])
+    halves = []
+    for a in range(1 + cfg.two_antennas):
+        if cfg.ff_mode:
+            words = half_words(cfg.m_log, labels, chan["paths"][a], chan["timing"][a], chan["snr"],
+                               rng, phase=phase)
+        elif cfg.tim_on:
+            words = timed_words(cfg.m_log, labels, chan["paths"][a], chan["epoch"], chan["drift"],
+                                chan["snr"], rng, freq=chan["freq"], phase0=chan["phase"])
+        else:
+            taps = chan["taps"][a]
+            if chan["fading"]:
+                stds = np.abs(taps)
+                fade = ch.rayleigh_taps(n_symbols, stds, ch.DOPPLER_SLOW, rng)
+                taps = 0.7 * ch.static_taps(n_symbols, taps) + 0.3 * fade
+            words = channel_words(cfg.m_log, labels, taps, chan["snr"], rng, phase=phase)
+        halves.append(words)
+    if not cfg.two_antennas:
+        halves.append([int(v) for v in rng.integers(0, 1 << 24, len(halves[0]))])
+    return pair_words(*halves)
+
+
+def mix_load(case: Case, ctx: int, cfg: ContextConfig):
+    """Every pending register of the configuration, the timing words included, so that no
+    field of an earlier configuration stays behind"""
+    build = BUILDS[case.build]
+    for offset, value in cfg.words(timing=True):
+        if INIT_TAPS + 4 * build.taps <= offset < INIT_TAPS + 32:
+            continue
+        if FF_INIT_TAPS + 4 * build.ff_taps <= offset < FF_INIT_TAPS + 64:
+            continue
+        case.write(case.ctx_addr(ctx, offset), value)
+
+
+def mix_describe(cfg: ContextConfig) -> str:
+    extra = []
+    if cfg.ff_mode:
+        extra.append(f"filter mode {cfg.ff_mode} N_f={cfg.ff_taps}{' from FF_INIT_TAPS' if cfg.ff_init else ''}")
+    if cfg.tim_on:
+        extra.append("timing epoch")
+    if cfg.sova_win:
+        extra.append(f"SOVA {cfg.sova_win}")
+    extra.append(f"{2 if cfg.two_antennas else 1} antenna(s), from_saved {int(cfg.from_saved)}")
+    return f"{describe(cfg)}, {', '.join(extra)}"
+
+
+def mix_refusal(build: str, rng, good: ContextConfig, others) -> tuple[str, ContextConfig, int]:
+    """A configuration that the build check must refuse, with the reason it must give"""
+    spec = BUILDS[build]
+    bad = good.copy()
+    choices = ["antenna_taps", "antenna_filter", "timing_filter", "tail", "overlap"]
+    choices += ["rls_taps", "rls_states", "rls_forget"] if spec.rls else ["rls_build"]
+    choice = choices[int(rng.integers(len(choices)))]
+    if choice == "antenna_taps":
+        bad.two_antennas, bad.l, bad.est = True, ANT2_HALF_TAPS[build], EST_LMS
+        return "two antennas with L + 1 above half the taps", bad, REASON_ANTENNAS
+    if choice == "antenna_filter":
+        bad.two_antennas = True
+        bad.ff_mode = int(rng.choice([FF_SURVIVOR, FF_SHARED]))
+        bad.ff_taps = int(rng.integers(ANT2_HALF_FF[build] + 1, spec.ff_taps + 1))
+        bad.tim_on = False
+        return f"two antennas in filter mode {bad.ff_mode} with N_f = {bad.ff_taps}", bad, REASON_ANTENNAS
+    if choice == "timing_filter":
+        bad.ff_mode, bad.ff_taps, bad.tim_on = FF_SHARED, 2, True
+        return "timing epoch in filter mode 2", bad, REASON_TIMING
+    if choice == "tail":
+        bad.tail_len = spec.tail_max + 1
+        return f"tail_len {bad.tail_len}", bad, REASON_BURST
+    if choice == "overlap":
+        bad.slot_base = others[int(rng.integers(len(others)))].slot_base
+        return "slot rows of another enabled context", bad, REASON_POOL
+    if choice == "rls_build":
+        bad.est, bad.forget = EST_RLS, 0xF000
+        return "RLS in the small build", bad, REASON_ESTIMATOR
+    bad.est, bad.forget, bad.ff_mode, bad.tim_on = EST_RLS, 0xF000, FF_BYPASS, False
+    if choice == "rls_taps":
+        bad.l, bad.two_antennas = 4, False
+        return "RLS with five taps", bad, REASON_ESTIMATOR
+    if choice == "rls_states":
+        bad.m_log, bad.n, bad.k, bad.z, bad.nu, bad.l = 1, 7, 1, 1, 0, 1
+        return "RLS with 128 states", bad, REASON_ESTIMATOR
+    bad.forget = int(rng.choice([0xDFFF, 0xFFC1, 0xFFFF]))
+    return f"RLS with forgetting factor {bad.forget:04x}", bad, REASON_ESTIMATOR
+
+
+def mix_reads(case: Case, ctx: int):
+    ant2_counters(case, ctx)
+    case.read(case.ctx_addr(ctx, SAVED_FF))
+    for i in range(BUILDS[case.build].ff_taps):
+        case.read(case.ctx_addr(ctx, SAVED_FF_TAPS + 4 * i))
+    for offset in (SAVED_EPOCH, SAVED_DRIFT, SAVED_TIMING, ERR):
+        case.read(case.ctx_addr(ctx, offset))
+    case.write(case.ctx_addr(ctx, ERR), 0x7F)
+
+
+def case_ant2_random_mix(build: str, letter: str) -> Case:
+    seed_name = f"ant2_mix_{build}_{letter}"
+    spec = BUILDS[build]
+    n_contexts, rounds, (shortest, longest) = MIX_SHAPE[build]
+    case = Case(f"ant2_random_mix_{build}_{letter}", build,
+                f"constrained-random mix of one- and two-antenna contexts, seed {seed_name} "
+                f"({MIX_SEEDS[seed_name]}): trellis, estimator, filter mode, timing epoch, gains, "
+                "burst and TRAIN lengths and from_saved drawn per context, contexts reconfigured "
+                "between rounds with the antenna count changing, a share of commits refused",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(MIX_SEEDS[seed_name])
+    contexts = sorted(int(c) for c in rng.choice(spec.contexts, n_contexts, replace=False))
+    slot_share, rls_share = spec.pool_rows // n_contexts, max(1, spec.rls_rows // n_contexts)
+    areas = {ctx: dict(slot=range(i * slot_share, (i + 1) * slot_share),
+                       rls=range(i * rls_share, (i + 1) * rls_share), ff=i)
+             for i, ctx in enumerate(contexts)}
+    configs: dict[int, ContextConfig] = {}
+    channels: dict[int, dict] = {}
+    heads: dict[int, tuple] = {}
+    refused = 0
+    drawn: dict[str, int] = {}
+
+    def tally(*items):
+        for item in items:
+            drawn[item] = drawn.get(item, 0) + 1
+
+    for round_index in range(rounds):
+        # New configurations: all in the first round, about a third later on. Each one gets
+        # its preamble and tail labels before it is loaded.
+        changed = {}
+        for ctx in contexts:
+            if round_index and rng.random() > 0.35:
+                continue
+            old = configs.get(ctx)
+            cfg = mix_config(build, rng, bool(rng.random() < 0.5), areas[ctx])
+            if old is None or rng.random() < 0.5 or (cfg.ff_mode, cfg.tim_on, cfg.l) != \
+                    (old.ff_mode, old.tim_on, old.l):
+                channels[ctx] = mix_channels(cfg, rng)
+            chan = channels[ctx]
+            mix_set_taps(cfg, build, chan["paths"] if "paths" in chan else chan["taps"], rng)
+            tail = [int(v) for v in rng.integers(0, 1 << cfg.k, cfg.tail_len)]
+            path, _ = make_labels(cfg, cfg.pre_len + cfg.tail_len + 1, rng, tail_labels=tail)
+            heads[ctx] = (path, tail)
+            changed[ctx] = cfg
+            kind = "TCM" if cfg.nu else ("DFSE" if cfg.z == cfg.m_log else "RSSE")
+            tally(f"{2 if cfg.two_antennas else 1} antenna(s)", f"{cfg.states} states",
+                  f"M={1 << cfg.m_log} {kind}", {1: "LMS", 2: "RLS"}[cfg.est],
+                  f"filter mode {cfg.ff_mode}", f"timing {'on' if cfg.tim_on else 'off'}",
+                  f"from_saved {int(cfg.from_saved)}", "blind" if cfg.blind else "trained",
+                  "SOVA" if cfg.sova_win else "hard LLRs")
+            if old is not None and old.two_antennas != cfg.two_antennas:
+                tally("antenna count changed" + (" with from_saved" if cfg.from_saved else ""))
+
+        # Bursts of this round
+        plans = {}
+        for ctx in contexts:
+            cfg = changed.get(ctx, configs.get(ctx))
+            path, tail = heads[ctx]
+            bursts = []
+            for _ in range(int(rng.integers(1, 3))):
+                draw = rng.random()
+                ahead = cfg.pre_len + cfg.tail_len
+                if draw < 0.06 and ahead:
+                    # Short burst: no data beats and no saved state. How many of its TRAIN
+                    # steps issue before its end is known depends on the input timing, so its
+                    # samples come from the channel, which must not saturate anything.
+                    count = 2 * int(rng.integers(1, ahead + 1)) + int(rng.integers(0, 2))
+                    _, labels = make_labels(cfg, ahead + shortest, rng, tail_labels=tail,
+                                            preamble=path)
+                    words = mix_words(cfg, labels, channels[ctx], rng)[:count]
+                    bursts.append((words, None, "short"))
+                    continue
+                n_symbols = ahead + int(rng.integers(shortest, longest + 1))
+                _, labels = make_labels(cfg, n_symbols, rng, tail_labels=tail, preamble=path)
+                words = mix_words(cfg, labels, channels[ctx], rng)
+                if draw < 0.16:
+                    words.append(int(rng.integers(0, 1 << 48)))
+                bursts.append((words, data_part(cfg, labels), "odd" if draw < 0.16 else ""))
+            plans[ctx] = bursts
+
+        # Commits
+        for ctx, cfg in changed.items():
+            case.comment(f"round {round_index}, context {ctx}: {mix_describe(cfg)}")
+            mix_load(case, ctx, cfg)
+            case.commit(ctx, keep_enable=case.model.contexts[ctx].enabled)
+            configs[ctx] = cfg
+        case.idle(CHECK_WAIT)
+        for ctx in changed:
+            assert case.model.contexts[ctx].frozen is not None, f"{case.name}: {ctx} refused"
+            case.read(case.ctx_addr(ctx, STATUS), ANT2_STATUS_MASK)
+            if not case.model.contexts[ctx].enabled:
+                case.enable(ctx)
+
+        # Traffic, with the output held now and then
+        order = [(ctx, i) for ctx in contexts for i in range(len(plans[ctx]))]
+        order.sort(key=lambda item: (item[1], float(rng.random())))
+        for ctx, index in order:
+            words, data, kind = plans[ctx][index]
+            if kind:
+                case.comment(f"context {ctx}: {kind} burst of {len(words)} samples")
+            tally(f"{kind or 'full'} bursts")
+            events = case.model.contexts[ctx].saturation
+            if rng.random() < 0.2:
+                tally("output held for a while")
+                case.hold()
+                case.send(ctx, words, data_labels=data)
+                case.idle(int(rng.integers(100, 1500)))
+                case.release()
+            else:
+                case.send(ctx, words, data_labels=data)
+            assert kind != "short" or case.model.contexts[ctx].saturation == events, \
+                f"{case.name}: short burst of {ctx} saturates"
+        case.sync()
+        case.idle(SETTLE)
+        for ctx in contexts:
+            mix_reads(case, ctx)
+        case.read(REG_GLB_ERR)
+        case.write(REG_GLB_ERR, 0x3F)
+
+        # Refused commits, after which each context keeps its active configuration. The last
+        # round makes sure that the case has one.
+        for ctx in contexts:
+            if rng.random() > 0.2 and (refused or round_index < rounds - 1 or ctx != contexts[-1]):
+                continue
+            others = [configs[other] for other in contexts if other != ctx]
+            text, bad, reason = mix_refusal(build, rng, configs[ctx], others)
+            case.comment(f"round {round_index}, context {ctx} refused: {text}")
+            mix_load(case, ctx, bad)
+            case.commit(ctx, keep_enable=True)
+            context = case.model.contexts[ctx]
+            assert context.frozen is None and context.reasons & reason, \
+                f"{case.name}: {text} gave reasons {context.reasons:x}"
+            case.idle(CHECK_WAIT)
+            case.read(case.ctx_addr(ctx, STATUS), ANT2_STATUS_MASK)
+            case.read(case.ctx_addr(ctx, ERR), ERR_REFUSED)
+            case.write(case.ctx_addr(ctx, ERR), ERR_REFUSED)
+            refused += 1
+            tally(f"refused with reason {reason.bit_length() - 1}: {text}")
+
+    assert refused, f"{case.name}: no commit was refused"
+    for item, count in sorted(drawn.items()):
+        case.comment(f"drawn: {item} x{count}")
+    errors = symbols = 0
+    for ctx in contexts:
+        e, s = case.symbol_errors()[ctx]
+        case.comment(f"context {ctx}: model decodes {s - e} of {s} data symbols")
+        errors, symbols = errors + e, symbols + s
+    assert symbols and errors <= 0.4 * symbols, f"{case.name}: {errors} errors in {symbols}"
+    return case
+
+
+def case_ant2_short_filter(build: str) -> Case:
+    """Short bursts of a two-antenna filter context report the filter taps that INIT wrote
+    on both antennas, here the saved taps, FF_INIT_TAPS and the unit taps"""
+    large = build == "large"
+    half_ff = ANT2_HALF_FF[build]
+    case = Case(f"ant2_short_filter_{build}", build,
+                "short bursts of two-antenna contexts in filter modes 1 and 2 and of a "
+                "one-antenna context, whose status beats carry the filter taps of INIT on both "
+                "antennas: saved taps, FF_INIT_TAPS and the unit taps", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (80 if large else 81))
+    ctx = 3
+    fields = dict(l=1, two_antennas=True, bm_shift=5, g1=g1_word(0.025), g2=g2_word(0.00025),
+                  pre_len=8, ff_base=1)
+    survivor = ff_qpsk16(FF_SURVIVOR, taps=half_ff, from_saved=True, **fields)
+    shared = ff_qpsk16(FF_SHARED, taps=half_ff - 1, ff_init=True, **fields)
+    shared.ff_init_taps = [(int(rng.integers(-2000, 2001)), int(rng.integers(-2000, 2001)))
+                           for _ in range(16)]
+    for cfg in (survivor, shared):
+        set_taps2(cfg, [1.0], [1.0], build)
+    single = ff_qpsk16(FF_SURVIVOR, taps=half_ff, l=1, pre_len=8, ff_base=1)
+
+    # Saved taps after a full burst, then FF_INIT_TAPS, then the unit taps of one antenna
+    plan = [(survivor, [200, 6]), (shared, [5, 120, 7]), (single, [6])]
+    for index, (cfg, lengths) in enumerate(plan):
+        path, _ = make_labels(cfg, cfg.pre_len + cfg.tail_len + 1, rng)
+        if index:
+            recommit(case, ctx, cfg)
+        else:
+            case.configure({ctx: cfg})
+        for n_symbols in lengths:
+            short = n_symbols < cfg.pre_len + cfg.tail_len + 1
+            _, labels = make_labels(cfg, max(n_symbols, cfg.pre_len + cfg.tail_len + 1), rng,
+                                    preamble=path)
+            halves = [half_words(2, labels, paths, 0.2, 20, rng)
+                      for paths in (FF_PATHS, ANT2_FF_PATHS)]
+            words = pair_words(*halves)[: 2 * n_symbols]
+            case.comment(f"{'short ' if short else ''}burst of {n_symbols} symbols")
+            case.send(ctx, words, data_labels=None if short else data_part(cfg, labels))
+            case.sync()
+            case.idle(SETTLE)
+            ff_counters(case, ctx)
+    return case
+
+CASES.update({
+    f"ant2_random_mix_{build}_{letter}": (lambda build=build, letter=letter:
+                                          case_ant2_random_mix(build, letter))
+    for build in ("large", "small") for letter in "abc"
+})
+CASES.update({
+    "ant2_short_filter_large": lambda: case_ant2_short_filter("large"),
+    "ant2_short_filter_small": lambda: case_ant2_short_filter("small"),
+})
+
+
 # Cases with FILL and OVERFILL, which only the room testbench runs
 ROOM_CASES = {"queue_room_small", "queue_reset_small"}
 
