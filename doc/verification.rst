@@ -953,8 +953,8 @@ generator asserts on the model that the case does what its name says (both anten
 decode, the refusal carries reason 17, the saved antenna count reads as intended, INIT
 starts from the intended taps).
 
-All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.92 and
-19.06 Msym/s against 36, 10 and 18.
+All of them pass on the RTL (``make test``) except the four known issues named below the
+table, the throughput cases at 36.55, 10.92 and 19.06 Msym/s against 36, 10 and 18.
 
 .. list-table::
    :header-rows: 1
@@ -1037,6 +1037,39 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - large, small
      - the throughput configurations of the README with two antennas at the largest
        per-antenna channel length, held to the same figures (36, 10 and 18 Msym/s)
+   * - ``top_ant2_random_mix_large_a`` .. ``_c``, ``top_ant2_random_mix_small_a`` .. ``_c``
+     - large, small
+     - constrained-random mix (see below), each case from its own named seed with its own
+       ``+seed``, ``+bp`` and ``+gap``
+   * - ``top_ant2_short_filter_large``, ``top_ant2_short_filter_small``
+     - large, small
+     - short bursts of two-antenna contexts in filter modes 1 and 2, whose status beats must
+       carry the start filter taps of both antennas (saved taps, ``FF_INIT_TAPS`` and the
+       unit taps), and a one-antenna short burst beside them
+
+The random mix is drawn by ``case_ant2_random_mix`` in ``dv/model/gen_cases.py`` from the
+seeds named in ``MIX_SEEDS`` (``ant2_mix_large_a`` is 7301 and so on). A case runs six
+contexts in the large build and four in the small build over five rounds. Each round sends
+one or two bursts per context, interleaved by the testbench, and holds the output for a
+while now and then. Every context draws its antenna count, trellis (DFSE, RSSE or 4-state
+TCM 8-PSK with up to 64 states, up to 256 states uncoded in the large build), channel
+length up to the per-antenna limit, LMS or RLS (large build, within the limits of reason
+10), filter mode and length or the timing epoch, gains, TRAIN and tail lengths, SOVA
+window, ``from_saved``, start taps and burst lengths, with a share of short bursts and
+odd counts. About a third of the contexts are reconfigured between rounds, the antenna
+count included, within pool rows and a filter block of their own. Every drawn
+configuration passes the model's build check. After each round a few commits that the build
+check must refuse (reasons 10, 12, 14, 16 and 17) are written, and the active configuration
+must keep working. Counters, ``ERR``, ``GLB_ERR`` and the whole saved state are read after
+every round. The comment lines at the end of each case count what it drew.
+
+``top_ant2_random_mix_large_b``, ``top_ant2_random_mix_small_c`` and both
+``top_ant2_short_filter`` tests fail and stand in ``dv/known_issues.list``: the status beats
+of a short two-antenna burst in filter mode 1 or 2 carry 0 for antenna 1's filter taps.
+The other four random cases pass. 24 further seeds (8101 to 8112 in the small build, 9101
+to 9112 in the large build) were run by hand, each with backpressure from 0 to 75 % and gaps
+from 0 to 60 %, again with 85 % backpressure, no gaps and back-to-back register accesses,
+and four of them with a reset in mid-traffic. They showed no mismatch other than this one.
 
 The unit testbenches drive ``cfg.two_antennas`` on their unit directly and check antenna 1
 against their own models. Each runs in both builds.

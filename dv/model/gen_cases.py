@@ -5539,7 +5539,8 @@ def mix_config(build: str, rng, two: bool, area: dict) -> ContextConfig:
             cfg.subset[:8] = TCM4_SUBSET
         cfg.slot_base, cfg.rls_base = area["slot"].start, area["rls"].start
         rows = pool_ranges(cfg, spec)
-        if rows["slot"].stop > area["slot"].stop or ("rls" in rows and rows["rls"].stop > area["rls"].stop):
+        inside = rows["slot"].stop <= area["slot"].stop
+        if not inside or ("rls" in rows and rows["rls"].stop > area["rls"].stop):
             continue
         assert build_check(cfg, spec, ANT2_FEATURES) == 0
         return cfg
@@ -5625,7 +5626,8 @@ def mix_load(case: Case, ctx: int, cfg: ContextConfig):
 def mix_describe(cfg: ContextConfig) -> str:
     extra = []
     if cfg.ff_mode:
-        extra.append(f"filter mode {cfg.ff_mode} N_f={cfg.ff_taps}{' from FF_INIT_TAPS' if cfg.ff_init else ''}")
+        start = " from FF_INIT_TAPS" if cfg.ff_init else ""
+        extra.append(f"filter mode {cfg.ff_mode} N_f={cfg.ff_taps}{start}")
     if cfg.tim_on:
         extra.append("timing epoch")
     if cfg.sova_win:
@@ -5649,7 +5651,8 @@ def mix_refusal(build: str, rng, good: ContextConfig, others) -> tuple[str, Cont
         bad.ff_mode = int(rng.choice([FF_SURVIVOR, FF_SHARED]))
         bad.ff_taps = int(rng.integers(ANT2_HALF_FF[build] + 1, spec.ff_taps + 1))
         bad.tim_on = False
-        return f"two antennas in filter mode {bad.ff_mode} with N_f = {bad.ff_taps}", bad, REASON_ANTENNAS
+        text = f"two antennas in filter mode {bad.ff_mode} with N_f = {bad.ff_taps}"
+        return text, bad, REASON_ANTENNAS
     if choice == "timing_filter":
         bad.ff_mode, bad.ff_taps, bad.tim_on = FF_SHARED, 2, True
         return "timing epoch in filter mode 2", bad, REASON_TIMING
