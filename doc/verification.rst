@@ -986,6 +986,21 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - large, small
      - the timing epoch with both antennas interpolated at one point and the summed
        detector (A3)
+   * - ``top_ant2_rls_filter_large``
+     - large
+     - RLS beside an adapting filter of 8 taps per antenna, mode 1 on 16-state and mode 2 on
+       64-state QPSK, so f_(0,0) and f_(1,0) both stay out of the shared gain. The second
+       burst of each context starts from the saved taps, filter taps and P
+   * - ``top_ant2_tap_saturation_large``, ``top_ant2_tap_saturation_small``
+     - large, small
+     - antenna 1's main path lies beyond the tap range, so its f_0 saturates at every LMS
+       step while antenna 0's taps stay inside. The generator asserts both on the model, and
+       the saturation count and the reported taps are compared
+   * - ``top_ant2_full_scale_large``, ``top_ant2_full_scale_small``
+     - large, small
+     - antenna 1 carries samples at or near full scale beside a normal antenna 0, in a DFSE
+       context with LMS and in a mode-1 filter context, so antenna 1's errors, the summed
+       metric, the summed phase detector and antenna 1's taps and filter reach their limits
    * - ``top_ant2_reconfigure_large``
      - large
      - one context switched between one and two antennas while others run, from_saved

@@ -4740,6 +4740,130 @@ def case_ant2_timing(build: str) -> Case:
     return case
 
 
+def case_ant2_rls_filter() -> Case:
+    case = Case("ant2_rls_filter_large", "large",
+                "two antennas with RLS and an adapting front filter of 8 taps per antenna: "
+                "16-state QPSK in mode 1 and 64-state QPSK in mode 2, both antennas' f_0 held "
+                "out of the shared gain, two bursts each, the second from the saved state",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + 30)
+    half = ANT2_HALF_FF["large"]
+    survivor = ff_qpsk16(mode=FF_SURVIVOR, taps=half, est=EST_RLS, l=3, mu=RLS_DELTA,
+                         forget=0xFC00, two_antennas=True, bm_shift=5, g1=g1_word(0.025),
+                         g2=g2_word(0.00025), rls_base=0, ff_base=5, sova_win=16, llr_shift=5)
+    shared = ff_qpsk16(mode=FF_SHARED, taps=half, n=6, tail_len=3, est=EST_RLS, l=3,
+                       mu=RLS_DELTA, forget=0xFC00, two_antennas=True, bm_shift=5,
+                       g1=g1_word(0.025), g2=g2_word(0.00025), rls_base=16, sova_win=16,
+                       llr_shift=5)
+    contexts = {13: survivor, 14: shared}
+    for cfg in contexts.values():
+        set_taps2(cfg, [1.0], [1.0], "large")
+    assign_rows(list(contexts.values()), "large", start=64)
+    follows = {}
+    labels = {}
+    for ctx, cfg in contexts.items():
+        follow = cfg.copy()
+        follow.from_saved, follow.pre_len = True, 6
+        follows[ctx] = follow
+        path, first = make_labels(cfg, 240, rng)
+        _, second = make_labels(follow, 200, rng, preamble=path)
+        labels[ctx] = (first, second)
+    case.configure(contexts)
+    start = 0.3
+    for index in range(2):
+        if index:
+            for ctx, follow in follows.items():
+                case.comment(f"next burst of {ctx}: from the saved state, P with the taps")
+                case.load(ctx, follow)
+                case.commit(ctx, keep_enable=True)
+            case.idle(CHECK_WAIT)
+        for ctx, cfg in (follows if index else contexts).items():
+            symbols = labels[ctx][index]
+            phase = ch.frequency_offset(len(symbols), 0.0003, start)
+            words = pair_words(half_words(2, symbols, FF_PATHS, FF_TIMING, 18, rng, phase=phase),
+                               half_words(2, symbols, ANT2_FF_PATHS, 0.2, 18, rng, phase=phase))
+            case.send(ctx, words, data_labels=data_part(cfg, symbols))
+        start += 1.0
+        case.sync()
+        case.idle(SETTLE)
+        for ctx in contexts:
+            ff_counters(case, ctx)
+            saved_antennas(case, ctx, 1)
+    for ctx in contexts:
+        check_decoded(case, ctx, 0.02)
+    return case
+
+
+def case_ant2_tap_saturation(build: str) -> Case:
+    large = build == "large"
+    half = ANT2_HALF_TAPS[build]
+    case = Case(f"ant2_tap_saturation_{build}", build,
+                "two antennas whose antenna 1 has a main path of 4.3 + 4.4j, beyond the tap "
+                "range, so antenna 1's f_0 saturates at every LMS step while antenna 0's taps "
+                "stay inside: the saturation count and the reported taps", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (31 if large else 32))
+    ctx = 4 if large else 2
+    cfg = ant2_dfse(build, slot_base=0)
+    channel0 = [0.9 + 0.1j, 0.3 - 0.1j][:half]
+    channel1 = [4.3 + 4.4j, 0.2][:half]
+    set_taps2(cfg, channel0, [3.9 + 3.9j], build)
+    _, labels = make_labels(cfg, 200, rng)
+    case.configure({ctx: cfg})
+    case.burst(ctx, ant2_words(2, labels, channel0, channel1, 20, rng),
+               data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    ant2_counters(case, ctx)
+
+    # Antenna 1's f_0 sits on the bound, antenna 0's taps do not, and the events were counted
+    saturations = case.read(case.ctx_addr(ctx, SATURATION))
+    taps = [case.read(case.ctx_addr(ctx, SAVED_TAPS + 4 * i)) for i in range(2 * half)]
+    assert saturations > 0, case.name
+    assert taps[half] == 0x7FFF7FFF, case.name
+    assert all(0x7FFF not in (t & 0xFFFF, t >> 16) and 0x8000 not in (t & 0xFFFF, t >> 16)
+               for t in taps[:half]), case.name
+    check_decoded(case, ctx, 0.02)
+    return case
+
+
+def full_scale_words(n: int, rng) -> list[int]:
+    """Antenna-1 samples at or near full scale in both components, signs at random"""
+    values = rng.choice(np.array([-2048, -2047, -1500, 1500, 2047]), size=(n, 2))
+    return [(int(re) & 0xFFF) | (int(im) & 0xFFF) << 12 for re, im in values]
+
+
+def case_ant2_full_scale(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_full_scale_{build}", build,
+                "two antennas whose antenna 1 carries samples at or near full scale, so that "
+                "its errors, the summed metric, the phase detector sum and antenna 1's taps "
+                "and filter reach their limits: DFSE with LMS and a per-survivor filter",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (33 if large else 34))
+    dfse = ant2_dfse(build, mu=mu_word(0.05), sova_win=12, llr_shift=6)
+    survivor = ant2_filter(build, FF_SURVIVOR, ff_base=1)
+    survivor.ff_mu = ff_alpha(0.3, survivor.ff_taps)
+    contexts = {1: dfse, 3: survivor}
+    assign_rows(list(contexts.values()), build)
+    case.configure(contexts)
+    for ctx, cfg in contexts.items():
+        _, labels = make_labels(cfg, 120, rng)
+        if cfg.ff_mode == FF_SURVIVOR:
+            low = half_words(2, labels, FF_PATHS, FF_TIMING, 18, rng)
+        else:
+            low = channel_words(2, labels, ant2_channels(build)[0], 18, rng)
+        case.send(ctx, pair_words(low, full_scale_words(len(low), rng)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    ant2_counters(case, 1)
+    ff_counters(case, 3)
+    for ctx in contexts:
+        assert case.read(case.ctx_addr(ctx, SATURATION)) > 0, case.name
+        assert case.symbol_errors()[ctx][0] > 0, case.name
+    return case
+
+
 def ant2_burst_words(cfg: ContextConfig, labels, rng, channels, snr) -> list[int]:
     n_symbols = len(labels)
     phase = ch.frequency_offset(n_symbols, 0.0003, float(rng.uniform(-0.3, 0.3)))
@@ -5411,6 +5535,11 @@ CASES.update({
     "ant2_ff_shared_small": lambda: case_ant2_filter("small", FF_SHARED),
     "ant2_timing_large": lambda: case_ant2_timing("large"),
     "ant2_timing_small": lambda: case_ant2_timing("small"),
+    "ant2_rls_filter_large": case_ant2_rls_filter,
+    "ant2_tap_saturation_large": lambda: case_ant2_tap_saturation("large"),
+    "ant2_tap_saturation_small": lambda: case_ant2_tap_saturation("small"),
+    "ant2_full_scale_large": lambda: case_ant2_full_scale("large"),
+    "ant2_full_scale_small": lambda: case_ant2_full_scale("small"),
     "ant2_reconfigure_large": case_ant2_reconfigure,
     "ant2_saved_before_final_large": lambda: case_ant2_saved_before_final("large"),
     "ant2_saved_before_final_small": lambda: case_ant2_saved_before_final("small"),
