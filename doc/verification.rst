@@ -1127,9 +1127,11 @@ testbenches of both builds, in the formal twins of ``fm_phase``, ``fm_timing`` a
      - ``a_one_antenna_quiet``
      - ``rot_in1`` and ``tim_behind1``
    * - ``fm_est``
-     - ``a_one_antenna_ant1_zero`` in ``fm_est_isi``, ``a_one_antenna_step_zero`` in
+     - ``a_one_antenna_ant1_zero`` in ``fm_est_isi``, ``a_one_antenna_error`` in
        ``fm_est_lms``
-     - ``ant1_isi`` and ``ant1_f0`` on the forward bus, and antenna 1's LMS step size
+     - ``ant1_isi`` and ``ant1_f0`` on the forward bus, and in the LMS stage after select
+       antenna 1's scaled error, which must be zero, and the error that the upper taps
+       take, which must be antenna 0's
    * - ``fm_phase``
      - ``a_one_antenna_forward_zero``, ``a_one_antenna_eps_zero``
      - ``fwd_y1`` at StFwd of every issue cycle, and ``sel_eps1`` at StEps of every select

@@ -354,10 +354,6 @@ module fm_est_lms
       wr_bank
   ));
 
-  a_one_antenna_step_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) writes && !sel.cfg.two_antennas |->
-      ant1_step_size == '0);
-
   a_init_taps_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       writes && sel.step == StepInit |-> !$isunknown(
@@ -378,6 +374,14 @@ module fm_est_lms
       ) && (!sel.cfg.two_antennas || !$isunknown(
           sel.lane[c].ant1_e
       )));
+
+      // A one-antenna destination steps every tap, the upper half included, with antenna 0's
+      // error, whatever ant1_e holds.
+      a_one_antenna_error :
+      assert property (@(posedge clk) disable iff (!rst_n) valid1_q[c] && !two1_q |->
+          g_lane[c].g_used.ant1_scaled_re1_q == '0 && g_lane[c].g_used.ant1_scaled_im1_q == '0 &&
+          g_lane[c].g_used.tap_scaled_re[Taps-1] == g_lane[c].g_used.scaled_re1_q &&
+          g_lane[c].g_used.tap_scaled_im[Taps-1] == g_lane[c].g_used.scaled_im1_q);
 
       a_copy_is_exact :
       assert property (@(posedge clk) disable iff (!rst_n)
