@@ -1047,6 +1047,12 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
        higher and the phase gains are 0, and the two-antenna context must give exactly the
        symbols, LLRs and, on each antenna, the taps of the same context run with one
        antenna
+   * - ``top_ant2_same_samples_modes_large``, ``top_ant2_same_samples_modes_small``
+     - large, small
+     - no model (CMP). The same comparison in filter modes 1 and 2 and with the timing
+       epoch (its gains at 0), and in the large build also with RLS alone and RLS beside a
+       mode-1 filter, two bursts per pair with the second from the saved state. The
+       filter taps of both antennas and the epoch and drift are compared too
    * - ``top_ant2_throughput_large_8ctx``, ``top_ant2_throughput_large_1ctx``,
        ``top_ant2_throughput_small_16state``
      - large, small

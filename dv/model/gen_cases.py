@@ -17,7 +17,7 @@ from fm_model import (BUILDS, CTRL, CTRL_COMMIT, CTRL_ENABLE, CTRL_RESET, CTX_BA
                       SAVED_PHASE, SAVED_TAPS, SLVERR, STATUS, SYMBOLS, BURSTS, TRELLIS,
                       FEATURE_FRONT_FILTER, FEATURE_RLS, FEATURE_SOVA, FF_BYPASS, FF_INIT_TAPS, RELEASE_FEATURES,
                       SAVED_FF, SAVED_FF_TAPS, PHASE_MOD, ContextConfig, Engine, FmModel,
-                      pool_rows, sample_word, REASON_TIMING, SAVED_DRIFT, SAVED_EPOCH,
+                      pool_ranges, pool_rows, sample_word, REASON_TIMING, SAVED_DRIFT, SAVED_EPOCH,
                       SAVED_TIMING, TIMING, room_fill, signed)
 from fm_model import ERR_DROPPED, GLB_DROPPED, geometry_g_log, lookahead_symbols
 from fm_model import FEATURE_TWO_ANTENNAS, SAVED_ANTENNAS, filter_start
@@ -5434,6 +5434,144 @@ def case_ant2_same_samples(build: str) -> Case:
     return case
 
 
+def same_samples_pairs(build: str) -> list[tuple[str, ContextConfig, str]]:
+    """One-antenna configurations of the mode comparisons, with the kind of samples each
+    takes. Phase and timing gains are 0, because the summed detectors round twice the value."""
+    large = build == "large"
+    half_ff = ANT2_HALF_FF[build]
+    quiet = dict(g1=0, g2=0, init_phase=phase_word(0.3), init_freq=freq_word(0.0003),
+                 sova_win=16 if large else 8, llr_shift=6)
+    pairs = [
+        ("survivor filter", ff_qpsk16(mode=FF_SURVIVOR, taps=half_ff, l=2 if large else 1,
+                                      pre_len=16, **quiet), "half"),
+        ("shared filter", ff_qpsk16(mode=FF_SHARED, taps=half_ff, l=2 if large else 1,
+                                    pre_len=16, **quiet), "half"),
+        ("timing", timing_cfg(build, l=3 if large else 1, tim_g1=0, tim_g2=0,
+                              init_epoch=epoch_value(0.4), init_drift=epoch_value(-0.004),
+                              **quiet), "timed"),
+    ]
+    if large:
+        pairs += [
+            ("RLS", rls_qpsk64(forget=0xF800, **quiet), "symbol"),
+            ("RLS with a survivor filter",
+             ff_qpsk16(mode=FF_SURVIVOR, taps=half_ff, est=EST_RLS, l=3, mu=RLS_DELTA,
+                       forget=0xFC00, pre_len=16, **quiet), "half"),
+        ]
+    return pairs
+
+
+def case_ant2_same_samples_modes(build: str) -> Case:
+    large = build == "large"
+    half, half_ff = ANT2_HALF_TAPS[build], ANT2_HALF_FF[build]
+    pairs = same_samples_pairs(build)
+    kinds = ", ".join(kind for kind, _, _ in pairs)
+    case = Case(f"ant2_same_samples_modes_{build}", build,
+                f"no expected values: the same-samples comparison (CMP) of each pair of a "
+                f"one-antenna and a two-antenna context in the modes {kinds}, two bursts each, "
+                "the second from the saved state", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (82 if large else 83))
+    plan = []
+    ctx = 1
+    rls_base = ff_base = 0
+    for kind, one, samples in pairs:
+        one.bm_shift = 4
+        two = one.copy()
+        two.two_antennas, two.bm_shift = True, one.bm_shift + 1
+        set_taps2(two, [1.0], [1.0], build)
+        set_taps(one, [1.0])
+        for cfg in (one, two):
+            if cfg.est == EST_RLS:
+                cfg.rls_base = rls_base
+                rls_base = pool_ranges(cfg, BUILDS[build])["rls"].stop
+            if cfg.ff_mode == FF_SURVIVOR:
+                cfg.ff_base = ff_base
+                ff_base = pool_ranges(cfg, BUILDS[build])["ff"].stop
+        plan.append((kind, ctx, ctx + 1, one, two, samples))
+        ctx += 2
+    assign_rows([cfg for *_, one, two, _ in plan for cfg in (one, two)], build)
+
+    # Both bursts of a pair carry the same samples on both antennas
+    bursts = {}
+    for kind, one_ctx, two_ctx, one, two, samples in plan:
+        path = None
+        bursts[one_ctx] = []
+        for n_symbols in (180, 140):
+            path, labels = make_labels(one, n_symbols, rng, preamble=path)
+            two.known = list(one.known)
+            phase = ch.frequency_offset(n_symbols, 0.0002, 0.3)
+            if samples == "half":
+                low = half_words(2, labels, FF_PATHS, FF_TIMING, 18, rng, phase=phase)
+            elif samples == "timed":
+                low = timed_words(2, labels, [(0, 1.0), (1, 0.25 - 0.1j)], 0.4, -0.004, 18, rng,
+                                  freq=0.0002)
+            else:
+                low = channel_words(2, labels, RLS_CHANNEL, 16, rng, phase=phase)
+            bursts[one_ctx].append(pair_words(low, low))
+
+    # Configuration and samples only; the testbench compares each pair's outputs
+    case.silent = True
+    for kind, one_ctx, two_ctx, one, two, _ in plan:
+        for c, cfg in ((one_ctx, one), (two_ctx, two)):
+            case.comment(f"context {c}: {kind}, {describe(cfg)}, "
+                         f"{2 if cfg.two_antennas else 1} antenna(s)")
+            case.load(c, cfg)
+            case.commit(c)
+    case.idle(CHECK_WAIT)
+    for _, one_ctx, two_ctx, *_ in plan:
+        assert case.model.contexts[one_ctx].err == case.model.contexts[two_ctx].err == 0, case.name
+        case.enable(one_ctx)
+        case.enable(two_ctx)
+    for index in range(2):
+        if index:
+            case.sync()
+            case.idle(SETTLE)
+            for _, one_ctx, two_ctx, one, two, _ in plan:
+                for c, cfg in ((one_ctx, one), (two_ctx, two)):
+                    follow = cfg.copy()
+                    follow.from_saved = True
+                    case.load(c, follow)
+                    case.commit(c, keep_enable=True)
+            case.idle(CHECK_WAIT)
+        for _, one_ctx, two_ctx, *_ in plan:
+            case.send(one_ctx, bursts[one_ctx][index])
+            case.send(two_ctx, bursts[one_ctx][index])
+    case.idle(SETTLE)
+    case.expect()
+    for _, one_ctx, two_ctx, *_ in plan:
+        case.lines.append(f"CMP {one_ctx:x} {two_ctx:x}")
+
+    # The identity holds in the model, every record has the length of its mode, and the
+    # decisions are not trivial
+    taps = BUILDS[build].taps
+    ff_taps = BUILDS[build].ff_taps
+    for kind, one_ctx, two_ctx, one, two, _ in plan:
+        first = case.held_outputs.get(one_ctx, [])
+        second = case.held_outputs.get(two_ctx, [])
+        assert first and len(first) == len(second), (case.name, kind)
+        assert [b for b in first if b[1] == 0] == [b for b in second if b[1] == 0], (case.name, kind)
+        status_one = [b[0] for b in first if b[1] == 1]
+        status_two = [b[0] for b in second if b[1] == 1]
+        length = 3 + taps + (ff_taps if one.ff_mode else 0) + (2 if one.tim_on else 0)
+        assert len(status_one) == len(status_two) == 2 * length, (case.name, kind)
+        for start in (0, length):
+            record_one = status_one[start: start + length]
+            record_two = status_two[start: start + length]
+            assert record_one[:3] == record_two[:3], (case.name, kind)
+            for i in range(half):
+                assert record_two[3 + i] == record_two[3 + half + i] == record_one[3 + i], \
+                    (case.name, kind)
+            if one.ff_mode:
+                base = 3 + taps
+                for i in range(half_ff):
+                    assert (record_two[base + i] == record_two[base + half_ff + i]
+                            == record_one[base + i]), (case.name, kind)
+            if one.tim_on:
+                assert record_one[-2:] == record_two[-2:], (case.name, kind)
+        assert any(b[0] >> 4 & 0x3F not in (31, 64 - 31) for b in first if b[1] == 0), \
+            (case.name, kind)
+    return case
+
+
 def case_ant2_throughput_large(contexts: int) -> Case:
     case = Case(f"ant2_throughput_large_{contexts}ctx", "large",
                 f"throughput workload with two antennas, {contexts} context(s) of 64-state QPSK "
@@ -5554,6 +5692,8 @@ CASES.update({
     "ant2_backpressure_large": case_ant2_backpressure,
     "ant2_same_samples_large": lambda: case_ant2_same_samples("large"),
     "ant2_same_samples_small": lambda: case_ant2_same_samples("small"),
+    "ant2_same_samples_modes_large": lambda: case_ant2_same_samples_modes("large"),
+    "ant2_same_samples_modes_small": lambda: case_ant2_same_samples_modes("small"),
     "ant2_throughput_large_8ctx": lambda: case_ant2_throughput_large(8),
     "ant2_throughput_large_1ctx": lambda: case_ant2_throughput_large(1),
     "ant2_throughput_small_16state": case_ant2_throughput_small,
