@@ -56,6 +56,10 @@ module fm_branch_tb;
   int unsigned ignored_results;
   logic [15:0] pair_shifts;
 
+  // The worked example of the interface specification, section Branch error and metric
+  longint example_at;
+  int unsigned example_checks;
+
   always @(posedge clk) now <= now + 1;
 
   function automatic void expect_equal(longint actual, longint expected, string what);
@@ -334,6 +338,43 @@ module fm_branch_tb;
     return value;
   endfunction
 
+  // Example: two-antenna QPSK, L = 1, bm_shift = 4, one source in column 0
+  function automatic fm_issue_t example_issue();
+    fm_issue_t   value;
+    fm_ctx_cfg_t cfg;
+    value = random_issue();
+    cfg = value.cfg;
+    cfg.m_log = 3'd2;
+    cfg.n = 4'd2;
+    cfg.k = 3'd2;
+    cfg.z = 3'd2;
+    cfg.nu = 4'd0;
+    cfg.l = 3'd1;
+    cfg.bm_shift = 4'd4;
+    cfg.two_antennas = 1'b1;
+    value.cfg = cfg;
+    value.geom = fm_geometry(cfg, LanesLog, ColumnLog);
+    value.valid = 1'b1;
+    value.step = StepData;
+    value.x_base = '0;
+    for (int unsigned column = 0; column < GMaxAll; column++) begin
+      value.src[column].valid = column == 0;
+    end
+    return value;
+  endfunction
+
+  // Its source: y'_a, isi_a and f_(a,0) of both antennas, as the specification tabulates them
+  function automatic fm_fwd_t example_source();
+    fm_fwd_t value;
+    value.y_rot = '{re: YW'(30), im: YW'(50)};
+    value.isi = '{re: IsiW'(-55709), im: IsiW'(-27863)};
+    value.f0 = '{re: TapW'(7373), im: TapW'(1229)};
+    value.ant1_y_rot = '{re: YW'(-63), im: YW'(6)};
+    value.ant1_isi = '{re: IsiW'(0), im: IsiW'(-55692)};
+    value.ant1_f0 = '{re: TapW'(-2458), im: TapW'(5734)};
+    return value;
+  endfunction
+
   // Forward bus for the issue cycle StFwd cycles back. Antenna 1 always carries random values,
   // which a one-antenna context must ignore. Some columns instead carry errors of -32768 in all
   // four components (a distance sum of 2^32), or errors whose distances sum to a value at the
@@ -384,6 +425,7 @@ module fm_branch_tb;
         end
       end
     end
+    if (example_at >= 0 && now == example_at + StFwd) value[0] = example_source();
     return value;
   endfunction
 
@@ -454,6 +496,19 @@ module fm_branch_tb;
       for (int unsigned index = Lanes; index < LanesAll; index++) begin
         expect_equal(bm[index], 0, $sformatf("result %0d beyond the build", index));
       end
+
+      // Branch label 0, the candidate a = (17, 17) of the example: e_0 = (6, -8),
+      // e_1 = (5, 6) and bm = (100 + 61) >> 4 = 10
+      if (example_at >= 0 && now - StBm == example_at) begin
+        expect_equal(bm[0].allowed, 1, "example allowed");
+        expect_equal(bm[0].label, 0, "example label");
+        expect_equal(bm[0].e.re, 6, "example e_0.re");
+        expect_equal(bm[0].e.im, -8, "example e_0.im");
+        expect_equal(bm[0].ant1_e.re, 5, "example e_1.re");
+        expect_equal(bm[0].ant1_e.im, 6, "example e_1.im");
+        expect_equal(bm[0].bm, 10, "example bm");
+        example_checks++;
+      end
     end
   end
 
@@ -481,6 +536,8 @@ module fm_branch_tb;
     pair_flips = 0;
     ignored_results = 0;
     pair_shifts = '0;
+    example_at = -1;
+    example_checks = 0;
     issue_live = '{default: 0};
 `ifdef FM_BRANCH_TB_SMALL
     shapes.push_back('{m_log: 2, n: 4, k: 2, z: 2, nu: 0});
@@ -520,6 +577,10 @@ module fm_branch_tb;
       fm_issue_t value;
       fm_table_t code_table;
       value = make_issue(code_table);
+      if (cycle == 100) begin
+        value = example_issue();
+        example_at = now;
+      end
       issue = value;
       issue_line[now%Depth] = value;
       table_line[now%Depth] = code_table;
@@ -548,10 +609,11 @@ module fm_branch_tb;
         pair_carries, pair_edges);
     $display("two antennas: %0d subset minima moved by antenna 1", pair_moved);
     $display("one antenna: %0d allowed results with antenna 1 inputs ignored", ignored_results);
+    $display("worked example of the specification checked %0d time(s)", example_checks);
     if (failures == 0 && checks > 0 && saturations > 0 && clamps > 0 && allowed_count > 0 &&
         flip_count > 0 && flip_ties > 0 && pair_results > 0 && pair_flips > 0 &&
         pair_shifts == '1 && pair_clamps > 0 && pair_wide > 0 && pair_carries > 0 &&
-        pair_edges > 0 && pair_moved > 0 && ignored_results > 0) begin
+        pair_edges > 0 && pair_moved > 0 && ignored_results > 0 && example_checks == 1) begin
       $display("TEST PASSED");
     end else begin
       $display("FAIL: %0d failures", failures);
