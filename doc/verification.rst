@@ -1072,7 +1072,9 @@ against their own models. Each runs in both builds.
        random in every cycle, which a one-antenna context must ignore. ``ant1_e`` and the
        summed metric are checked, with columns whose four error components are -32768 (a
        sum of 2^32) or whose sum sits at the clamp, and the run must see every bm_shift, a
-       clamp that only the sum reaches and a subset minimum that antenna 1 moves.
+       clamp that only the sum reaches and a subset minimum that antenna 1 moves. One
+       directed cycle carries the worked example of the interface specification and must
+       give its errors and bm = 10.
    * - ``fm_acs_tb``
      - Every branch result of a two-antenna step carries a random ``ant1_e``, and each
        select lane must carry the winner's. A one-antenna step's results carry zero, as
