@@ -996,6 +996,12 @@ All of them pass on the RTL (``make test``), the throughput cases at 36.55, 10.9
      - antenna 1's main path lies beyond the tap range, so its f_0 saturates at every LMS
        step while antenna 0's taps stay inside. The generator asserts both on the model, and
        the saturation count and the reported taps are compared
+   * - ``top_ant2_sova_parallel_large``, ``top_ant2_sova_parallel_small``
+     - large, small
+     - soft output where subsets hold several symbols, so the parallel bits take the
+       parallel metric difference of the summed metric: 4-state TCM 8-PSK with K = 0 in
+       both builds, 16-state 16-QAM RSSE (large) and 4-state 8-PSK RSSE (small). The
+       generator asserts that parallel bits get reliabilities below 31
    * - ``top_ant2_full_scale_large``, ``top_ant2_full_scale_small``
      - large, small
      - antenna 1 carries samples at or near full scale beside a normal antenna 0, in a DFSE

@@ -4826,6 +4826,61 @@ def case_ant2_tap_saturation(build: str) -> Case:
     return case
 
 
+def case_ant2_sova_parallel(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_sova_parallel_{build}", build,
+                "soft output with parallel symbols on the summed metric of two antennas: "
+                "4-state TCM 8-PSK (K=0, two symbols per subset) and "
+                + ("16-state 16-QAM RSSE (J=2, four per subset)" if large else
+                   "4-state 8-PSK RSSE (J=1, four per subset)")
+                + ", whose parallel bits take the summed parallel metric difference",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (35 if large else 36))
+    gain = 0.8 * np.exp(1j * np.deg2rad(100))
+    tcm = tcm4_cfg(two_antennas=True, bm_shift=5, g1=g1_word(0.1), sova_win=20, llr_shift=6)
+    set_taps2(tcm, [1.0], [gain], build)
+    if large:
+        rsse = ContextConfig(m_log=4, n=4, k=2, z=2, l=3, est=EST_LMS, bm_shift=6,
+                             mu=mu_word(0.005), g1=g1_word(0.015), pre_len=16, tail_len=2,
+                             tb_depth=24, sova_win=20, llr_shift=1, lock_thr=40,
+                             two_antennas=True)
+        channels = ([0.9 + 0.1j, 0.3 - 0.1j, 0.1, 0.05j], [0.2 - 0.7j, 0.35 + 0.1j, -0.1j, 0.05])
+        snr = 15
+    else:
+        rsse = ContextConfig(m_log=3, n=2, k=1, z=1, l=1, est=EST_LMS, bm_shift=5,
+                             mu=mu_word(0.01), g1=g1_word(0.05), pre_len=12, tail_len=2,
+                             tb_depth=20, sova_win=12, llr_shift=4, lock_thr=40,
+                             two_antennas=True)
+        channels = ([0.9 + 0.15j, 0.3 - 0.1j], [-0.3 + 0.7j, 0.2 + 0.25j])
+        snr = 14
+    set_taps2(rsse, channels[0], channels[1], build)
+    contexts = {2: tcm, 5: rsse}
+    parallel_bits = {2: [2], 5: [2, 3] if large else [1, 2]}
+    assign_rows(list(contexts.values()), build)
+    _, tcm_labels = make_labels(tcm, 220, rng)
+    _, rsse_labels = make_labels(rsse, 170, rng)
+    case.configure(contexts)
+    case.send(2, ant2_words(3, tcm_labels, [1.0], [gain], 8, rng,
+                            phase=ch.wiener_phase(len(tcm_labels), rng, start=0.3)),
+              data_labels=data_part(tcm, tcm_labels))
+    case.send(5, ant2_words(rsse.m_log, rsse_labels, channels[0], channels[1], snr, rng),
+              data_labels=data_part(rsse, rsse_labels))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in contexts:
+        case.counters(ctx)
+        check_decoded(case, ctx, 0.02)
+
+    # Some parallel bit of each context has a reliability below the full 31, which only a
+    # parallel metric difference or a competitor gives it
+    for ctx, bits in parallel_bits.items():
+        beats = [int(w[2], 16) for w in (line.split() for line in case.lines)
+                 if w[0] == "O" and int(w[1], 16) == ctx and w[3] == "0"]
+        magnitudes = [abs(signed(beat >> (4 + 6 * bit) & 0x3F, 6)) for beat in beats for bit in bits]
+        assert beats and min(magnitudes) < 31, (case.name, ctx)
+    return case
+
+
 def full_scale_words(n: int, rng) -> list[int]:
     """Antenna-1 samples at or near full scale in both components, signs at random"""
     values = rng.choice(np.array([-2048, -2047, -1500, 1500, 2047]), size=(n, 2))
@@ -5676,6 +5731,8 @@ CASES.update({
     "ant2_rls_filter_large": case_ant2_rls_filter,
     "ant2_tap_saturation_large": lambda: case_ant2_tap_saturation("large"),
     "ant2_tap_saturation_small": lambda: case_ant2_tap_saturation("small"),
+    "ant2_sova_parallel_large": lambda: case_ant2_sova_parallel("large"),
+    "ant2_sova_parallel_small": lambda: case_ant2_sova_parallel("small"),
     "ant2_full_scale_large": lambda: case_ant2_full_scale("large"),
     "ant2_full_scale_small": lambda: case_ant2_full_scale("small"),
     "ant2_reconfigure_large": case_ant2_reconfigure,
