@@ -998,6 +998,27 @@ table, the throughput cases at 36.55, 10.92 and 19.06 Msym/s against 36, 10 and 
      - a block reset while a two-antenna and a one-antenna timing context are in mid-burst
        with output under way, a register access in the first cycle after it, and fresh
        bursts with the antenna counts swapped on the same slot rows
+   * - ``top_ant2_rls_filter_large``
+     - large
+     - RLS beside an adapting filter of 8 taps per antenna, mode 1 on 16-state and mode 2 on
+       64-state QPSK, so f_(0,0) and f_(1,0) both stay out of the shared gain. The second
+       burst of each context starts from the saved taps, filter taps and P
+   * - ``top_ant2_tap_saturation_large``, ``top_ant2_tap_saturation_small``
+     - large, small
+     - antenna 1's main path lies beyond the tap range, so its f_0 saturates at every LMS
+       step while antenna 0's taps stay inside. The generator asserts both on the model, and
+       the saturation count and the reported taps are compared
+   * - ``top_ant2_sova_parallel_large``, ``top_ant2_sova_parallel_small``
+     - large, small
+     - soft output where subsets hold several symbols, so the parallel bits take the
+       parallel metric difference of the summed metric: 4-state TCM 8-PSK with K = 0 in
+       both builds, 16-state 16-QAM RSSE (large) and 4-state 8-PSK RSSE (small). The
+       generator asserts that parallel bits get reliabilities below 31
+   * - ``top_ant2_full_scale_large``, ``top_ant2_full_scale_small``
+     - large, small
+     - antenna 1 carries samples at or near full scale beside a normal antenna 0, in a DFSE
+       context with LMS and in a mode-1 filter context, so antenna 1's errors, the summed
+       metric, the summed phase detector and antenna 1's taps and filter reach their limits
    * - ``top_ant2_reconfigure_large``
      - large
      - one context switched between one and two antennas while others run, from_saved
@@ -1072,6 +1093,12 @@ table, the throughput cases at 36.55, 10.92 and 19.06 Msym/s against 36, 10 and 
        higher and the phase gains are 0, and the two-antenna context must give exactly the
        symbols, LLRs and, on each antenna, the taps of the same context run with one
        antenna
+   * - ``top_ant2_same_samples_modes_large``, ``top_ant2_same_samples_modes_small``
+     - large, small
+     - no model (CMP). The same comparison in filter modes 1 and 2 and with the timing
+       epoch (its gains at 0), and in the large build also with RLS alone and RLS beside a
+       mode-1 filter, two bursts per pair with the second from the saved state. The
+       filter taps of both antennas and the epoch and drift are compared too
    * - ``top_ant2_throughput_large_8ctx``, ``top_ant2_throughput_large_1ctx``,
        ``top_ant2_throughput_small_16state``
      - large, small
@@ -1127,7 +1154,9 @@ against their own models. Each runs in both builds.
        random in every cycle, which a one-antenna context must ignore. ``ant1_e`` and the
        summed metric are checked, with columns whose four error components are -32768 (a
        sum of 2^32) or whose sum sits at the clamp, and the run must see every bm_shift, a
-       clamp that only the sum reaches and a subset minimum that antenna 1 moves.
+       clamp that only the sum reaches and a subset minimum that antenna 1 moves. One
+       directed cycle carries the worked example of the interface specification and must
+       give its errors and bm = 10.
    * - ``fm_acs_tb``
      - Every branch result of a two-antenna step carries a random ``ant1_e``, and each
        select lane must carry the winner's. A one-antenna step's results carry zero, as
@@ -1203,9 +1232,11 @@ testbenches of both builds, in the formal twins of ``fm_phase``, ``fm_timing`` a
      - ``a_one_antenna_quiet``
      - ``rot_in1`` and ``tim_behind1``
    * - ``fm_est``
-     - ``a_one_antenna_ant1_zero`` in ``fm_est_isi``, ``a_one_antenna_step_zero`` in
+     - ``a_one_antenna_ant1_zero`` in ``fm_est_isi``, ``a_one_antenna_error`` in
        ``fm_est_lms``
-     - ``ant1_isi`` and ``ant1_f0`` on the forward bus, and antenna 1's LMS step size
+     - ``ant1_isi`` and ``ant1_f0`` on the forward bus, and in the LMS stage after select
+       antenna 1's scaled error, which must be zero, and the error that the upper taps
+       take, which must be antenna 0's
    * - ``fm_phase``
      - ``a_one_antenna_forward_zero``, ``a_one_antenna_eps_zero``
      - ``fwd_y1`` at StFwd of every issue cycle, and ``sel_eps1`` at StEps of every select

@@ -17,7 +17,7 @@ from fm_model import (BUILDS, CTRL, CTRL_COMMIT, CTRL_ENABLE, CTRL_RESET, CTX_BA
                       SAVED_PHASE, SAVED_TAPS, SLVERR, STATUS, SYMBOLS, BURSTS, TRELLIS,
                       FEATURE_FRONT_FILTER, FEATURE_RLS, FEATURE_SOVA, FF_BYPASS, FF_INIT_TAPS, RELEASE_FEATURES,
                       SAVED_FF, SAVED_FF_TAPS, PHASE_MOD, ContextConfig, Engine, FmModel,
-                      pool_rows, sample_word, REASON_TIMING, SAVED_DRIFT, SAVED_EPOCH,
+                      pool_ranges, pool_rows, sample_word, REASON_TIMING, SAVED_DRIFT, SAVED_EPOCH,
                       SAVED_TIMING, TIMING, room_fill, signed)
 from fm_model import ERR_DROPPED, GLB_DROPPED, geometry_g_log, lookahead_symbols
 from fm_model import FEATURE_TWO_ANTENNAS, SAVED_ANTENNAS, filter_start
@@ -4824,6 +4824,60 @@ def case_ant2_timing_mix(build: str) -> Case:
     return case
 
 
+def case_ant2_rls_filter() -> Case:
+    case = Case("ant2_rls_filter_large", "large",
+                "two antennas with RLS and an adapting front filter of 8 taps per antenna: "
+                "16-state QPSK in mode 1 and 64-state QPSK in mode 2, both antennas' f_0 held "
+                "out of the shared gain, two bursts each, the second from the saved state",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + 37)
+    half = ANT2_HALF_FF["large"]
+    survivor = ff_qpsk16(mode=FF_SURVIVOR, taps=half, est=EST_RLS, l=3, mu=RLS_DELTA,
+                         forget=0xFC00, two_antennas=True, bm_shift=5, g1=g1_word(0.025),
+                         g2=g2_word(0.00025), rls_base=0, ff_base=5, sova_win=16, llr_shift=5)
+    shared = ff_qpsk16(mode=FF_SHARED, taps=half, n=6, tail_len=3, est=EST_RLS, l=3,
+                       mu=RLS_DELTA, forget=0xFC00, two_antennas=True, bm_shift=5,
+                       g1=g1_word(0.025), g2=g2_word(0.00025), rls_base=16, sova_win=16,
+                       llr_shift=5)
+    contexts = {13: survivor, 14: shared}
+    for cfg in contexts.values():
+        set_taps2(cfg, [1.0], [1.0], "large")
+    assign_rows(list(contexts.values()), "large", start=64)
+    follows = {}
+    labels = {}
+    for ctx, cfg in contexts.items():
+        follow = cfg.copy()
+        follow.from_saved, follow.pre_len = True, 6
+        follows[ctx] = follow
+        path, first = make_labels(cfg, 240, rng)
+        _, second = make_labels(follow, 200, rng, preamble=path)
+        labels[ctx] = (first, second)
+    case.configure(contexts)
+    start = 0.3
+    for index in range(2):
+        if index:
+            for ctx, follow in follows.items():
+                case.comment(f"next burst of {ctx}: from the saved state, P with the taps")
+                case.load(ctx, follow)
+                case.commit(ctx, keep_enable=True)
+            case.idle(CHECK_WAIT)
+        for ctx, cfg in (follows if index else contexts).items():
+            symbols = labels[ctx][index]
+            phase = ch.frequency_offset(len(symbols), 0.0003, start)
+            words = pair_words(half_words(2, symbols, FF_PATHS, FF_TIMING, 18, rng, phase=phase),
+                               half_words(2, symbols, ANT2_FF_PATHS, 0.2, 18, rng, phase=phase))
+            case.send(ctx, words, data_labels=data_part(cfg, symbols))
+        start += 1.0
+        case.sync()
+        case.idle(SETTLE)
+        for ctx in contexts:
+            ff_counters(case, ctx)
+            saved_antennas(case, ctx, 1)
+    for ctx in contexts:
+        check_decoded(case, ctx, 0.02)
+    return case
+
+
 def case_ant2_timing_reset(build: str) -> Case:
     large = build == "large"
     case = Case(f"ant2_timing_reset_{build}", build,
@@ -4877,6 +4931,131 @@ def case_ant2_timing_reset(build: str) -> Case:
         timing_counters(case, ctx)
         saved_antennas(case, ctx, int(cfg.two_antennas))
         check_decoded(case, ctx, 0.02)
+    return case
+
+
+def case_ant2_tap_saturation(build: str) -> Case:
+    large = build == "large"
+    half = ANT2_HALF_TAPS[build]
+    case = Case(f"ant2_tap_saturation_{build}", build,
+                "two antennas whose antenna 1 has a main path of 4.3 + 4.4j, beyond the tap "
+                "range, so antenna 1's f_0 saturates at every LMS step while antenna 0's taps "
+                "stay inside: the saturation count and the reported taps", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (31 if large else 32))
+    ctx = 4 if large else 2
+    cfg = ant2_dfse(build, slot_base=0)
+    channel0 = [0.9 + 0.1j, 0.3 - 0.1j][:half]
+    channel1 = [4.3 + 4.4j, 0.2][:half]
+    set_taps2(cfg, channel0, [3.9 + 3.9j], build)
+    _, labels = make_labels(cfg, 200, rng)
+    case.configure({ctx: cfg})
+    case.burst(ctx, ant2_words(2, labels, channel0, channel1, 20, rng),
+               data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    ant2_counters(case, ctx)
+
+    # Antenna 1's f_0 sits on the bound, antenna 0's taps do not, and the events were counted
+    saturations = case.read(case.ctx_addr(ctx, SATURATION))
+    taps = [case.read(case.ctx_addr(ctx, SAVED_TAPS + 4 * i)) for i in range(2 * half)]
+    assert saturations > 0, case.name
+    assert taps[half] == 0x7FFF7FFF, case.name
+    assert all(0x7FFF not in (t & 0xFFFF, t >> 16) and 0x8000 not in (t & 0xFFFF, t >> 16)
+               for t in taps[:half]), case.name
+    check_decoded(case, ctx, 0.02)
+    return case
+
+
+def case_ant2_sova_parallel(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_sova_parallel_{build}", build,
+                "soft output with parallel symbols on the summed metric of two antennas: "
+                "4-state TCM 8-PSK (K=0, two symbols per subset) and "
+                + ("16-state 16-QAM RSSE (J=2, four per subset)" if large else
+                   "4-state 8-PSK RSSE (J=1, four per subset)")
+                + ", whose parallel bits take the summed parallel metric difference",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (35 if large else 36))
+    gain = 0.8 * np.exp(1j * np.deg2rad(100))
+    tcm = tcm4_cfg(two_antennas=True, bm_shift=5, g1=g1_word(0.1), sova_win=20, llr_shift=6)
+    set_taps2(tcm, [1.0], [gain], build)
+    if large:
+        rsse = ContextConfig(m_log=4, n=4, k=2, z=2, l=3, est=EST_LMS, bm_shift=6,
+                             mu=mu_word(0.005), g1=g1_word(0.015), pre_len=16, tail_len=2,
+                             tb_depth=24, sova_win=20, llr_shift=1, lock_thr=40,
+                             two_antennas=True)
+        channels = ([0.9 + 0.1j, 0.3 - 0.1j, 0.1, 0.05j], [0.2 - 0.7j, 0.35 + 0.1j, -0.1j, 0.05])
+        snr = 15
+    else:
+        rsse = ContextConfig(m_log=3, n=2, k=1, z=1, l=1, est=EST_LMS, bm_shift=5,
+                             mu=mu_word(0.01), g1=g1_word(0.05), pre_len=12, tail_len=2,
+                             tb_depth=20, sova_win=12, llr_shift=4, lock_thr=40,
+                             two_antennas=True)
+        channels = ([0.9 + 0.15j, 0.3 - 0.1j], [-0.3 + 0.7j, 0.2 + 0.25j])
+        snr = 14
+    set_taps2(rsse, channels[0], channels[1], build)
+    contexts = {2: tcm, 5: rsse}
+    parallel_bits = {2: [2], 5: [2, 3] if large else [1, 2]}
+    assign_rows(list(contexts.values()), build)
+    _, tcm_labels = make_labels(tcm, 220, rng)
+    _, rsse_labels = make_labels(rsse, 170, rng)
+    case.configure(contexts)
+    case.send(2, ant2_words(3, tcm_labels, [1.0], [gain], 8, rng,
+                            phase=ch.wiener_phase(len(tcm_labels), rng, start=0.3)),
+              data_labels=data_part(tcm, tcm_labels))
+    case.send(5, ant2_words(rsse.m_log, rsse_labels, channels[0], channels[1], snr, rng),
+              data_labels=data_part(rsse, rsse_labels))
+    case.sync()
+    case.idle(SETTLE)
+    for ctx in contexts:
+        case.counters(ctx)
+        check_decoded(case, ctx, 0.02)
+
+    # Some parallel bit of each context has a reliability below the full 31, which only a
+    # parallel metric difference or a competitor gives it
+    for ctx, bits in parallel_bits.items():
+        beats = [int(w[2], 16) for w in (line.split() for line in case.lines)
+                 if w[0] == "O" and int(w[1], 16) == ctx and w[3] == "0"]
+        magnitudes = [abs(signed(beat >> (4 + 6 * bit) & 0x3F, 6)) for beat in beats for bit in bits]
+        assert beats and min(magnitudes) < 31, (case.name, ctx)
+    return case
+
+
+def full_scale_words(n: int, rng) -> list[int]:
+    """Antenna-1 samples at or near full scale in both components, signs at random"""
+    values = rng.choice(np.array([-2048, -2047, -1500, 1500, 2047]), size=(n, 2))
+    return [(int(re) & 0xFFF) | (int(im) & 0xFFF) << 12 for re, im in values]
+
+
+def case_ant2_full_scale(build: str) -> Case:
+    large = build == "large"
+    case = Case(f"ant2_full_scale_{build}", build,
+                "two antennas whose antenna 1 carries samples at or near full scale, so that "
+                "its errors, the summed metric, the phase detector sum and antenna 1's taps "
+                "and filter reach their limits: DFSE with LMS and a per-survivor filter",
+                ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (33 if large else 34))
+    dfse = ant2_dfse(build, mu=mu_word(0.05), sova_win=12, llr_shift=6)
+    survivor = ant2_filter(build, FF_SURVIVOR, ff_base=1)
+    survivor.ff_mu = ff_alpha(0.3, survivor.ff_taps)
+    contexts = {1: dfse, 3: survivor}
+    assign_rows(list(contexts.values()), build)
+    case.configure(contexts)
+    for ctx, cfg in contexts.items():
+        _, labels = make_labels(cfg, 120, rng)
+        if cfg.ff_mode == FF_SURVIVOR:
+            low = half_words(2, labels, FF_PATHS, FF_TIMING, 18, rng)
+        else:
+            low = channel_words(2, labels, ant2_channels(build)[0], 18, rng)
+        case.send(ctx, pair_words(low, full_scale_words(len(low), rng)),
+                  data_labels=data_part(cfg, labels))
+    case.sync()
+    case.idle(SETTLE)
+    ant2_counters(case, 1)
+    ff_counters(case, 3)
+    for ctx in contexts:
+        assert case.read(case.ctx_addr(ctx, SATURATION)) > 0, case.name
+        assert case.symbol_errors()[ctx][0] > 0, case.name
     return case
 
 
@@ -5450,6 +5629,144 @@ def case_ant2_same_samples(build: str) -> Case:
     return case
 
 
+def same_samples_pairs(build: str) -> list[tuple[str, ContextConfig, str]]:
+    """One-antenna configurations of the mode comparisons, with the kind of samples each
+    takes. Phase and timing gains are 0, because the summed detectors round twice the value."""
+    large = build == "large"
+    half_ff = ANT2_HALF_FF[build]
+    quiet = dict(g1=0, g2=0, init_phase=phase_word(0.3), init_freq=freq_word(0.0003),
+                 sova_win=16 if large else 8, llr_shift=6)
+    pairs = [
+        ("survivor filter", ff_qpsk16(mode=FF_SURVIVOR, taps=half_ff, l=2 if large else 1,
+                                      pre_len=16, **quiet), "half"),
+        ("shared filter", ff_qpsk16(mode=FF_SHARED, taps=half_ff, l=2 if large else 1,
+                                    pre_len=16, **quiet), "half"),
+        ("timing", timing_cfg(build, l=3 if large else 1, tim_g1=0, tim_g2=0,
+                              init_epoch=epoch_value(0.4), init_drift=epoch_value(-0.004),
+                              **quiet), "timed"),
+    ]
+    if large:
+        pairs += [
+            ("RLS", rls_qpsk64(forget=0xF800, **quiet), "symbol"),
+            ("RLS with a survivor filter",
+             ff_qpsk16(mode=FF_SURVIVOR, taps=half_ff, est=EST_RLS, l=3, mu=RLS_DELTA,
+                       forget=0xFC00, pre_len=16, **quiet), "half"),
+        ]
+    return pairs
+
+
+def case_ant2_same_samples_modes(build: str) -> Case:
+    large = build == "large"
+    half, half_ff = ANT2_HALF_TAPS[build], ANT2_HALF_FF[build]
+    pairs = same_samples_pairs(build)
+    kinds = ", ".join(kind for kind, _, _ in pairs)
+    case = Case(f"ant2_same_samples_modes_{build}", build,
+                f"no expected values: the same-samples comparison (CMP) of each pair of a "
+                f"one-antenna and a two-antenna context in the modes {kinds}, two bursts each, "
+                "the second from the saved state", ANT2_FEATURES, wide=True)
+    rng = np.random.default_rng(ANT2_SEED + (82 if large else 83))
+    plan = []
+    ctx = 1
+    rls_base = ff_base = 0
+    for kind, one, samples in pairs:
+        one.bm_shift = 4
+        two = one.copy()
+        two.two_antennas, two.bm_shift = True, one.bm_shift + 1
+        set_taps2(two, [1.0], [1.0], build)
+        set_taps(one, [1.0])
+        for cfg in (one, two):
+            if cfg.est == EST_RLS:
+                cfg.rls_base = rls_base
+                rls_base = pool_ranges(cfg, BUILDS[build])["rls"].stop
+            if cfg.ff_mode == FF_SURVIVOR:
+                cfg.ff_base = ff_base
+                ff_base = pool_ranges(cfg, BUILDS[build])["ff"].stop
+        plan.append((kind, ctx, ctx + 1, one, two, samples))
+        ctx += 2
+    assign_rows([cfg for *_, one, two, _ in plan for cfg in (one, two)], build)
+
+    # Both bursts of a pair carry the same samples on both antennas
+    bursts = {}
+    for kind, one_ctx, two_ctx, one, two, samples in plan:
+        path = None
+        bursts[one_ctx] = []
+        for n_symbols in (180, 140):
+            path, labels = make_labels(one, n_symbols, rng, preamble=path)
+            two.known = list(one.known)
+            phase = ch.frequency_offset(n_symbols, 0.0002, 0.3)
+            if samples == "half":
+                low = half_words(2, labels, FF_PATHS, FF_TIMING, 18, rng, phase=phase)
+            elif samples == "timed":
+                low = timed_words(2, labels, [(0, 1.0), (1, 0.25 - 0.1j)], 0.4, -0.004, 18, rng,
+                                  freq=0.0002)
+            else:
+                low = channel_words(2, labels, RLS_CHANNEL, 16, rng, phase=phase)
+            bursts[one_ctx].append(pair_words(low, low))
+
+    # Configuration and samples only; the testbench compares each pair's outputs
+    case.silent = True
+    for kind, one_ctx, two_ctx, one, two, _ in plan:
+        for c, cfg in ((one_ctx, one), (two_ctx, two)):
+            case.comment(f"context {c}: {kind}, {describe(cfg)}, "
+                         f"{2 if cfg.two_antennas else 1} antenna(s)")
+            case.load(c, cfg)
+            case.commit(c)
+    case.idle(CHECK_WAIT)
+    for _, one_ctx, two_ctx, *_ in plan:
+        assert case.model.contexts[one_ctx].err == case.model.contexts[two_ctx].err == 0, case.name
+        case.enable(one_ctx)
+        case.enable(two_ctx)
+    for index in range(2):
+        if index:
+            case.sync()
+            case.idle(SETTLE)
+            for _, one_ctx, two_ctx, one, two, _ in plan:
+                for c, cfg in ((one_ctx, one), (two_ctx, two)):
+                    follow = cfg.copy()
+                    follow.from_saved = True
+                    case.load(c, follow)
+                    case.commit(c, keep_enable=True)
+            case.idle(CHECK_WAIT)
+        for _, one_ctx, two_ctx, *_ in plan:
+            case.send(one_ctx, bursts[one_ctx][index])
+            case.send(two_ctx, bursts[one_ctx][index])
+    case.idle(SETTLE)
+    case.expect()
+    for _, one_ctx, two_ctx, *_ in plan:
+        case.lines.append(f"CMP {one_ctx:x} {two_ctx:x}")
+
+    # The identity holds in the model, every record has the length of its mode, and the
+    # decisions are not trivial
+    taps = BUILDS[build].taps
+    ff_taps = BUILDS[build].ff_taps
+    for kind, one_ctx, two_ctx, one, two, _ in plan:
+        first = case.held_outputs.get(one_ctx, [])
+        second = case.held_outputs.get(two_ctx, [])
+        assert first and len(first) == len(second), (case.name, kind)
+        assert [b for b in first if b[1] == 0] == [b for b in second if b[1] == 0], (case.name, kind)
+        status_one = [b[0] for b in first if b[1] == 1]
+        status_two = [b[0] for b in second if b[1] == 1]
+        length = 3 + taps + (ff_taps if one.ff_mode else 0) + (2 if one.tim_on else 0)
+        assert len(status_one) == len(status_two) == 2 * length, (case.name, kind)
+        for start in (0, length):
+            record_one = status_one[start: start + length]
+            record_two = status_two[start: start + length]
+            assert record_one[:3] == record_two[:3], (case.name, kind)
+            for i in range(half):
+                assert record_two[3 + i] == record_two[3 + half + i] == record_one[3 + i], \
+                    (case.name, kind)
+            if one.ff_mode:
+                base = 3 + taps
+                for i in range(half_ff):
+                    assert (record_two[base + i] == record_two[base + half_ff + i]
+                            == record_one[base + i]), (case.name, kind)
+            if one.tim_on:
+                assert record_one[-2:] == record_two[-2:], (case.name, kind)
+        assert any(b[0] >> 4 & 0x3F not in (31, 64 - 31) for b in first if b[1] == 0), \
+            (case.name, kind)
+    return case
+
+
 def case_ant2_throughput_large(contexts: int) -> Case:
     case = Case(f"ant2_throughput_large_{contexts}ctx", "large",
                 f"throughput workload with two antennas, {contexts} context(s) of 64-state QPSK "
@@ -5555,6 +5872,13 @@ CASES.update({
     "ant2_timing_mix_small": lambda: case_ant2_timing_mix("small"),
     "ant2_timing_reset_large": lambda: case_ant2_timing_reset("large"),
     "ant2_timing_reset_small": lambda: case_ant2_timing_reset("small"),
+    "ant2_rls_filter_large": case_ant2_rls_filter,
+    "ant2_tap_saturation_large": lambda: case_ant2_tap_saturation("large"),
+    "ant2_tap_saturation_small": lambda: case_ant2_tap_saturation("small"),
+    "ant2_sova_parallel_large": lambda: case_ant2_sova_parallel("large"),
+    "ant2_sova_parallel_small": lambda: case_ant2_sova_parallel("small"),
+    "ant2_full_scale_large": lambda: case_ant2_full_scale("large"),
+    "ant2_full_scale_small": lambda: case_ant2_full_scale("small"),
     "ant2_reconfigure_large": case_ant2_reconfigure,
     "ant2_saved_before_final_large": lambda: case_ant2_saved_before_final("large"),
     "ant2_saved_before_final_small": lambda: case_ant2_saved_before_final("small"),
@@ -5569,6 +5893,8 @@ CASES.update({
     "ant2_backpressure_large": case_ant2_backpressure,
     "ant2_same_samples_large": lambda: case_ant2_same_samples("large"),
     "ant2_same_samples_small": lambda: case_ant2_same_samples("small"),
+    "ant2_same_samples_modes_large": lambda: case_ant2_same_samples_modes("large"),
+    "ant2_same_samples_modes_small": lambda: case_ant2_same_samples_modes("small"),
     "ant2_throughput_large_8ctx": lambda: case_ant2_throughput_large(8),
     "ant2_throughput_large_1ctx": lambda: case_ant2_throughput_large(1),
     "ant2_throughput_small_16state": case_ant2_throughput_small,
