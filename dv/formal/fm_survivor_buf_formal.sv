@@ -345,4 +345,48 @@ module fm_survivor_buf_formal
     assert property (@(posedge clk) !expect_q[i] || win_state[i] == track_state_q);
   end
 
+  // Steps toward the check in the RAM buffers. smtbmc assumes every assertion in the steps after
+  // the one where it passed, so these keep the solver from following a wide state across the
+  // whole pipeline: the line returns the tracked state at its fill, the entry keeps it until the
+  // last select cycle, and the select cycles read the buffer that the fill wrote.
+  if (RamBuffers) begin : g_ram_steps
+    localparam int unsigned Delay = StSel - 1 - InStage;
+
+    logic [Delay-1:0] line_q;
+    logic             fill_now;
+    logic             filled_q;
+    logic             track_buffer_q;
+    logic             held;
+
+    assign fill_now = line_q[Delay-1];
+    assign held = filled_q && (!ended_q || age_q < AgeW'(StSel) + (AgeW'(1) << track_out_q));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_q <= '0;
+        filled_q <= 1'b0;
+        track_buffer_q <= 1'b0;
+      end else begin
+        line_q <= Delay'({line_q, capture_q[InStage-1] || repeat_q[InStage-1]});
+        if (fill_now && !filled_q) begin
+          filled_q <= 1'b1;
+          track_buffer_q <= dut.fill_buf_q;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && fill_now) begin
+        a_line_state : assert (dut.line_out[0].state == track_state_q);
+      end
+      if (rst_n && held) begin
+        a_entry_state :
+        assert (dut.g_ram.u_buffers.mem_q[{track_buffer_q, track_pos_q}] == track_state_q);
+      end
+      if (rst_n && window) begin
+        a_read_buffer : assert (dut.read_buf == track_buffer_q);
+      end
+    end
+  end
+
 endmodule
