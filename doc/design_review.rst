@@ -1060,10 +1060,12 @@ Every test named in the table is a line of ``dv/tests.list`` and passes in ``mak
        combining, Memories that grow).
      - ``top_ant2_ff_survivor_large``, ``top_ant2_ff_shared_large``,
        ``top_ant2_ff_survivor_small``, ``top_ant2_ff_shared_small``,
-       ``top_ant2_timing_large``, ``top_ant2_timing_small``, and the ownership and
-       copy-on-select checks of the filter and timing memories (``ffe_owner``,
-       ``ffe_owner_two_columns`` and ``timing_owner`` at the new widths, and
-       ``survivor_buf_timing_small`` at its 2-bit abstract state)
+       ``top_ant2_timing_large``, ``top_ant2_timing_small``, the ownership checks of the
+       filter and timing memories at the new widths (``ffe_owner``,
+       ``ffe_owner_two_columns``, ``timing_owner``) and the copy-on-select check of the
+       timing survivor buffer with its 224-bit source record
+       (``survivor_buf_timing_small_full``). The filter's survivor buffer has no
+       copy-on-select task at its own stage and width.
      - passes
 
 Two-antenna design review

@@ -1337,7 +1337,9 @@ Copy-on-select is checked against one source that the solver chooses. The wrappe
 the state presented for that source at ``InStage`` and the source's place in its butterfly
 group (the column when G is at least U, otherwise the digit y). In every select cycle of
 that group, each lane whose ``win_pos`` names the place must return the recorded state one
-cycle later. The queue order check works the same way on one written pair and the pop at
+cycle later. The buffer only moves the state, so most tasks give it 2 bits, but
+``survivor_buf_timing_small_full`` carries the whole 224-bit source record of ``fm_timing``
+(see Results). The queue order check works the same way on one written pair and the pop at
 which the pair must come back. The beat accounting check keeps a balance per context:
 accepted beats, less the samples written in pairs and the dropped samples, must equal the
 beats held in the skid register and as first halves.
@@ -1552,9 +1554,12 @@ prints as its last line. Their process times add up to 1,315 s, and the longest 
 (``acs_owner``, 188 s of process time) sets the end. In the last ``.ci/run`` in a fresh
 clone, ``make formal`` took 4 minutes on 8 cores shared with other runs, and 12 minutes
 with the run pinned to 2 cores (``taskset``).
-The rows of ``timing_owner`` and ``survivor_buf_timing_small`` come from single later runs of
-their make targets (``make formal.<name>``) on the same shared machine, and the totals above
-do not include them.
+The row of ``timing_owner`` comes from a single later run of its make target
+(``make formal.timing_owner``) on the same shared machine. The four ``survivor_buf`` rows
+come from a later ``make formal FORMAL_JOBS=2`` of those four tasks alone (named in
+``FORMAL_PROOFS`` on the command line), which took 109 s of wall time and 183 s of task time
+at a load of about 5. The totals above are those of the complete run, with the earlier
+survivor buffer tasks in it.
 All of these runs came before the memories were widened for two antennas. The tasks
 ``timing_owner``, ``ffe_owner``, ``ffe_owner_two_columns``, ``est_owner`` and
 ``est_rls_owner`` now run on the two-antenna units with the antenna count free: the
@@ -1614,25 +1619,26 @@ configuration is the small build's, with the pool shortened as stated.
      - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
      - ``smtbmc bitwuzla``
-     - pass, 141 s (137 s)
+     - pass, 74 s (74 s)
    * - ``survivor_buf_ram_small``
      - ``a_copy_on_select``
      - as ``survivor_buf_small``, with the butterfly buffers in the RAM (``RamBuffers``)
      - bounded, depth 30
      - ``abc dc2; bmc3``
-     - pass, 142 s (141 s)
+     - pass, 8 s (7 s)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
      - bounded, depth 26
      - ``smtbmc bitwuzla``
-     - pass, 37 s (38 s)
-   * - ``survivor_buf_timing_small``
+     - pass, 24 s (24 s)
+   * - ``survivor_buf_timing_small_full``
      - ``a_copy_on_select``
-     - as ``survivor_buf_ram_small``, with ``InStage`` 11 as in ``fm_timing``
-     - bounded, depth 30
-     - ``abc dc2; bmc3``
-     - pass, 63 s (59 s)
+     - as ``survivor_buf_ram_small``, with ``InStage`` 11 and the 224-bit source record of
+       ``fm_timing``
+     - bounded, depth 34
+     - ``smtbmc bitwuzla``
+     - pass, 77 s (78 s)
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
@@ -1867,9 +1873,42 @@ engine or option changed.
      - ``abc dc2; pdr``
      - pass, 18 s (18 s), where ``pdr`` alone took 198 s of the engine in the earlier
        complete run
-   * - ``survivor_buf_timing_small``
+   * - ``fm_timing``'s stage with a 2-bit state
      - ``abc dc2; pdr``, prove mode
      - at frame 18 after 10 minutes, stopped
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc bitwuzla``, without the intermediate steps, depth 30
+     - step 27 after 249 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc yices``, without the steps, depth 30
+     - step 21 after 223 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc bitwuzla``, without the steps, one compared bit chosen by the solver, depth 30
+     - step 25 after 288 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``abc dc2; bmc3``, without the steps, one compared bit chosen by the solver, depth 30
+     - frame 17 after 107 s of the engine, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc bitwuzla``
+     - pass, 89 s (88 s), ``make formal.survivor_buf_timing_small_full``
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc yices``
+     - step 26 after 263 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc boolector``
+     - step 24 after 276 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``smtbmc --nomem bitwuzla`` (memories mapped to registers)
+     - step 23 after 293 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``btor btormc``
+     - bound 20 after 218 s, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``abc dc2; bmc3``
+     - frame 16 after 189 s of the engine, stopped at 330 s
+   * - ``survivor_buf_timing_small_full``
+     - ``abc bmc3``
+     - frame 16 after 181 s of the engine, stopped at 330 s
 
 The ownership tasks of ``fm_acs``, ``fm_est``, ``fm_phase``, ``fm_timing``, ``fm_smu``,
 ``fm_est_rls`` and ``fm_ffe`` map the memories, flatten the words to bits and clean the
@@ -1965,18 +2004,77 @@ fixed within a group, as it is for one step of one context.
 
 ``fm_timing`` feeds its survivor buffer at ``InStage`` 11 and, in the small build, keeps the
 butterfly buffers in the RAM. Its source line is then only two entries deep, a case that the
-tasks at stages 2 and 6 never reach, so ``survivor_buf_timing_small`` runs the RAM task at
-stage 11. The buffer moves its state bit by bit and never looks at it, so the 2-bit state of
-the harness stands for the 224-bit source record of ``fm_timing``. The task stays at 2 bits
-with two antennas. At the real 224 bits ``abc bmc3`` reached depth 18 of 30 in 365 s, and
-``smtbmc bitwuzla`` passed 26 steps before a limit of 1,500 s. The large build of
-``fm_timing`` keeps eight columns of flop buffers at stage 11, and no task covers that
-configuration. There the check is the concurrent ``a_copy_on_select`` inside
+tasks at stages 2 and 6 never reach, so ``survivor_buf_timing_small_full`` runs the RAM task at
+stage 11 with the 224-bit source record of ``fm_timing`` and compares all 224 bits. Followed
+through the whole pipeline, a record that wide was too much for every engine we tried (see
+the runs above), so the wrapper of a RAM task asserts three intermediate steps:
+
+- at the fill, the line returns the tracked state (``a_line_state``);
+- from the fill to the last select cycle of the group, the buffer entry at the tracked place
+  holds it (``a_entry_state``);
+- in the select cycles of the group, the read side is the buffer that the fill wrote
+  (``a_read_buffer``).
+
+These are checked like every other assertion, so they add no assumption. Once an assertion
+has passed in a step, ``smtbmc`` assumes it in the later steps, so the solver follows the
+record one cycle at a time, and a step no longer costs about twice the one before it, as in
+the plain run. With the steps the task took 52 s of process time at depth 30, 76 s at depth
+32 and 144 s at depth 40. The steps read ``line_out``, ``fill_buf_q``, ``read_buf`` and the
+buffer RAM of ``fm_survivor_buf`` by hierarchical reference, so a renamed signal stops the
+task at elaboration. They also shortened ``survivor_buf_ram_small`` on ``abc dc2; bmc3`` from
+86 s to 8 s. The runs of ``survivor_buf_timing_small_full`` in the table of runs had a limit
+of 330 s and shared the machine at loads between 5 and 35, so their times are a rough guide
+only. Earlier, without the steps, ``abc bmc3`` had reached depth 18 of 30 in 365 s at 224
+bits, and ``smtbmc bitwuzla`` 26 steps within a limit of 1,500 s.
+
+The depth of 34 holds a whole turn of a buffer for the longest select window. The first
+issue after reset is in cycle 1, a group's select cycles start StSel = 14 cycles after its last
+issue cycle and last up to 16 cycles (k = 4), and each lane is checked one cycle after its
+select. A one-cycle group issued in cycle 1 is therefore checked in cycles 16 to 31, after
+which the group after next may fill its buffer again. With two one-cycle groups ahead of it,
+the tracked group is the second user of its buffer, and its last check falls in cycle 33. A
+cover run of a scratch copy of the wrapper reached those two checks in steps 31 and 33, and
+did not reach the second one at depth 33. The former depth of 30 stopped before the last two
+select cycles of a 16-cycle window.
+
+Five one-line bugs, each planted in a copy of ``fm_survivor_buf`` under ``build``, make the
+task fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - planted bug
+     - failing assertion, step
+     - without the three steps
+   * - the select cycles read the buffer being filled
+     - ``a_entry_state``, 16
+     - ``a_copy_on_select``, 18
+   * - the line is read one entry late (``Delay`` for ``Delay - 1``)
+     - ``a_line_state``, 14
+     - ``a_copy_on_select``, 17
+   * - only the low 128 bits of the record are written to the buffer RAM
+     - ``a_entry_state``, 15
+     - ``a_copy_on_select``, 17
+   * - the fill buffer never changes
+     - ``a_read_buffer``, 15
+     - ``a_copy_on_select``, 17
+   * - the RAM read takes the neighbouring entry
+     - ``a_copy_on_select``, 17
+     - not run
+
+The 128-bit bug passes the former task with a 2-bit state (``abc dc2; bmc3``, depth 30),
+which has no bit for it to lose.
+
+The large build of ``fm_timing`` keeps eight columns of flop buffers at stage 11, and no task
+covers that configuration. There the check is the concurrent ``a_copy_on_select`` inside
 ``fm_survivor_buf``, which runs in ``fm_timing_tb``. It also runs at the small build's
-configuration in ``fm_timing_small_tb`` and ``fm_formal_timing_twin``. The log of the task
-warns about undriven bits of ``pos_q``, which Yosys keeps as a memory of 16 words of which
-11 are written. Every read of it has a constant index below 11, so those bits reach no
-assertion.
+configuration in ``fm_timing_small_tb`` and ``fm_formal_timing_twin``.
+
+``fm_ffe`` keeps its survivor buffer in one column with the RAM at stage 6, and its source
+record has 496 bits in the small build. No task runs that stage with the RAM buffers, and the
+tasks at stage 6 carry a 2-bit state. A scratch task at that stage with the 496-bit record,
+the three steps and one more on each line entry was at step 29 of 34 after 334 s and was
+stopped.
 
 Twin tests
 ~~~~~~~~~~
@@ -2055,8 +2153,8 @@ current tasks, each run on a copy of ``fm_acs`` under ``build`` with the one lin
        ``Delay - 1``)
      - ``fm_formal_timing_twin``
      - fails at 215 ps, ``a_no_collision`` of the line RAM
-     - ``survivor_buf_timing_small``: ``abc bmc3`` reports a failure after 6 s, and the
-       trace conversion then stops with an error, so no trace
+     - ``survivor_buf_timing_small_full`` fails at step 14 on ``a_line_state``
+       (``smtbmc bitwuzla``)
    * - ``fm_est`` writes the taps to the read bank
      - ``fm_formal_est_twin``
      - fails, ``a_write_owner``

@@ -15,7 +15,8 @@ timing_small_full: depth 34
 
 [engines]
 # bitwuzla was the fastest engine on the flop buffers, but took over eight minutes on the RAM
-# task, where ABC's bmc3 after dc2 is used
+# task, where ABC's bmc3 after dc2 is used. With the 224-bit record only bitwuzla, helped by the
+# wrapper's intermediate assertions, finished in time.
 small: smtbmc bitwuzla
 ram_small: abc dc2; bmc3
 two_columns: smtbmc bitwuzla
