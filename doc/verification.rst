@@ -1546,31 +1546,21 @@ Results
 ~~~~~~~
 
 The table gives the result of every check in the last complete ``make formal
-FORMAL_JOBS=3``, with its wall-clock time and, in parentheses, its process time from the
-SymbiYosys summary. The shared machine carried other jobs during the run (load 6 to 8 on
-its 8 cores), so the wall-clock figures are above what an idle machine gives. The run
-took 7 min 22 s of wall time, and its tasks took 1,318 s in all, which ``make formal``
-prints as its last line. Their process times add up to 1,315 s, and the longest task
-(``acs_owner``, 188 s of process time) sets the end. In the last ``.ci/run`` in a fresh
-clone, ``make formal`` took 4 minutes on 8 cores shared with other runs, and 12 minutes
-with the run pinned to 2 cores (``taskset``).
-The row of ``timing_owner`` comes from a single later run of its make target
-(``make formal.timing_owner``) on the same shared machine. The four ``survivor_buf`` rows
-come from a later ``make formal FORMAL_JOBS=2`` of those four tasks alone (named in
-``FORMAL_PROOFS`` on the command line), which took 109 s of wall time and 183 s of task time
-at a load of about 5. The totals above are those of the complete run, with the earlier
-survivor buffer tasks in it.
-All of these runs came before the memories were widened for two antennas. The tasks
+FORMAL_JOBS=2``, with its wall-clock time and, in parentheses, its process time from the
+SymbiYosys summary. The shared machine carried other jobs during the run (a load of about 5
+on its 8 cores), so the wall-clock figures are above what an idle machine gives. The run
+took 7 min 55 s of wall time, and its tasks took 936 s in all, which ``make formal`` prints
+as its last line. Their process times add up to 962 s, and the longest task is
+``acs_spread_step_four_states`` (122 s of process time). In the
+last ``.ci/run`` in a fresh clone, before the memories were widened for two antennas,
+``make formal`` took 4 minutes on 8 cores shared with other runs, and 12 minutes with the run
+pinned to 2 cores (``taskset``).
+The run was made on the two-antenna units with the antenna count free. The tasks
 ``timing_owner``, ``ffe_owner``, ``ffe_owner_two_columns``, ``est_owner`` and
-``est_rls_owner`` now run on the two-antenna units with the antenna count free: the
-176-bit timing slot, the filter slots, histories, records and best errors with antenna 1's
-part, the 768-bit RLS entry, and in ``fm_est`` antenna 1's ISI and LMS paths beside the
-tap memory, whose width did not change. ``ffe_owner`` and
-``ffe_owner_two_columns`` pass as proofs with it. The ingress tasks take 48-bit beats, and
-``a_queue_order`` compares both antennas of the popped sample.
-Run one at a time by hand at the new widths, ``timing_owner`` (18 s), ``est_owner`` (19 s)
-and ``est_rls_owner`` (38 s) pass as proofs, ``est_rls_owner_four_lanes`` passes bounded at
-depth 64 (889 s), and ``phase_owner`` passes as a proof (13 s).
+``est_rls_owner`` thus cover the 176-bit timing slot, the filter slots, histories, records
+and best errors with antenna 1's part, the 768-bit RLS entry, and in ``fm_est`` antenna 1's
+ISI and LMS paths beside the tap memory, whose width did not change. The ingress tasks take
+48-bit beats, and ``a_queue_order`` compares both antennas of the popped sample.
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
 configuration is the small build's, with the pool shortened as stated.
@@ -1589,134 +1579,134 @@ configuration is the small build's, with the pool shortened as stated.
      - 2 contexts, 16-row pool, INIT first
      - bounded, depth 40
      - ``abc dc2; bmc3``
-     - pass, 189 s (188 s)
+     - pass, 102 s (105 s)
    * - ``acs_owner_two_columns``
      - ``a_write_owner``, metric memory
      - the same with two columns, free start, free first bank
      - bounded, depth 32
      - ``abc dc2; bmc3``
-     - pass, 146 s (148 s)
+     - pass, 78 s (83 s)
    * - ``acs_spread_step_coded``
      - ``a_metric_spread``, ``a_valid_closure``, ``a_metric_update``
      - one context, 2-state coded or uncoded trellises, M up to 8, free start, one step
      - bounded, depth 21
      - ``abc dc2; bmc3``
-     - pass, 100 s (107 s)
+     - pass, 58 s (67 s)
    * - ``acs_spread_step_four_states``
      - the same
      - one context, up to 4 states coded or uncoded, M up to 2, free start, one step
      - bounded, depth 22
      - ``abc dc2; bmc3``
-     - pass, 171 s (177 s)
+     - pass, 114 s (122 s)
    * - ``acs_train_step_coded``
      - the same and ``a_train_equal``
      - the same with TRAIN steps after INIT on every context
      - bounded, depth 22
      - ``smtbmc bitwuzla``
-     - pass, 172 s (175 s)
+     - pass, 98 s (104 s)
    * - ``survivor_buf_small``
      - ``a_copy_on_select``
      - small build, ``InStage`` 2, R above 1 included
      - bounded, depth 30
      - ``smtbmc bitwuzla``
-     - pass, 74 s (74 s)
+     - pass, 73 s (72 s)
    * - ``survivor_buf_ram_small``
      - ``a_copy_on_select``
      - as ``survivor_buf_small``, with the butterfly buffers in the RAM (``RamBuffers``)
      - bounded, depth 30
      - ``abc dc2; bmc3``
-     - pass, 8 s (7 s)
+     - pass, 6 s (6 s)
    * - ``survivor_buf_two_columns``
      - ``a_copy_on_select``
      - small build with two columns, ``InStage`` 6
      - bounded, depth 26
      - ``smtbmc bitwuzla``
-     - pass, 24 s (24 s)
+     - pass, 26 s (26 s)
    * - ``survivor_buf_timing_small_full``
      - ``a_copy_on_select``
      - as ``survivor_buf_ram_small``, with ``InStage`` 11 and the 224-bit source record of
        ``fm_timing``
      - bounded, depth 34
      - ``smtbmc bitwuzla``
-     - pass, 77 s (78 s)
+     - pass, 83 s (83 s)
    * - ``sched_fairness_small``
      - ``a_round_robin_bound``
      - small build, 8 contexts
      - proof
      - ``abc dc2; pdr``
-     - pass, 12 s (10 s)
+     - pass, 15 s (15 s)
    * - ``sched_spacing_small``
      - ``a_select_spacing``
      - small build, 8 contexts
      - bounded, depth 16
      - ``smtbmc bitwuzla``
-     - pass, 25 s (22 s)
+     - pass, 21 s (20 s)
    * - ``sched_spacing_tiny``
      - ``a_select_spacing``
      - 4 contexts, 4 states, two columns
      - bounded, depth 20
      - ``smtbmc bitwuzla``
-     - pass, 48 s (47 s)
+     - pass, 29 s (29 s)
    * - ``ingress_accounting``
      - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
      - 2 contexts, 4 pairs each
      - bounded, depth 18
      - ``abc dc2; bmc3``
-     - pass, 64 s (63 s)
+     - pass, 45 s (44 s)
    * - ``ingress_order``
      - ``a_queue_order``
      - 2 contexts, 4 pairs each
      - bounded, depth 16
      - ``abc dc2; bmc3``
-     - pass, 27 s (26 s)
+     - pass, 32 s (31 s)
    * - ``est_owner``
      - ``a_write_owner``, tap memory
      - 2 contexts, 16-row pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 28 s (27 s)
+     - pass, 13 s (13 s)
    * - ``phase_owner``
      - ``a_write_owner``, phase memory
      - 2 contexts, 16-row pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 15 s (14 s)
+     - pass, 17 s (16 s)
    * - ``timing_owner``
      - ``a_write_owner``, epoch memory
      - 2 contexts, 16-row pool, timing epoch on or off per context
      - proof
      - ``abc dc2; pdr``
-     - pass, 29 s (29 s)
+     - pass, 16 s (16 s)
    * - ``smu_owner``
      - ``a_write_owner``, tail memory and ring
      - 2 contexts, 16-row pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 24 s (24 s)
+     - pass, 16 s (16 s)
    * - ``est_rls_owner``
      - ``a_write_owner``, RLS entries
      - 2 contexts, one column, 64-slot RLS pool
      - proof
      - ``abc dc2; pdr``
-     - pass, 41 s (38 s)
+     - pass, 40 s (40 s)
    * - ``est_rls_owner_four_lanes``
      - ``a_write_owner``, RLS entries
      - 2 contexts, four columns, 64-slot RLS pool
      - bounded, depth 64
      - ``abc dc2; bmc3``
-     - pass, 43 s (43 s)
+     - pass, 30 s (31 s)
    * - ``ffe_owner``
      - ``a_write_owner``, filter slots, histories, records, best errors
      - 2 contexts, 16-row pool, two filter blocks
      - proof
      - ``abc dc2; pdr``
-     - pass, 18 s (15 s)
+     - pass, 11 s (11 s)
    * - ``ffe_owner_two_columns``
      - the same
      - the same with two columns
      - proof
      - ``abc dc2; pdr``
-     - pass, 17 s (16 s)
+     - pass, 13 s (12 s)
 
 Most tasks run on ``abc`` after a ``dc2`` rewrite of the AIG (``abc dc2; bmc3`` and
 ``abc dc2; pdr`` in the engine lines), which cut their run time by half or more. The tap
