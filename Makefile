@@ -161,6 +161,7 @@ FORMAL_PROOFS := \
   acs_spread_step_coded:fm_acs:spread_step_coded \
   ingress_accounting:fm_ingress:accounting \
   survivor_buf_timing_small_full:fm_survivor_buf:timing_small_full \
+  survivor_buf_ffe_stage_small:fm_survivor_buf:ffe_stage_small \
   sched_spacing_tiny:fm_sched:spacing_tiny \
   survivor_buf_two_columns:fm_survivor_buf:two_columns \
   est_rls_owner_four_lanes:fm_est_rls:owner_four_lanes \

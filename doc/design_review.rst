@@ -1065,8 +1065,9 @@ Every test named in the table is a line of ``dv/tests.list`` and passes in ``mak
        filter and timing memories at the new widths (``ffe_owner``,
        ``ffe_owner_two_columns``, ``timing_owner``) and the copy-on-select check of the
        timing survivor buffer with its 224-bit source record
-       (``survivor_buf_timing_small_full``). The filter's survivor buffer has no
-       copy-on-select task at its own stage and width.
+       (``survivor_buf_timing_small_full``). The filter's survivor buffer is checked at its own
+       stage with RAM buffers but a 2-bit state (``survivor_buf_ffe_stage_small``), not at
+       its 496-bit width.
      - passes
 
 Two-antenna design review

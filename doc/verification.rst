@@ -2183,8 +2183,9 @@ covers that configuration. There the check is the concurrent ``a_copy_on_select`
 configuration in ``fm_timing_small_tb`` and ``fm_formal_timing_twin``.
 
 ``fm_ffe`` keeps its survivor buffer in one column with the RAM at stage 6, and its source
-record has 496 bits in the small build. No task runs that stage with the RAM buffers, and the
-tasks at stage 6 carry a 2-bit state. A scratch task at that stage with the 496-bit record,
+record has 496 bits in the small build. ``survivor_buf_ffe_stage_small`` runs that stage with
+the RAM buffers at depth 34 and the three steps, but with the 2-bit state (37 s,
+``make formal.survivor_buf_ffe_stage_small``), so the record's width is not checked. A scratch task at that stage with the 496-bit record,
 the three steps and one more on each line entry was at step 29 of 34 after 334 s and was
 stopped.
 
