@@ -8,10 +8,9 @@ its winning predecessor's state and updates it with the winning branch's error, 
 "Per-Survivor Processing: A General Approach to MLSE in Uncertain Environments" (Raheli,
 Polydoros and Tzou).
 
-Version 1.0 is the RTL of commit `9c4d802`, with every feature below but two-antenna
-combining, and the synthesis figures of the table below describe it. Two-antenna
-combining followed on main and passes its tests, but the large build has not yet been
-synthesized with it, so it is not part of a release yet.
+Version 1.1 is the RTL of commit `f8e55ba`, with every feature below, two-antenna
+combining included, and the synthesis figures of the table below describe it. Version 1.0,
+the RTL of commit `9c4d802`, had every feature but two-antenna combining.
 
 ```
  s_axis: T/2 samples of 1 or 2 antennas, context in tuser    m_axis: symbols, LLRs, status
@@ -51,7 +50,7 @@ synthesized with it, so it is not part of a release yet.
 | registers with pending, frozen and active copies, build check, statistics, interrupt | in place |
 | per-context queues of 64 samples in both builds, input room signal, drop rules for disable, reset and enable, output backpressure | in place |
 | SOVA soft output: per-bit competitors, windows of 1 to 64 symbols, 6-bit LLRs scaled by `llr_shift` | in place |
-| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) | in place, synthesized in the small build only |
+| two-antenna combining: 48-bit input beats, per-antenna channel taps (LMS or RLS with one shared P) and front filters, one phase loop and one timing epoch per survivor, branch metric summed over both antennas, up to 4 taps per antenna (2 in the small build) and 8 filter taps per antenna (4 in the small build) | in place (`make test`, `top_ant2_*`) |
 
 The ports, registers, stream formats and the exact arithmetic are specified in
 *Fennimore-MLSE interface specification*. *Fennimore-MLSE architecture* describes the units
@@ -83,10 +82,13 @@ at a 320 MHz clock in simulation.
 
 ## Synthesis and layout
 
-Release 1.0 is the RTL of commit `9c4d802`: every feature above but two-antenna combining,
-which landed after it on main. Its synthesis runs and the layouts of `fm_est` and `fm_phase`
-were made on a checkout of that commit, and *Synthesis and layout* (section Runs at the release
-commit) gives them in full. The older layouts in the table name their commit.
+The synthesis figures of the table are those of version 1.1, and *Synthesis and layout*
+(section Runs of version 1.1) gives them in full. `fm_sova` was not synthesized again in
+either build, because its files did not change and it reads none of the new bus fields, so its
+row gives the runs of release 1.0, and so do the small build's `fm_egress`, `fm_reset_sync` and
+`fm_smu`. The small `fm_acs`, `fm_est`, `fm_ffe`, `fm_phase` and `fm_timing` give their runs of
+commit `dde3b38`, whose synthesized RTL is that of version 1.1. The layouts were made before two-antenna combining, on the release 1.0 RTL
+(commit `9c4d802`) or on the older commit that the table names.
 
 The whole large build does not fit through synthesis on this machine, so `make synth
 FM_UNIT=<unit>` synthesizes each unit of `fm_mlse` alone at the configuration of `FM_BUILD`
@@ -98,24 +100,23 @@ connection between the units from the units' own port reports.
 
 | unit | large build cells | large build slack | small build cells | small build slack | layout (small build) |
 |---|---|---|---|---|---|
-| `fm_acs` | 452,601 | +1,422.6 ps | 115,094 | +1,484.0 ps | not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%, commits `0d2aaa6` and `dd65922`) |
-| `fm_branch` | 244,824 | +129.1 ps | 31,196 | +401.8 ps | passes `make pnr-check` and `make gatesim` (commit `2718816`) |
-| `fm_control` | 257,139 | +397.6 ps | 57,676 | +945.0 ps | not run |
+| `fm_acs` | 522,465 | +1,422.6 ps | 126,646 | +1,455.0 ps | not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%, commits `0d2aaa6` and `dd65922`) |
+| `fm_branch` | 454,999 | +100.0 ps | 56,385 | +416.9 ps | passes `make pnr-check` and `make gatesim` (commit `2718816`) |
+| `fm_control` | 271,129 | +435.8 ps | 60,310 | +986.2 ps | not run |
 | `fm_egress` | 19,058 | +1,645.8 ps | 17,331 | +1,671.7 ps | large build: passes `make pnr-check` (commit `8e42d91`) |
-| `fm_est` | 3,220,861 with its four RLS lanes | +107.6 ps | 58,111 | +598.3 ps | passes `make pnr-check` (setup +410.22 ps, hold +18.18 ps) and `make gatesim` |
-| `fm_ffe` | 746,611 | +483.9 ps | 432,601 | +630.6 ps | not run |
-| `fm_phase` | 280,789 | +383.7 ps | 49,340 | +536.4 ps | routed with 0 DRC violations and setup +276.48 ps, but hold -2.64 ps on one path, so `make pnr-check` fails; passes its testbench in `make gatesim` |
-| `fm_regs` | 250,021 | +1,218.4 ps | 120,451 | +1,351.6 ps | not run |
+| `fm_est` | 3,534,943 with its four RLS lanes | +140.9 ps | 63,493 | +589.5 ps | passes `make pnr-check` (setup +410.22 ps, hold +18.18 ps) and `make gatesim` |
+| `fm_ffe` | 794,184 | +325.6 ps | 472,659 | +690.3 ps | not run |
+| `fm_phase` | 453,419 | +241.8 ps | 74,020 | +433.3 ps | routed with 0 DRC violations and setup +276.48 ps, but hold -2.64 ps on one path, so `make pnr-check` fails; passes its testbench in `make gatesim` |
+| `fm_regs` | 254,119 | +1,210.1 ps | 118,965 | +1,360.1 ps | not run |
 | `fm_reset_sync` | 5 | +2,023.3 ps | 5 | +2,023.3 ps | not run |
 | `fm_smu` | 389,316 | +1,236.5 ps | 139,944 | +1,591.1 ps | not run |
-| `fm_sova` | 1,573,793 | +1,294.7 ps | 79,679 | +1,586.5 ps | not run |
-| `fm_timing` | 304,265 | +491.1 ps | 37,208 | +847.6 ps | not run |
+| `fm_sova` | 1,573,793 (release 1.0) | +1,294.7 ps | 79,679 (release 1.0) | +1,586.5 ps | not run |
+| `fm_timing` | 546,799 | +470.5 ps | 67,717 | +801.9 ps | not run |
 
-`make boundary-check` passes in both builds on the runs of the release commit: 133 connections
-in the large build with the worst at +435.9 ps and 126 in the small build with the worst at
-+582.6 ps, both from `u_phase.sel_eps` to `u_ffe`. The large `fm_est` is synthesized with its
-four RLS lanes as black boxes and timed with the lane's own netlist linked in, and with them it
-meets with +107.6 ps. The whole small build with SOVA finished `make synth FM_BUILD=small` before the
+`make boundary-check FM_BUILD=small` passes on the runs of version 1.1: 134 connections, the
+worst at +642.3 ps from `u_phase.sel_eps` to `u_ffe`. `make boundary-check FM_BUILD=large` passes too (141 connections, worst +277.6 ps on the same connection), with the release run's port report for `fm_sova`. The large `fm_est` is synthesized
+with its four RLS lanes as black boxes and timed with the lane's own netlist linked in, and with
+them it meets with +140.9 ps. The whole small build with SOVA finished `make synth FM_BUILD=small` before the
 timing epoch (1,073,442 cells, 132,076 flops, 285 macros) and met 3,125 ps after buffering with
 +342.6 ps.
 
@@ -131,11 +132,6 @@ start from X, and its routed netlist passes its own testbench. `fm_acs` of the s
 not route after two runs. The small `fm_regs` netlist of the flow passes the start from X.
 `make storage` counts the flop and RAM bits of every unit without technology mapping, and
 `make xstart` starts the RTL from X in Icarus and replays a case of the small build.
-
-On the head of main, with two-antenna combining, every unit of the small build meets 3,125 ps
-after buffering again and `make boundary-check FM_BUILD=small` passes (134 connections, worst
-+642.3 ps, section Two-antenna combining, small build). The large build has not been
-synthesized with two-antenna combining.
 
 ## Running the checks
 
