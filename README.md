@@ -172,7 +172,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run`, in a fresh clone at commit `89f201e` on 8 cores with an empty HOME and `CI=true`, while syntheses shared the machine, passed in 24 minutes: lint 19 s, elab 2 min, test 10 min with 207 passed, coverage 11 s (99.4% of lines and 98.6% of branches in the large build, 99.0% and 98.6% in the small build), formal 3 min, mutants 8 min (56 killed, 6 proved equivalent, 1 waived), 8,303 CPU seconds, so about 70 minutes on two cores. Later commits change only the `synth` recipe of the Makefile (a unit with black boxes), a flow script and documents. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run`, in a fresh clone at commit `fa535df` on 8 cores with an empty HOME and `CI=true`, passed in 19 minutes: lint 15 s, elab 2 min, test 7 min with 238 passed, coverage 13 s (99.4% of lines and 98.6% of branches in the large build, 99.0% and 98.5% in the small build), formal 2 min, mutants 6 min (56 killed, 6 proved equivalent, 1 waived), 7,264 CPU seconds, so about an hour on two cores. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
