@@ -164,6 +164,7 @@ module fm_burst
   logic [Contexts-1:0] odd_q, odd_d;
   logic [Contexts-1:0] sat_q, sat_d;
   logic [Contexts-1:0] last_sent_q, last_sent_d;
+  logic [Contexts-1:0] all_issued_q, all_issued_d;
   logic [Contexts-1:0] accept_q;
 
   // Traceback job waiting for the output register
@@ -357,6 +358,7 @@ module fm_burst
       odd_d[c] = odd_q[c];
       sat_d[c] = sat_q[c];
       last_sent_d[c] = last_sent_q[c];
+      all_issued_d[c] = all_issued_q[c];
       due_d[c] = due_q[c];
       due_state_d[c] = due_state_q[c];
       due_row_d[c] = due_row_q[c];
@@ -446,6 +448,7 @@ module fm_burst
         odd_d[c] = 1'b0;
         sat_d[c] = 1'b0;
         last_sent_d[c] = 1'b0;
+        all_issued_d[c] = 1'b0;
       end
 
       // A traceback block may finish in the same cycle, so count from live_d.
@@ -492,16 +495,27 @@ module fm_burst
         end
       end
 
+      // Every step issued with the TLAST queued, so the clamped blocks and the last block are
+      // due. An abort sets consumed_q, which hides the end, so the flag keeps it.
+      if (state_q[c] == BRun && !abort_q[c] && end_here[c] &&
+          (remaining[c] == '0 || (here && act_sym && remaining[c] == CountW'(1)))) begin
+        all_issued_d[c] = 1'b1;
+      end
+
       if (here && act_final) begin
         state_d[c] = BFinal;
         consumed_d[c] = 1'b1;
         if (!consumed_q[c]) begin
           odd_d[c] = q_head_odd[c];
         end
-        if (abort_q[c]) begin
+        // An abort keeps the blocks that were due. Before the last step only the last block
+        // can be, once a TAIL step has passed its start step, and no pending block then.
+        if (abort_q[c] && !all_issued_q[c]) begin
           pend_d[c] = '0;
-          fin_known_d[c] = 1'b0;
-          fin_count_d[c] = '0;
+          if (!fin_hit_q[c]) begin
+            fin_known_d[c] = 1'b0;
+            fin_count_d[c] = '0;
+          end
         end else if (data_seen_q[c] && !tail_seen_q[c]) begin
           fin_known_d[c] = 1'b1;
           fin_hit_d[c] = 1'b0;
@@ -591,6 +605,7 @@ module fm_burst
       odd_q <= '0;
       sat_q <= '0;
       last_sent_q <= '0;
+      all_issued_q <= '0;
       accept_q <= '0;
       due_q <= '0;
       due_state_q <= '0;
@@ -626,6 +641,7 @@ module fm_burst
       odd_q <= odd_d;
       sat_q <= sat_d;
       last_sent_q <= last_sent_d;
+      all_issued_q <= all_issued_d;
       accept_q <= ctx_accept;
       due_q <= due_d;
       due_state_q <= due_state_d;
@@ -730,10 +746,11 @@ module fm_burst
     end
   end
 
-  // Symbol steps always keep a valid survivor, so the best state of their records is valid.
-  a_done_best_valid :
+  // A step can leave every destination invalid, for example a coded TRAIN step whose known
+  // symbol no subset holds. Its record then carries best state 0.
+  a_done_best_state :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
-      done.valid && done.step != StepInit && done.step != StepFinal |-> done.best_valid);
+      done.valid && !done.best_valid |-> done.best_state == '0);
 
   a_take_single :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) take_valid |-> take_busy_q);

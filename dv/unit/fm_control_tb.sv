@@ -233,7 +233,17 @@ module fm_control_tb;
   final_event_t final_pipe[$];
   fm_final_t final_sent[Contexts][$];
 
+  // Steps from dead_step on of burst dead_burst leave every destination invalid, so their
+  // records carry best state 0
+  int dead_burst[Contexts];
+  int dead_step[Contexts];
+
+  function automatic bit step_dead(int c, int burst, int j);
+    return burst == dead_burst[c] && j >= dead_step[c];
+  endfunction
+
   function automatic logic [StateW-1:0] best_state_of(int c, int burst, int j, int n_log);
+    if (step_dead(c, burst, j)) return '0;
     return StateW'(((c * 37 + burst * 5 + j * 11) % (1 << n_log)));
   endfunction
 
@@ -688,6 +698,7 @@ module fm_control_tb;
             ev.record.best_metric = '0;
           end else begin
             j = next_index[c] - 1;
+            ev.record.best_valid = !step_dead(c, burst_number[c], j);
             ev.record.best_state = best_state_of(c, burst_number[c], j, int'(cfg.n));
             ev.record.best_metric = best_metric_of(c, j);
           end
@@ -1032,6 +1043,48 @@ module fm_control_tb;
     end
   endfunction
 
+  // Steps issued and TLAST arrival when an abort takes effect
+  int abort_steps[Contexts];
+  bit abort_tlast[Contexts];
+
+  // Jobs of an aborted burst. A block is due once step e has issued and, when e = N - 1, the
+  // burst's TLAST is queued. Unless the last block was due, an empty last job ends the burst.
+  function automatic void expected_abort_jobs(int c, fm_ctx_cfg_t cfg, burst_t b, geo_t geo,
+                                              int burst_id, ref fm_tb_req_t jobs[$]);
+    fm_tb_req_t all[$];
+    expected_jobs(c, cfg, b, geo, burst_id, all);
+    jobs.delete();
+    foreach (all[i]) begin
+      int j_last;
+      int e;
+      if (all[i].count == '0) break;
+      j_last = int'(cfg.pre_len) + BlockLen * i + int'(all[i].count) - 1;
+      e = j_last + int'(all[i].skip);
+      if (e >= abort_steps[c] || (e == b.n - 1 && !abort_tlast[c])) break;
+      jobs.push_back(all[i]);
+    end
+    if (jobs.size() == 0 || !jobs[$].last) begin
+      fm_tb_req_t job;
+      job = '0;
+      job.last = 1'b1;
+      jobs.push_back(job);
+    end
+  endfunction
+
+  // Abort the running burst of a context by CTRL.reset or by a disable
+  task automatic abort_burst(int c, bit by_reset);
+    abort_steps[c] = next_index[c];
+    abort_tlast[c] = accepted_beats[c] - burst_beats_at_start[c] >= current[c].samples.size();
+    aborted_now[c] = 1'b1;
+    if (by_reset) begin
+      ctx_reset[c] = 1'b1;
+      @(posedge clk);
+      ctx_reset[c] = 1'b0;
+    end else begin
+      ctx_enable[c] = 1'b0;
+    end
+  endtask
+
   // Check the results of one finished burst
   task automatic check_burst_results(int c, burst_t b, int burst_id, bit aborted, bit check_jobs);
     fm_ctx_cfg_t cfg;
@@ -1128,11 +1181,12 @@ module fm_control_tb;
       check(got_jobs.size() != 0 && got_jobs[$].last, $sformatf(
             "ctx %0d burst ends with a last job", c));
       if (got_jobs.size() == 0) return;
-      if (aborted || (b.short_burst && !aborted)) begin
+      if ((aborted && !check_jobs) || (b.short_burst && !aborted)) begin
         check(got_jobs[$].count == '0, "aborted or short burst ends with an empty job");
       end
-      if (check_jobs && !aborted) begin
-        expected_jobs(c, cfg, b, geo, burst_id, model);
+      if (check_jobs) begin
+        if (aborted) expected_abort_jobs(c, cfg, b, geo, burst_id, model);
+        else expected_jobs(c, cfg, b, geo, burst_id, model);
         check(got_jobs.size() == model.size(), $sformatf(
               "ctx %0d %0d jobs, expected %0d", c, got_jobs.size(), model.size()));
         for (int i = 0; i < model.size() && i < got_jobs.size(); i++) begin
@@ -1222,6 +1276,8 @@ module fm_control_tb;
     for (int c = 0; c < Contexts; c++) begin
       active_cfg[c] = '0;
       take_hold[c] = 1'b0;
+      dead_burst[c] = -1;
+      dead_step[c] = 0;
       burst_number[c] = 0;
       accepted_beats[c] = 0;
       drops_disabled[c] = 0;
@@ -1560,10 +1616,7 @@ module fm_control_tb;
       check(guard < 20000, "the last symbol step issued");
       aborted_burst = current[c];
       aborted_id = burst_number[c];
-      aborted_now[c] = 1'b1;
-      ctx_reset[c] = 1'b1;
-      @(posedge clk);
-      ctx_reset[c] = 1'b0;
+      abort_burst(c, 1'b1);
       guard = 0;
       while ((running[c] || !last_job_seen[c]) && guard < 20000) begin
         @(posedge clk);
@@ -1571,7 +1624,8 @@ module fm_control_tb;
       end
       check(guard < 20000, "the reset burst ended");
       last_job_seen[c] = 1'b0;
-      check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+      // Its only block starts at step N - 1, which had issued with the TLAST queued
+      check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b1);
       send_rest(c);
       wait_lanes_empty();
       wait_idle(30000);
@@ -2161,6 +2215,147 @@ module fm_control_tb;
     wait_idle(30000);
     check(status_log[3].size() != 0, "burst after reset ran");
     check_burst_results(3, current[3], burst_number[3], 1'b0, 1'b1);
+
+    // Aborts once blocks are due: each case by CTRL.reset and by a disable, after a chosen
+    // number of issued steps, and the jobs compared with the due rule
+    phase_name = "abort with due blocks";
+    begin
+      typedef struct {
+        string name;
+        fm_ctx_cfg_t cfg;
+        int symbols;
+        int steps;
+      } abort_case_t;
+      abort_case_t cases[6];
+      int c;
+      c = 6;
+      // QPSK, tail 0, depth 8, N 40: blocks 0 to 31 and 32 to 39 both start at step 39
+      cases[0].name = "both blocks start at N - 1";
+      cases[0].cfg = make_cfg(2, 2, 2, 2, 0, 0, 0, 8, 150);
+      cases[0].symbols = 40;
+      cases[0].steps = 40;
+      // Tail 8, depth 2: the only block starts at step 33, inside the tail
+      cases[1].name = "block due inside the tail";
+      cases[1].cfg = make_cfg(2, 2, 2, 2, 0, 0, 8, 2, 150);
+      cases[1].symbols = 40;
+      cases[1].steps = 35;
+      // The same aborted one step before its start step: nothing is due
+      cases[2].name = "block not yet due";
+      cases[2].cfg = cases[1].cfg;
+      cases[2].symbols = 40;
+      cases[2].steps = 33;
+      // N 80, depth 20: block 0 starts at step 51, blocks 1 and 2 are clamped to step 79
+      cases[3].name = "clamped blocks";
+      cases[3].cfg = make_cfg(2, 2, 2, 2, 0, 0, 0, 20, 150);
+      cases[3].symbols = 80;
+      cases[3].steps = 80;
+      // Soft output W 40, so d 39: block 0 starts at step 72, the other two at step 79
+      cases[4].name = "soft-output windows";
+      cases[4].cfg = make_cfg(2, 2, 2, 2, 0, 2, 3, 8, 150);
+      cases[4].cfg.sova_win = 7'd40;
+      cases[4].symbols = 80;
+      cases[4].steps = 80;
+      // Timing epoch, tail 0: both blocks start at step 39
+      cases[5].name = "timing epoch";
+      cases[5].cfg = make_cfg(2, 2, 2, 2, 0, 1, 0, 8, 150);
+      cases[5].cfg.tim_on = 1'b1;
+      cases[5].cfg.tim_g1 = 16'd362;
+      cases[5].cfg.tim_g2 = 16'd1851;
+      cases[5].symbols = 40;
+      cases[5].steps = 40;
+      foreach (cases[i]) begin
+        for (int by_reset = 0; by_reset < 2; by_reset++) begin
+          int guard;
+          int id;
+          int expected_symbols;
+          int sent_symbols;
+          string how;
+          burst_t aborted_burst;
+          fm_tb_req_t model[$];
+          if (by_reset != 0) how = "reset";
+          else how = "disable";
+          phase_name = $sformatf("abort with due blocks, %s, %s", cases[i].name, how);
+          configure(c, cases[i].cfg);
+          ctx_enable[c] = 1'b1;
+          last_job_seen[c] = 1'b0;
+          status_log[c].delete();
+          saved_log[c].delete();
+          final_sent[c].delete();
+          jobs_seen[c].delete();
+          id = burst_number[c] + 1;
+          send_burst(c, 2 * cases[i].symbols);
+          guard = 0;
+          while (!(running[c] && burst_number[c] == id && next_index[c] >= cases[i].steps) &&
+                 guard < 40000) begin
+            @(posedge clk);
+            guard++;
+          end
+          check(guard < 40000 && next_index[c] == cases[i].steps, $sformatf(
+                "ctx %0d reached %0d of %0d steps", c, next_index[c], cases[i].steps));
+          aborted_burst = current[c];
+          abort_burst(c, 1'(by_reset));
+          guard = 0;
+          while ((running[c] || !last_job_seen[c]) && guard < 20000) begin
+            @(posedge clk);
+            guard++;
+          end
+          check(guard < 20000, "the aborted burst ended");
+          check(next_index[c] == cases[i].steps, $sformatf(
+                "%0d steps issued before FINAL, expected %0d", next_index[c], cases[i].steps));
+          last_job_seen[c] = 1'b0;
+
+          // Symbols handed to the walkers against the due rule
+          expected_abort_jobs(c, active_cfg[c], aborted_burst, geometry_of(active_cfg[c]), id,
+                              model);
+          expected_symbols = 0;
+          foreach (model[k]) expected_symbols += int'(model[k].count);
+          sent_symbols = 0;
+          foreach (jobs_seen[c][k]) sent_symbols += int'(jobs_seen[c][k].count);
+          check(sent_symbols == expected_symbols, $sformatf(
+                "%0d symbols handed to the walkers, expected %0d", sent_symbols, expected_symbols));
+          check_burst_results(c, aborted_burst, id, 1'b1, 1'b1);
+          ctx_enable[c] = 1'b1;
+          wait_idle(30000);
+        end
+      end
+    end
+
+    // Every destination invalid from the second TRAIN step on, as in 4-state TCM 8-PSK whose
+    // second known symbol no subset holds. The records carry best state 0, so the traceback
+    // jobs and the FINAL start from state 0, and no assertion fires.
+    phase_name = "no valid destination";
+    begin
+      int c;
+      fm_ctx_cfg_t cfg;
+      c   = 6;
+      cfg = make_cfg(3, 2, 1, 2, 2, 3, 0, 8, 160);
+      configure(c, cfg);
+      ctx_enable[c] = 1'b1;
+      last_job_seen[c] = 1'b0;
+      status_log[c].delete();
+      saved_log[c].delete();
+      final_sent[c].delete();
+      jobs_seen[c].delete();
+      dead_burst[c] = burst_number[c] + 1;
+      dead_step[c]  = 1;
+      send_burst(c, 2 * 40);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check(last_best[c] == '0, $sformatf("FINAL read state %0d, expected 0", last_best[c]));
+      foreach (jobs_seen[c][k]) begin
+        check(jobs_seen[c][k].start_state == '0, $sformatf(
+              "job %0d starts from state %0d, expected 0", k, jobs_seen[c][k].start_state));
+      end
+      check(jobs_seen[c].size() == 2, $sformatf("%0d jobs, expected 2", jobs_seen[c].size()));
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      dead_burst[c] = -1;
+
+      // The next burst of the context runs with valid records again
+      send_burst(c, 2 * 40);
+      wait_lanes_empty();
+      wait_idle(30000);
+      check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+    end
 
     wait_cycles(20);
     $display("antenna 1: %0d issue cycles carried it, %0d of one-antenna contexts held it back",
