@@ -812,6 +812,19 @@ with a window that follows no symbol step must issue only after the context's la
 pulse has been seen, the aborted FINAL must still be waiting 400 cycles later, and it must
 issue once the jobs are done.
 
+Its abort phases hold the traceback jobs of an aborted burst against the due rule of
+Traceback, written in the testbench: a block is due once step e has issued and, when
+e = N - 1, the burst's TLAST is queued, and an empty last job follows unless the last
+block was due. One QPSK context is aborted, once by ``ctx_reset`` and once by clearing
+``ctx_enable``, after a chosen number of issued steps and before FINAL. The cases are two
+blocks that both start at step N - 1, a block due inside a tail of 8 and the same block
+one step before it is due, blocks clamped to N - 1 with N = 80, the same with a window of
+40, and a timing context. Every job and the number of symbols handed to the walkers must
+match. A burst aborted after its last symbol step must also send its block. Then the
+datapath stand-in returns records without a valid destination from the second TRAIN step
+of a 4-state TCM 8-PSK burst on, with best state 0 as Best state gives, and every job and
+the FINAL must start from state 0 with the assertions on.
+
 The unit test ``fm_sova_win_tb`` (both builds) drives ``fm_sova`` with issue, select and
 competitor buses and keeps every survivor's window in a register-exchange model of the
 Soft output rule written in the testbench. Winners, new labels, competitor sources, labels

@@ -814,6 +814,16 @@ module fm_burst
         done.ring_row == RingRowW'(oldest_q[c] + RingRowW'(depth_of[c])) && done.step != StepInit &&
         done.step != StepFinal |-> !due_q[c] || (job_load && job_pick == CtxIdW'(c)));
 
+    // Once every step of the burst has issued, no symbol step of it is left.
+    a_no_step_after_last :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        act_sym && pick_ctx == CtxIdW'(c) |-> !all_issued_q[c]);
+
+    // A start-step hit belongs to a recorded last block.
+    a_last_block_hit :
+    assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+        fin_hit_q[c] |-> fin_known_q[c]);
+
     a_ring_credit :
     assert property (@(posedge clk) disable iff (!rst_n || !checks_on) live_q[c] <= RingRows);
 
