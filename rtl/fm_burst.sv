@@ -194,6 +194,7 @@ module fm_burst
   logic [Contexts-1:0] end_here;
   logic [Contexts-1:0] tail_next;
   logic [Contexts-1:0] init_fed;
+  logic [Contexts-1:0] sym_go;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
@@ -228,12 +229,16 @@ module fm_burst
       final_now = !done_wait_q[c] && (started_q[c] || jobs_q[c] == '0) &&
           (abort_q[c] || consumed_q[c] || (end_here[c] && remaining[c] == '0));
       sym_now = !abort_q[c] && !consumed_q[c] && !(end_here[c] && remaining[c] == '0) &&
-          q_count[c] != '0 && fed && !due_q[c] && (started_q[c] || jobs_q[c] == '0) &&
+          q_count[c] != '0 && fed && (started_q[c] || jobs_q[c] == '0) &&
           (!started_q[c] || live_q[c] < RingRows);
       cand_init[c] = state_q[c] == BInit && init_fed[c];
       cand_short[c] = state_q[c] == BRun && short_now && status_room[c];
       cand_final[c] = state_q[c] == BRun && !short_now && final_now && status_room[c];
-      cand_sym[c] = state_q[c] == BRun && !short_now && !final_now && sym_now;
+      // A symbol step is offered only with no job due, but the pick one cycle later ignores
+      // due_q. The end record of a block's start step can set it in exactly that cycle, and
+      // the next block is due no sooner than 32 steps later, so the job is never overwritten.
+      sym_go[c] = state_q[c] == BRun && !short_now && !final_now && sym_now;
+      cand_sym[c] = sym_go[c] && !due_q[c];
       head_active[c] = (state_q[c] == BTake || state_q[c] == BSettle || state_q[c] == BInit ||
                         state_q[c] == BRun) && !consumed_q[c];
       busy[c] = state_q[c] != BIdle || inflight[c] || jobs_q[c] != '0 || done_wait_q[c] || due_q[c];
@@ -247,9 +252,9 @@ module fm_burst
 
   always_comb begin
     act_issue = pick_valid && pick_allow_issue &&
-        (cand_init[pick_ctx] || cand_sym[pick_ctx] || cand_final[pick_ctx]);
+        (cand_init[pick_ctx] || sym_go[pick_ctx] || cand_final[pick_ctx]);
     act_short = pick_valid && pick_allow_short && cand_short[pick_ctx];
-    act_sym = act_issue && cand_sym[pick_ctx];
+    act_sym = act_issue && sym_go[pick_ctx];
     act_final = act_issue && cand_final[pick_ctx];
     act_bank = bank_q[pick_ctx];
     act_final_state = last_state_q[pick_ctx];
@@ -748,6 +753,21 @@ module fm_burst
 
   a_pick_action :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(act_issue && act_short));
+
+  // A symbol step issues only where the arbiter saw one offered, with no job due
+  logic [Contexts-1:0] offered_sym_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_sym_q <= '0;
+    end else begin
+      offered_sym_q <= cand_sym;
+    end
+  end
+
+  a_sym_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      act_sym |-> offered_sym_q[pick_ctx]);
 
   a_tb_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)

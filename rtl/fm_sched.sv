@@ -161,6 +161,10 @@ module fm_sched
   logic [LenW-1:0] arb_len;
   logic [LenW-1:0] window_base;
   logic pick_short_q;
+  logic pick_final_q;
+  logic [LenW-1:0] pick_timer_q;
+  logic [LenW-1:0] pick_final_timer_q;
+  logic [LenW-1:0] write_extra;
   logic d_valid_q;
   logic d_pseudo_q;
 
@@ -214,6 +218,10 @@ module fm_sched
   assign select_claim = window_base + arb_len - 1'b1 +
       (arb_final ? '0 : (LenW'(1) << out_log_q[arb_ctx]) - 1'b1);
 
+  // A per-survivor filter writes one cycle after the other units
+  assign write_extra = LenW'(active_cfg[arb_ctx].ff_mode == FfSurvivor) +
+      (rls_q[arb_ctx] ? RlsGap : '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_q <= '0;
@@ -223,6 +231,9 @@ module fm_sched
       pick_valid <= 1'b0;
       pick_ctx <= '0;
       pick_short_q <= 1'b0;
+      pick_final_q <= 1'b0;
+      pick_timer_q <= '0;
+      pick_final_timer_q <= '0;
     end else begin
       for (int c = 0; c < Contexts; c++) begin
         if (timer_q[c] != '0) begin
@@ -233,21 +244,31 @@ module fm_sched
       if (arb_valid && !arb_short && select_claim > select_next) begin
         select_q <= select_claim;
       end
+      if (arb_valid) begin
+        timer_q[arb_ctx] <= PipeLead;
+      end
+
+      // Timers of the picked step and of a FINAL, as they stand one cycle later
       if (arb_valid && !arb_short) begin
         window_q <= window_base + arb_len - 1'b1;
-        // A per-survivor filter writes one cycle after the other units
-        timer_q[arb_ctx] <= window_base + arb_len - 1'b1 + WriteGap +
-            LenW'(active_cfg[arb_ctx].ff_mode == FfSurvivor) +
-            (rls_q[arb_ctx] ? RlsGap : '0) +
-            (arb_final ? LenW'(1) : LenW'(1) << out_log_q[arb_ctx]) - IssueLead;
-      end else begin
-        if (window_q != '0) begin
-          window_q <= window_q - 1'b1;
-        end
-        if (arb_valid) begin
-          timer_q[arb_ctx] <= PipeLead;
+        pick_timer_q <= window_base + arb_len - 1'b1 + WriteGap + write_extra +
+            (arb_final ? LenW'(1) : LenW'(1) << out_log_q[arb_ctx]) - IssueLead - 1'b1;
+        pick_final_timer_q <= WriteGap + write_extra - 1'b1;
+      end else if (window_q != '0) begin
+        window_q <= window_q - 1'b1;
+      end
+
+      // Burst control decides the pick one cycle after arbitration, from fresh state. An abort
+      // there turns a symbol step into FINAL or into no step, so we arm the timer only for
+      // what issues, and a pick that issues nothing leaves the context free at once.
+      if (pick_valid && !pick_short_q) begin
+        if (act_issue) begin
+          timer_q[pick_ctx] <= (act_step == StepFinal) ? pick_final_timer_q : pick_timer_q;
+        end else if (!act_short) begin
+          timer_q[pick_ctx] <= '0;
         end
       end
+
       // Short picks issue nothing, so they leave the round-robin pointer where it is.
       if (arb_valid && !arb_short) begin
         rr_last_q <= arb_ctx;
@@ -255,6 +276,7 @@ module fm_sched
       pick_valid <= arb_valid;
       pick_ctx <= arb_ctx;
       pick_short_q <= arb_short;
+      pick_final_q <= arb_final;
     end
   end
 
@@ -554,6 +576,11 @@ module fm_sched
   a_no_idle_arbiter :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
       |eligible |-> arb_valid || !select_ok[arb_ctx]);
+
+  // Burst control never turns a pick into a longer step than the one arbitrated
+  a_pick_not_longer :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+      pick_valid && act_issue && act_step != StepFinal |-> !pick_final_q && !pick_short_q);
 
   a_pseudo_single :
   assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !(d_pseudo_q && d_valid_q));

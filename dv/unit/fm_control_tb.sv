@@ -13,7 +13,8 @@ module fm_control_tb;
   localparam int GMaxLog = $clog2(int'(CFG.g_max));
   localparam int GMax = int'(CFG.g_max);
   localparam int Pairs = int'(CFG.queue_depth) / 2;
-  localparam int DoneLatency = StSel + 1;
+  // The end-of-step record leaves two cycles after the step's last select cycle
+  localparam int DoneAfterSelect = StSel + 1;
   localparam int TakeLatency = 2;
   localparam int WatchdogCycles = 400000;
   localparam int ReportLimit = 40;
@@ -677,7 +678,7 @@ module fm_control_tb;
           foreach (state_seen[c][s]) begin
             check(state_seen[c][s] == (1 << geo.r), "every source issued once per label group");
           end
-          ev.due = cycle + longint'(DoneLatency);
+          ev.due = cycle + longint'(DoneAfterSelect) + longint'(1 << geo.outl);
           ev.record.valid = 1'b1;
           ev.record.ctx = CtxW'(c);
           ev.record.step = issue.step;
@@ -1161,6 +1162,78 @@ module fm_control_tb;
       end
     end
   endtask
+
+  // Step spacing of one context over many traceback blocks
+  //
+  // The scheduling rule of the interface specification puts a step's first issue cycle
+  // 19 + 2^out cycles after the previous step's last one, a cycle later in filter mode 1 and
+  // 23 cycles later with RLS. We hold every gap between symbol steps of the watched context
+  // to that exactly, so a pick that issues nothing shows up as a late step.
+  localparam int SpecWriteGap = 19;
+  localparam int SpecRlsGap = 23;
+
+  int spacing_ctx = -1;
+  bit spacing_after_symbol;
+  longint unsigned spacing_last_end;
+  longint unsigned spacing_first_start;
+  longint unsigned spacing_last_start;
+  int spacing_symbols;
+  int spacing_gaps;
+  int spacing_late;
+  int spacing_init_gap;
+  int spacing_final_gap;
+
+  function automatic int spec_gap(fm_ctx_cfg_t cfg);
+    geo_t geo;
+    geo = geometry_of(cfg);
+    return SpecWriteGap + (1 << geo.outl) + int'(cfg.ff_mode == FfSurvivor) +
+        (cfg.est == EstRls ? SpecRlsGap : 0);
+  endfunction
+
+  task automatic spacing_reset(int c);
+    spacing_ctx = c;
+    spacing_after_symbol = 1'b0;
+    spacing_symbols = 0;
+    spacing_gaps = 0;
+    spacing_late = 0;
+    spacing_init_gap = -1;
+    spacing_final_gap = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && issue.valid && int'(issue.ctx) == spacing_ctx) begin
+      bit symbol;
+      int gap;
+      symbol = issue.step == StepTrain || issue.step == StepData || issue.step == StepTail;
+      gap = int'(cycle - spacing_last_end);
+      if (issue.step_first && symbol) begin
+        if (spacing_after_symbol) begin
+          spacing_gaps++;
+          if (gap != spec_gap(active_cfg[spacing_ctx])) spacing_late++;
+          check(gap == spec_gap(active_cfg[spacing_ctx]), $sformatf(
+                "ctx %0d symbol %0d issued %0d cycles after the last issue cycle of symbol %0d, expected %0d",
+                spacing_ctx,
+                spacing_symbols,
+                gap,
+                spacing_symbols - 1,
+                spec_gap(
+                    active_cfg[spacing_ctx]
+                )
+                ));
+        end else begin
+          spacing_init_gap = gap;
+          spacing_first_start = cycle;
+        end
+        spacing_last_start = cycle;
+        spacing_symbols++;
+      end
+      if (issue.step_first && issue.step == StepFinal) spacing_final_gap = gap;
+      if (issue.step_last) begin
+        spacing_after_symbol = symbol;
+        spacing_last_end = cycle;
+      end
+    end
+  end
 
   // Scenarios
   fm_ctx_cfg_t cfg_main;
@@ -1717,6 +1790,99 @@ module fm_control_tb;
       end
       wait_idle(40000);
       check_burst_results(8, current[8], burst_number[8], 1'b0, 1'b1);
+      ready_percent = 70;
+    end
+
+    // One context alone over many traceback blocks: the issue spacing of every symbol step.
+    // The first round is 16-state 16-QAM (16-state QPSK in the small build) in filter mode 1,
+    // whose block start steps end in the cycle of the next pick. The others vary the antenna
+    // count, the soft-output window, the filter mode, the timing epoch and RLS.
+    phase_name = "step spacing";
+    begin
+      fm_ctx_cfg_t cfg;
+      int symbols;
+      int c;
+      int made_before;
+      longint unsigned span;
+      geo_t geo;
+      c = 3;
+      // The antenna parity of later phases' configurations stays as it was
+      made_before = configs_made;
+      ready_percent = 100;
+      for (int round = 0; round < 7; round++) begin
+        if (round == 6 && !CFG.rls) continue;
+        if (CFG.g_max == 8) cfg = make_cfg(4, 4, 4, 4, 0, 0, 0, 32, 0);
+        else cfg = make_cfg(2, 4, 2, 2, 0, 0, 0, 32, 0);
+        cfg.l = 3'd1;
+        cfg.two_antennas = 1'b0;
+        cfg.ff_mode = FfSurvivor;
+        cfg.ff_len = 5'd4;
+        cfg.ff_base = 6'd0;
+        cfg.ff_mu = 16'd300;
+        symbols = 200;
+        case (round)
+          0: symbols = 500;
+          1: cfg.two_antennas = 1'b1;
+          2: begin
+            cfg.pre_len  = 7'd5;
+            cfg.tail_len = 5'd3;
+            cfg.tb_depth = 7'd8;
+            cfg.sova_win = 7'd40;
+          end
+          3: cfg.ff_mode = FfShared;
+          4: cfg.ff_mode = FfBypass;
+          5: begin
+            cfg.ff_mode = FfBypass;
+            cfg.tim_on  = 1'b1;
+            cfg.tim_g1  = 16'd362;
+            cfg.tim_g2  = 16'd1851;
+          end
+          default: begin
+            cfg.ff_mode = FfBypass;
+            cfg.est = EstRls;
+          end
+        endcase
+        configure(c, cfg);
+        ctx_enable[c] = 1'b1;
+        last_job_seen[c] = 1'b0;
+        status_log[c].delete();
+        saved_log[c].delete();
+        final_sent[c].delete();
+        jobs_seen[c].delete();
+        spacing_reset(c);
+        send_burst(c, 2 * symbols);
+        wait_lanes_empty();
+        wait_idle(80000);
+        spacing_ctx = -1;
+        geo = geometry_of(cfg);
+        $display(
+            "step spacing, round %0d (mode %0d, %0d antennas, RLS %0d, timing %0d): %0d symbols, %.2f cycles per step, %0d of %0d gaps late; INIT to symbol 0 %0d, last symbol to FINAL %0d, rule %0d",
+            round, cfg.ff_mode, 1 + int'(cfg.two_antennas), cfg.est == EstRls, cfg.tim_on,
+            spacing_symbols,
+            real'(spacing_last_start - spacing_first_start) / real'(spacing_symbols - 1),
+            spacing_late, spacing_gaps, spacing_init_gap, spacing_final_gap, spec_gap(cfg));
+        check(spacing_init_gap == spec_gap(cfg), $sformatf(
+              "round %0d: symbol 0 issued %0d cycles after INIT's last issue cycle, expected %0d",
+              round,
+              spacing_init_gap,
+              spec_gap(
+                  cfg
+              )
+              ));
+        check(spacing_symbols == symbols && spacing_gaps == symbols - 1, $sformatf(
+              "round %0d: %0d symbol steps and %0d gaps seen", round, spacing_symbols, spacing_gaps
+              ));
+        span = longint'(symbols - 1) * longint'((1 << geo.cyc) - 1 + spec_gap(cfg));
+        check(spacing_last_start - spacing_first_start == span, $sformatf(
+              "round %0d: symbols 0 to %0d took %0d cycles, expected %0d",
+              round,
+              symbols - 1,
+              spacing_last_start - spacing_first_start,
+              span
+              ));
+        check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+      end
+      configs_made  = made_before;
       ready_percent = 70;
     end
 
