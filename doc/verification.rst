@@ -812,6 +812,24 @@ with a window that follows no symbol step must issue only after the context's la
 pulse has been seen, the aborted FINAL must still be waiting 400 cycles later, and it must
 issue once the jobs are done.
 
+The datapath stand-in of ``fm_control_tb`` sends a step's end record two cycles after the
+step's last select cycle, which is when ``fm_acs`` sends it. The scheduler chooses a
+mode-1 context for its next step in the cycle in which that record arrives, and burst
+control decides that pick one cycle later, when the record of a block's start step has
+just made the block's traceback job due. The step-spacing phase runs one context alone with the traceback
+stand-in always ready and requires every symbol step, and symbol 0 after INIT, to issue
+exactly as the Scheduling rule of the interface specification says: 19 + 2^out cycles
+after the last issue cycle of the step before, one cycle more in filter mode 1 and 23
+more with RLS. Its first burst is the 500-symbol case of 16-state 16-QAM (16-state QPSK
+in the small build) in filter mode 1 with tb_depth 32, which must take 51 cycles per
+step (39 in the small build) at each of its 499 gaps. The other bursts have 200 symbols
+and change one setting each: two antennas, a preamble of 5 and a tail of 3 with
+sova_win 40 over tb_depth 8, filter mode 2, bypass, the timing epoch, and RLS in the large
+build. The test prints the cycles per step of every burst and the gaps before symbol 0
+and before FINAL. FINAL is not held to the rule. It waits for the last symbol step's end
+record and issues one cycle late in filter mode 1 and two cycles late in bypass and
+mode 2 (on time with RLS).
+
 The unit test ``fm_sova_win_tb`` (both builds) drives ``fm_sova`` with issue, select and
 competitor buses and keeps every survivor's window in a register-exchange model of the
 Soft output rule written in the testbench. Winners, new labels, competitor sources, labels
