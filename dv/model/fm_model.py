@@ -1486,6 +1486,9 @@ class BurstRunner:
         # Set while output backpressure keeps the context from issuing any step
         self.held = False
 
+        # Set while the context's status-record room is full, which holds only the FINAL step
+        self.final_held = False
+
     def add(self, sample, tlast: bool):
         """sample is (re, im) of antenna 0, or (re, im, re, im) of antennas 0 and 1. A
         one-antenna context never reads antenna 1."""
@@ -1587,7 +1590,8 @@ class BurstRunner:
             # Every step may have issued before TLAST, as in bypass with tail_len 0 and an odd
             # count, and the last blocks only fall due once N is known
             self.emit_blocks()
-            self.finish()
+            if not self.final_held:
+                self.finish()
 
     def emit_blocks(self):
         cfg = self.cfg
@@ -1684,6 +1688,7 @@ class Context:
         self.runner: BurstRunner | None = None
         self.outputs: list[tuple[int, int, int]] = []
         self.held = False
+        self.final_held = False
 
         # Bursts queued behind the current one, oldest first, as (samples, TLAST queued)
         self.queue: list[tuple[list[tuple[int, int]], bool]] = []
@@ -1990,6 +1995,7 @@ class FmModel:
         context.runner = BurstRunner(self.build, cfg, list(taps), theta, omega, p_matrix, ff_start,
                                      tim_start)
         context.runner.held = context.held
+        context.runner.final_held = context.final_held
         context.runner.serial = context.serial
         context.serial += 1
 
@@ -2041,6 +2047,21 @@ class FmModel:
         context.held = held
         if context.runner is not None:
             context.runner.held = held
+            if not held:
+                context.runner.advance()
+                self._collect(ctx)
+        self._start(ctx)
+
+    def hold_final(self, ctx: int, held: bool):
+        """Keep a context from issuing its FINAL step, as a status-record room filled by
+        records that wait for the held output can, or let it go on.
+
+        Symbol steps still issue, and the blocks that fall due are sent. A disable or reset
+        meanwhile aborts the burst after its last symbol step."""
+        context = self.contexts[ctx]
+        context.final_held = held
+        if context.runner is not None:
+            context.runner.final_held = held
             if not held:
                 context.runner.advance()
                 self._collect(ctx)

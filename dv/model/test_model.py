@@ -1244,6 +1244,117 @@ def test_last_blocks_when_every_step_ran_before_tlast(odd):
     assert runner.beats[n_symbols][0] >> 26 & 1 == int(odd)
 
 
+
+# Aborts after the last symbol step (Errors: every block due when the abort took effect)
+def due_cfg(**fields):
+    """4-state QPSK DFSE with L = 1, LMS, bypass, pre_len = tail_len = 0 and tb_depth 8"""
+    base = dict(m_log=2, n=2, k=2, z=2, l=1, est=EST_LMS, mu=gen_cases.mu_word(0.01),
+                g1=gen_cases.g1_word(0.05), pre_len=0, tail_len=0, tb_depth=8)
+    base.update(fields)
+    cfg = ContextConfig(**base)
+    gen_cases.set_taps(cfg, [1.0, 0.3])
+    return cfg
+
+
+def due_words(cfg, n_symbols, seed, odd=False):
+    rng = np.random.default_rng(seed)
+    _, labels = gen_cases.make_labels(cfg, n_symbols, rng)
+    words = gen_cases.channel_words(2, labels, [1.0, 0.3], 22, rng)
+    return words + words[-1:] if odd else words
+
+
+def aborted_after_last_step(cfg, words, ctrl, build="large"):
+    """Every symbol step issues while the FINAL step is held, then CTRL is written"""
+    model = FmModel(build)
+    model.configure(3, cfg)
+    model.hold_final(3, True)
+    send(model, 3, words)
+    runner = model.contexts[3].runner
+    assert runner is not None and runner.steps == len(words) // 2 and runner.status is None
+    model.write(ctx_addr(3, CTRL), ctrl)
+    assert model.contexts[3].runner is None
+    model.hold_final(3, False)
+    return model, model.take_outputs(3)
+
+
+@pytest.mark.parametrize("ctrl", [3, 0], ids=["reset", "disable"])
+@pytest.mark.parametrize("fields, n_symbols, blocks", [
+    (dict(), 40, 2),                                  # both blocks start at e = N - 1 = 39
+    (dict(tail_len=8, tb_depth=2), 40, 1),            # e = 33, six TAIL steps after it
+    (dict(tb_depth=20), 80, 3),                       # e = 51, then 79 clamped twice
+    (dict(tb_depth=8, sova_win=40), 80, 3),           # d = 39 from the SOVA window
+], ids=["two_end_blocks", "tail_longer_than_depth", "clamped_block", "sova_window"])
+def test_abort_before_final_sends_every_due_block(ctrl, fields, n_symbols, blocks):
+    """Every block is due once step N - 1 has issued with TLAST queued, so the abort sends
+    the data beats of a run that was not aborted and its status with the aborted flag"""
+    cfg = due_cfg(**fields)
+    words = due_words(cfg, n_symbols, 83 + n_symbols + cfg.tail_len)
+    free = alone_large(cfg, words)
+    model, beats = aborted_after_last_step(cfg, words, ctrl)
+    data = n_symbols - cfg.tail_len
+    assert data <= 32 * blocks and data > 32 * (blocks - 1)
+    assert [b[1] for b in beats[:data]] == [0] * data and beats[:data] == free[:data]
+    status = beats[data:]
+    assert len(status) == len(free) - data and status[0][0] == free[data][0] & ~(1 << 24) | 1 << 27
+    assert status[1:] == free[data + 1:]
+    assert model.read(ctx_addr(3, 0x204))[0] == data and model.read(ctx_addr(3, 0x200))[0] == 1
+    assert model.read(ctx_addr(3, ERR))[0] == 0x10 and model.read(ctx_addr(3, DROPPED))[0] == 0
+    assert model.contexts[3].saved is None and model.contexts[3].enabled == bool(ctrl & 1)
+
+
+def alone_large(cfg, words):
+    model = FmModel("large")
+    model.configure(3, cfg)
+    send(model, 3, words)
+    return model.take_outputs(3)
+
+
+def test_abort_before_final_drops_the_odd_sample_without_the_odd_flag():
+    cfg = due_cfg()
+    words = due_words(cfg, 40, 97, odd=True)
+    model, beats = aborted_after_last_step(cfg, words, 3)
+    assert [b[1] for b in beats[:40]] == [0] * 40
+    assert beats[40][0] >> 26 & 3 == 0b10
+    assert model.read(ctx_addr(3, DROPPED))[0] == 1 and model.read(ctx_addr(3, ERR))[0] == 0x50
+
+
+def test_final_hold_released_without_abort_changes_nothing():
+    cfg = due_cfg(tb_depth=20)
+    words = due_words(cfg, 80, 101)
+    model = FmModel("large")
+    model.configure(3, cfg)
+    model.hold_final(3, True)
+    send(model, 3, words)
+    early = model.take_outputs(3)
+    assert [b[1] for b in early] == [0] * 80
+    model.hold_final(3, False)
+    assert early + model.take_outputs(3) == alone_large(cfg, words)
+
+
+def test_all_invalid_after_a_train_step_with_no_allowed_candidate():
+    """4-state TCM 8-PSK, every SUBSET entry 0 and KNOWN entry 1 = 1: no subset holds a
+    symbol whose low Z bits are 01, so the second TRAIN step has no valid candidate. The
+    winner is then y = 0 at every destination and the best state is 0 from there on."""
+    cfg = gen_cases.tcm4_cfg(pre_len=3, tail_len=0, tb_depth=8)
+    cfg.subset[:8] = [0] * 8
+    cfg.known[:3] = [0, 1, 0]
+    rng = np.random.default_rng(5)
+    samples = [(int(rng.integers(-30, 30)), int(rng.integers(-30, 30))) for _ in range(80)]
+    engine = Engine(LARGE, cfg, 1, cfg.init_taps, 0, 0)
+    engine.step(*samples[0], STEP_TRAIN, 0)
+    # Both branches of state 0 carry subset 0, which holds the known label 0
+    assert [bool(v) for v in engine.valid[0]] == [True, True, False, False]
+    for j in range(1, 40):
+        kind = STEP_TRAIN if j < 3 else STEP_DATA
+        engine.step(*samples[2 * j], kind, cfg.known[j] if j < 3 else 0)
+        assert not engine.valid[0].any()
+        assert int(engine.best_state[j][0]) == 0
+        assert [int(engine.hist_win[j][0, d]) for d in range(4)] == [0] * 4
+
+    # The whole burst still sends its 37 data beats and a status record that is not short
+    _, status, beats, _ = run_burst("large", cfg, samples)
+    assert sum(1 for b in beats if b[1] == 0) == 37 and not status["short"]
+
 # Traceback blocks
 def test_traceback_block_rule():
     """Blocks of 32 DATA symbols leave when step min(j_last + tb_depth, N - 1) is done,
