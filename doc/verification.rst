@@ -504,6 +504,30 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - a disable with burst A current, a complete burst D and an open burst E queued. A is
        aborted and E dropped whole, and D stays queued while the context is disabled, also
        once the output is released, and runs after the enable.
+   * - ``top_abort_due_reset_large``, ``top_abort_due_reset_small``,
+       ``top_abort_due_disable_large``, ``top_abort_due_disable_small``
+     - both
+     - 4-state QPSK in bypass with tb_depth 8 and a burst of 80 samples, so both blocks
+       start at e = 39. With the output held, two one-sample bursts fill the context's
+       status-record room, every symbol step issues and FINAL waits. CTRL.reset, or a
+       disable, then aborts the burst. All 40 data beats must come before the aborted
+       status, which holds the state after step 39, and the saved state is unchanged.
+   * - ``top_abort_due_tail_large``, ``top_abort_due_tail_small``
+     - both
+     - the same with tail_len 8 and tb_depth 2, aborted by CTRL.reset after the TAIL steps.
+       The one block is due from step 33 and its 32 data beats must be sent.
+   * - ``top_abort_due_clamped_large``, ``top_abort_due_clamped_small``
+     - both
+     - the same with 80 symbols in three blocks and tb_depth 20, so block 0 starts at 51
+       and blocks 1 and 2 at 79 (block 1 clamped), aborted by a disable after step 79.
+       All 80 data beats must be sent.
+   * - ``top_tcm_empty_subset_large``, ``top_tcm_empty_subset_small``
+     - both
+     - 4-state TCM 8-PSK trained from state 0 with every SUBSET entry 0 and KNOWN entries
+       0 and 1 set to 0 and 1, so the second TRAIN step has no allowed candidate and every
+       survivor stays invalid (winner y = 0, best state 0). The burst must decode as the
+       model does with no assertion firing, and the next burst with the proper code after
+       a new commit must decode.
    * - ``top_frozen_write``
      - small
      - SLVERR on writes to a frozen configuration until INIT takes it
@@ -711,6 +735,18 @@ and ``hold_traceback``. The status beats of the aborted burst (the best survivor
 47) and the reads of DROPPED check it. Block 0 of the aborted burst was due when the abort
 took effect, although no walker had taken it, so the three cases expect its data beats
 ahead of the status beats (interface specification, section Errors).
+
+The ``top_abort_due`` cases need an abort that lands after the last symbol step and before
+FINAL, a window of a few dozen cycles when the output flows. We widen it with the
+status-record room of egress (Design review, section Found during integration, I3). With
+the output held, two one-sample bursts of the context leave their status records waiting,
+and burst control issues no FINAL for the context until a record has left. The symbol
+steps of the next burst still issue, so its blocks all fall due, and the CTRL write lands
+in the window however long the steps take. The generator tells the model with
+``hold_final``. The status beats of the aborted burst (the best survivor after step N - 1)
+check that every step ran and that FINAL came after the abort. Two records per context is
+the room that the design review gives. With more room, FINAL would run before the write
+and the cases would fail on a status record without the aborted flag.
 
 The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
 in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that

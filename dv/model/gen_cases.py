@@ -6640,6 +6640,181 @@ CASES.update({
 })
 
 
+
+# Aborts that land after a block is due and before the FINAL step, and a TRAIN step with no
+# allowed candidate
+DUE_ABORT_SEED = ch.SEED_CASES + 500
+EMPTY_SUBSET_SEED = ch.SEED_CASES + 510
+DUE_ABORT_OFFSETS = {f"abort_due_{kind}_{build}": index + (10 if build == "small" else 0)
+                     for index, kind in enumerate(("reset", "disable", "tail", "clamped"))
+                     for build in ("large", "small")}
+DUE_CHANNEL = [1.0, 0.3 + 0.1j]
+DUE_CONTEXT = {"large": 37, "small": 6}
+# Status records that fill the record room of one context
+ROOM_RECORDS = 2
+# Every symbol step of a burst of 80 symbols that runs alone issues well within this
+ALL_STEPS = 8000
+
+
+def due_abort_cfg(**fields) -> ContextConfig:
+    """4-state QPSK DFSE with L = 1, LMS, bypass, pre_len = tail_len = 0 and tb_depth 8"""
+    base = dict(m_log=2, n=2, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01), g1=g1_word(0.05),
+                pre_len=0, tail_len=0, tb_depth=8, lock_thr=40)
+    base.update(fields)
+    cfg = ContextConfig(**base)
+    set_taps(cfg, DUE_CHANNEL)
+    return cfg
+
+
+def due_abort_case(build: str, abort: str, fields: dict, n_symbols: int, summary: str,
+                   name: str) -> Case:
+    """One burst whose every symbol step issues while its FINAL step cannot, then an abort.
+
+    A first burst decodes normally and writes the saved state. Then the output is held and
+    two one-sample bursts (short, odd) leave their status records waiting, which fills the
+    context's record room, so burst control issues no FINAL for the context until the
+    output moves again. The next burst runs every symbol step, so every block is due, and
+    the CTRL write then aborts it before FINAL. The model is told where FINAL waits."""
+    case = Case(name, build, summary)
+    rng = np.random.default_rng(DUE_ABORT_SEED + DUE_ABORT_OFFSETS[name])
+    ctx = DUE_CONTEXT[build]
+    cfg = due_abort_cfg(**fields)
+    _, first = make_labels(cfg, 60, rng)
+    _, labels = make_labels(cfg, n_symbols, rng)
+    _, last = make_labels(cfg, 50, rng)
+    depth = max(cfg.tb_depth, cfg.sova_win - 1)
+    end = n_symbols - cfg.tail_len
+    starts = [min(min(first_symbol + 31, end - 1) + depth, n_symbols - 1)
+              for first_symbol in range(cfg.pre_len, end, 32)]
+    case.comment(f"aborted burst: N = {n_symbols}, traceback starts {starts}")
+    case.configure({ctx: cfg})
+    case.burst(ctx, channel_words(2, first, DUE_CHANNEL, 22, rng), data_labels=data_part(cfg, first))
+    case.sync()
+    case.idle(SETTLE)
+    case.saved_state(ctx)
+
+    case.comment("hold the output and fill the record room with two short bursts")
+    case.hold()
+    for _ in range(ROOM_RECORDS):
+        case.send(ctx, channel_words(2, first[:1], DUE_CHANNEL, 22, rng)[:1])
+    case.idle(2000)
+
+    case.comment("every symbol step of the burst issues, and FINAL waits for record room")
+    case.model.hold_final(ctx, True)
+    words = channel_words(2, labels, DUE_CHANNEL, 22, rng)
+    case.send(ctx, words, data_labels=data_part(cfg, labels))
+    case.idle(ALL_STEPS)
+    runner = case.model.contexts[ctx].runner
+    assert runner.steps == n_symbols and runner.status is None
+    assert runner.next_block == len(starts)
+
+    case.comment(f"{abort} before FINAL: every block is due, so every data beat is sent")
+    if abort == "reset":
+        case.write(case.ctx_addr(ctx, CTRL), CTRL_ENABLE | CTRL_RESET)
+    else:
+        case.enable(ctx, False)
+    assert case.model.contexts[ctx].runner is None
+    case.idle(200)
+    case.model.hold_final(ctx, False)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    case.read(case.ctx_addr(ctx, ERR), 0x10)
+    case.read(case.ctx_addr(ctx, LAST_FLAGS))
+    case.read(case.ctx_addr(ctx, SYMBOLS))
+    case.read(case.ctx_addr(ctx, BURSTS))
+    case.read(case.ctx_addr(ctx, DROPPED))
+    case.comment("the aborted burst leaves the saved state of the first burst")
+    case.saved_state(ctx)
+
+    case.comment("the next burst decodes")
+    if abort == "disable":
+        case.enable(ctx, True)
+    case.burst(ctx, channel_words(2, last, DUE_CHANNEL, 22, rng), data_labels=data_part(cfg, last))
+    case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+    check_decoded(case, ctx, 0.02)
+    return case
+
+
+def case_abort_due_end_blocks(build: str, abort: str) -> Case:
+    what = "CTRL.reset" if abort == "reset" else "a disable"
+    return due_abort_case(
+        build, abort, {}, 40,
+        f"{what} after the last symbol step and before FINAL of a burst of 80 samples with "
+        "tb_depth 8: block 0 (symbols 0 to 31) and block 1 (32 to 39) both start at e = 39 "
+        "and are due, so all 40 data beats precede the aborted status",
+        f"abort_due_{abort}_{build}")
+
+
+def case_abort_due_tail(build: str) -> Case:
+    return due_abort_case(
+        build, "reset", dict(tail_len=8, tb_depth=2), 40,
+        "CTRL.reset after the TAIL steps and before FINAL, with tail_len 8 and tb_depth 2: "
+        "the one block (symbols 0 to 31) is due from step 33, so its 32 data beats precede the "
+        "aborted status", f"abort_due_tail_{build}")
+
+
+def case_abort_due_clamped(build: str) -> Case:
+    return due_abort_case(
+        build, "disable", dict(tb_depth=20), 80,
+        "a disable after all 80 symbol steps of a burst of three blocks and before FINAL, with "
+        "tb_depth 20: block 0 starts at 51, and block 1 (clamped) and block 2 at 79, so all 80 "
+        "data beats precede the aborted status", f"abort_due_clamped_{build}")
+
+
+def case_tcm_empty_subset(build: str) -> Case:
+    case = Case(f"tcm_empty_subset_{build}", build,
+                "4-state TCM 8-PSK, trained from state 0, every SUBSET entry 0, pre_len 3 and "
+                "KNOWN entries 0 and 1 set to 0 and 1: no subset holds a label whose low bits are "
+                "01, so the second TRAIN step has no valid candidate, every survivor is invalid "
+                "from there on (winner y = 0, best state 0), then the proper code decodes again")
+    rng = np.random.default_rng(EMPTY_SUBSET_SEED + (0 if build == "large" else 1))
+    ctx = DUE_CONTEXT[build]
+    proper = tcm4_cfg(pre_len=3)
+    path, labels = make_labels(proper, 70, rng)
+    empty = tcm4_cfg(pre_len=3)
+    empty.subset[:8] = [0] * 8
+    empty.known[0], empty.known[1], empty.known[2] = 0, 1, proper.known[2]
+    _, next_labels = make_labels(proper, 60, rng, preamble=path)
+    case.configure({ctx: empty})
+    case.burst(ctx, channel_words(3, labels, [1.0], 18, rng))
+    case.sync()
+    case.idle(SETTLE)
+    assert case.model.contexts[ctx].runner is None
+    case.counters(ctx)
+    case.comment(f"context {ctx} switches to the proper code")
+    case.load(ctx, proper)
+    case.commit(ctx, keep_enable=True)
+    case.idle(CHECK_WAIT)
+    case.read(case.ctx_addr(ctx, STATUS), STATUS_CHECK_MASK)
+    case.burst(ctx, channel_words(3, next_labels, [1.0], 18, rng),
+               data_labels=data_part(proper, next_labels))
+    case.sync()
+    case.idle(SETTLE)
+    case.counters(ctx)
+    return case
+
+
+CASES.update({
+    f"abort_due_{abort}_{build}": (lambda build=build, abort=abort:
+                                   case_abort_due_end_blocks(build, abort))
+    for build in ("large", "small") for abort in ("reset", "disable")
+})
+CASES.update({
+    f"abort_due_tail_{build}": (lambda build=build: case_abort_due_tail(build))
+    for build in ("large", "small")
+})
+CASES.update({
+    f"abort_due_clamped_{build}": (lambda build=build: case_abort_due_clamped(build))
+    for build in ("large", "small")
+})
+CASES.update({
+    f"tcm_empty_subset_{build}": (lambda build=build: case_tcm_empty_subset(build))
+    for build in ("large", "small")
+})
+
 # Cases with FILL and OVERFILL, which only the room testbench runs
 ROOM_CASES = {"queue_room_small", "queue_reset_small"}
 
