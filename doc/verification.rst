@@ -744,9 +744,9 @@ and burst control issues no FINAL for the context until a record has left. The s
 steps of the next burst still issue, so its blocks all fall due, and the CTRL write lands
 in the window however long the steps take. The generator tells the model with
 ``hold_final``. The status beats of the aborted burst (the best survivor after step N - 1)
-check that every step ran and that FINAL came after the abort. Two records per context is
-the room that the design review gives. With more room, FINAL would run before the write
-and the cases would fail on a status record without the aborted flag.
+check that every step ran and that FINAL came after the abort. The cases rely on a room
+of two records per context. With more room, FINAL would run before the write and the cases
+would fail on a status record without the aborted flag.
 
 The block has two resets, ``rst_n`` and a context's CTRL.reset. Each is tested alone,
 in mid-traffic, and with accesses in the first cycle after it ends. For CTRL.reset that
