@@ -494,6 +494,8 @@ frame ahead of the rotator (exactly as ε of Front filter, from w's θ), stores:
   that came with the sample that w rotated in this step
 - τ(d) = τ'(w), δ(d) = δ'(w), and r(d), r'(d) from r_next and r'_next of w
 
+The saturation of φ_t is not counted.
+
 With two antennas the detector sums both antennas exactly before its one rounding:
 
 - φ_t(d) = sat_16(rnd(Σ_a (ε_a.re·r'_a(w).re + ε_a.im·r'_a(w).im), 2))
@@ -654,7 +656,8 @@ the winning symbol a (label l) and error e:
 - ω(d) = sat_24(ω(s) + rnd(γ2·φ, 10))
 - timing epoch, when enabled: φ_t(d), τ(d), δ(d), r(d) and r'(d) as in Timing epoch
 
-A tap update that saturates any component counts one saturation event for the context.
+A tap update that saturates any component counts one saturation event for the context,
+and every destination counts, valid or not. The saturation of φ and ω is not counted.
 Register values for a normalized LMS step μ_n are about ``μ = μ_n·2^25/576``, so 0.01 is
 583. With points of magnitude 24 the detector gives φ ≈ 144·Δθ for a phase error Δθ in
 radians, so the gains are γ1 ≈ γ1_n·74168 and γ2 ≈ γ2_n·18986000 for normalized loop
@@ -963,13 +966,12 @@ The decided symbols come from block traceback. The DATA symbols of a burst are s
 blocks of 32 (the last one may be shorter). Symbols are counted from 0 at the first TRAIN
 step. The traceback of a block starts at step e = min(j_last + d, N - 1), where j_last is
 the block's last symbol and d = max(tb_depth, sova_win - 1), from the best state after
-step e. A block is due once step e has issued, and its traceback starts when a traceback
-walker takes it, which can be later while the output is held and every walker's buffers are
-full. At every step j on
-the way back, the path's state d_j gives the stored winner of that step: the symbol
-label of the winning candidate is the decided symbol of step j, and d_(j-1) is the
-winning predecessor p_y. Blocks of a context leave in order, and each block is sent in
-symbol order.
+step e. A block is due once step e has issued and, when e = N - 1, the burst's TLAST is
+queued. Its traceback starts when a traceback walker takes it, which can be later while
+the output is held and every walker's buffers are full. At every step j on the way back,
+the path's state d_j gives the stored winner of that step: the symbol label of the winning
+candidate is the decided symbol of step j, and d_(j-1) is the winning predecessor p_y.
+Blocks of a context leave in order, and each block is sent in symbol order.
 
 Soft output
 ~~~~~~~~~~~
@@ -1302,9 +1304,11 @@ Registers
 
 Global registers sit at the bottom of the address space, and context c has a 1 KiB block
 at ``0x1000 + c·0x400``. Every register is 32 bits wide and honours ``wstrb`` bytewise.
-Reads of unused addresses inside a block return 0 with OKAY. Accesses to a context that
-the build does not have, or above the last block, return SLVERR, and writes there have no
-effect.
+Every address names a 32-bit word, and the low two address bits are ignored. Reads of
+unused addresses inside a block return 0 with OKAY. Writes to RO registers and to unused
+addresses are answered OKAY and change nothing, and bits that no field names read 0.
+Accesses to a context that the build does not have, or above the last block, return
+SLVERR, and writes there have no effect.
 
 .. list-table:: Global registers
    :header-rows: 1
@@ -1427,7 +1431,8 @@ effect.
      - KNOWN
      - pending
      - eight 4-bit labels per word, entry j in bits 4(j mod 8)+3 : 4(j mod 8). Entries
-       0 .. 63 are preamble symbols and 64 .. 79 are tail labels
+       0 .. 63 are preamble symbols and 64 .. 79 are tail labels. TRAIN symbol j uses
+       entry j, and TAIL step t, counted from 0 at symbol N - tail_len, uses entry 64 + t
    * - 0x0C0 .. 0x0FC
      - FF_INIT_TAPS
      - pending
@@ -1502,6 +1507,9 @@ effect.
 
 Counters are 32 bits and saturate. Every register but ID, BUILD0 and BUILD1 resets to 0.
 
+SUBSET entries must be below 2^Z, KNOWN preamble labels below M and init_state below S,
+and the build check does not test them. A tail label of U or more allows no candidate.
+
 Configuration life cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1518,14 +1526,15 @@ CTRL.enable is live and is not part of the pending copy. Setting it runs the poo
 again against every other context that is enabled, frozen or still owns rows, and a
 failure leaves enable clear with ERR bit 0 and GLB_ERR bit 0. The write response of a
 CTRL write that sets enable comes once this check has finished, so samples sent after the
-response find the context enabled. A context owns the union of its frozen range and its
-active range, and both are compared on each side: the ranges of the context under check
-with every range of each other context that is frozen, enabled or still has work in
-flight. CTRL.reset aborts the
-current burst and drops what is left of it (see Ingress flow control). Written with bit 0
-set it leaves the context enabled, and it keeps every configuration copy and the saved
-state with ``SAVED_ANTENNAS`` (see INIT values). Every reason that applies
-is set in STATUS 17:8. A context enabled with no frozen or active configuration drops its samples as a disabled context does.
+response find the context enabled. A write that sets commit and enable together runs the
+commit's check first and then the enable's. A context owns the union of its frozen range
+and its active range, and both are compared on each side: the ranges of the context under
+check with every range of each other context that is frozen, enabled or still has work in
+flight. CTRL.reset aborts the current burst and drops what is left of it (see Ingress
+flow control). Written with bit 0 set it leaves the context enabled, and it keeps every
+configuration copy and the saved state with ``SAVED_ANTENNAS`` (see INIT values). Every
+reason that applies is set in STATUS 17:8. A context enabled with no frozen or active
+configuration drops its samples as a disabled context does.
 
 .. list-table:: Build check reasons (STATUS 17:8)
    :header-rows: 1
@@ -1549,7 +1558,8 @@ is set in STATUS 17:8. A context enabled with no frozen or active configuration 
      - C·U above the build's table size
    * - 14
      - a pool range passes the end of its pool or overlaps a range owned by another
-       context that is enabled, frozen or still has work in flight
+       context that is enabled, frozen or still has work in flight. When reason 8 is set,
+       reason 14 may or may not be set.
    * - 15
      - a feature that this release does not contain is selected (see Features)
    * - 16
@@ -1569,9 +1579,10 @@ passes. In the small build the same limits are L = 1 and N_f = 4.
 A context owns rows slot_base .. slot_base + S/G - 1 of the slot pool, where G is the
 survivors per issue cycle of its geometry. The pool has 512 rows in the large build and
 128 in the small build. A context whose record selects RLS also owns rows
-rls_base .. rls_base + S/G - 1 of the RLS pool, which has 256 rows in the large build
-(the small build has none). Both ranges are checked at commit and at enable in the same
-way, each against the ranges of its own pool. For example, a 64-state QPSK RLS context
+rls_base .. rls_base + S/G - 1 of the RLS pool, which has 256 rows in the large build.
+The small build has no RLS pool and checks no RLS range, so a record there that selects
+RLS is refused with reason 10, and its RLS base never sets reason 14. Both ranges are
+checked at commit and at enable in the same way, each against the ranges of its own pool. For example, a 64-state QPSK RLS context
 has G = 4, so it owns 16 rows of each pool, and at most 16 such contexts fit the RLS
 pool. A disabled context keeps its rows until its last survivor write
 and its last traceback block have finished.
@@ -1605,7 +1616,7 @@ Errors
        control (section Drops) gives
    * - write to a frozen configuration
      - SLVERR, ERR bit 1, GLB_ERR bit 5, configuration unchanged
-   * - arithmetic saturation
+   * - saturation of a counted quantity (see the sections)
      - saturates, SATURATION counter, ERR bit 5, GLB_ERR bit 4
 
 An aborted burst sends the data beats of every block that was due when the abort took
@@ -1621,6 +1632,9 @@ Requests that meet
      - outcome
    * - register write and take of the frozen copy in one cycle
      - write refused with SLVERR
+   * - write to a pending register while the check of a commit or enable of its context
+       runs (STATUS bit 3)
+     - write refused with SLVERR, ERR bit 1, GLB_ERR bit 5, as a frozen write is
    * - commit while the check of an earlier commit runs
      - ignored
    * - software write of GLB_ERR or ERR and a hardware event on the same bit
