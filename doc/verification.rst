@@ -2393,13 +2393,16 @@ M021, changes the class header that every C++ file includes through the precompi
 header, so the whole model recompiles (130 s). Unmerged output costs ``make test`` nothing
 (982 against 990 CPU seconds for the coverage builds of the six tests).
 
-When an edit elsewhere moves a line, the runner finds the row again by its exact old text,
+When an edit elsewhere moves a line, the runner finds the row again by its old text,
 provided exactly one line of the file holds it, and prints the row as moved with its new
-line. ``scripts/mutants.py run --mark`` writes the new line numbers into the table. A row
+line. Lines are compared without their comments and with every run of whitespace taken
+as one space, so a Verible pass that realigns a line moves the row at most. ``draw`` keeps
+only lines whose text stands once in the file under the same comparison.
+``scripts/mutants.py run --mark`` writes the new line numbers into the table. A row
 whose text is gone, or whose mutation no longer builds, is printed and does not fail the
 run, and ``--mark`` records it as ``removed: line gone`` or ``removed: does not build``.
-Old and new text are never edited. Text that now stands on several lines of the file is
-reported as ambiguous and fails the run until the row is settled by hand.
+The runner never edits old or new text. Text that now stands on several lines of the file
+is reported as ambiguous and fails the run until the row is settled by hand.
 
 One row is waived as equivalent with a written reason (M009, in the phase detector's
 saturation). M012, waived for the same reason, was marked removed when two-antenna

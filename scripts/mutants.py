@@ -25,7 +25,8 @@ HEADER = """\
 # Mutant table. Every row is a deliberate bug planted in a copy of the RTL under build/mutants/,
 # never in the product, to show that its test catches it.
 # Rows are added only by scripts/mutants.py draw. A row leaves only when it does not build or its
-# line is gone. The status column is empty, "removed: <why>", "equivalent: <proof>" or
+# line is gone. A line is found by its old text, with runs of whitespace compared as one space.
+# The status column is empty, "removed: <why>", "equivalent: <proof>" or
 # "waived: <reason>". At most two rows are waived.
 """
 
@@ -110,6 +111,12 @@ def split_comment(line):
     return (line, "") if pos < 0 else (line[:pos], line[pos:])
 
 
+def code_text(line):
+    """Code of a line without its comment, with every run of whitespace made one space, so that
+    a reformat leaves a row's text the same."""
+    return re.sub(r"\s+", " ", split_comment(line)[0].strip())
+
+
 def read_table(path):
     rows = []
     if not path.exists():
@@ -145,8 +152,8 @@ def candidate_lines(path, rel):
             continue
         found.append((rel, number, code.strip()))
     # Only text that stands once in its file, so a row is found again after its line moves
-    texts = [split_comment(line)[0].strip() for line in lines]
-    return [item for item in found if texts.count(item[2]) == 1]
+    texts = [code_text(line) for line in lines]
+    return [item for item in found if texts.count(code_text(item[2])) == 1]
 
 
 def added_lines(root, rel, revision):
@@ -338,11 +345,13 @@ def fresh_copy(root, copy):
 
 
 def locate(row, lines):
-    """Line of the row's old text: its own line, else the one line that holds exactly that text."""
+    """Line of the row's old text: its own line, else the one line that holds that text.
+    Whitespace runs compare equal, so a reformat moves a row and never loses it."""
     number = int(row["line"])
-    if number <= len(lines) and split_comment(lines[number - 1])[0].strip() == row["old"]:
+    old = code_text(row["old"])
+    if number <= len(lines) and code_text(lines[number - 1]) == old:
         return number, "in place"
-    found = [n for n, line in enumerate(lines, 1) if split_comment(line)[0].strip() == row["old"]]
+    found = [n for n, line in enumerate(lines, 1) if code_text(line) == old]
     if len(found) == 1:
         return found[0], "moved"
     return None, "line gone" if not found else f"ambiguous, {len(found)} lines match"
