@@ -2347,16 +2347,32 @@ old and new text and the test that must catch it, and ``make mutants`` applies e
 to a copy of the tree under ``build/mutants`` and runs that test there. The product is
 never changed. Rows were drawn with ``scripts/mutants.py draw`` per unit as the unit's
 own tests first passed: 30 rows over the first units, then four each for ``fm_ffe``,
-``fm_sova``, ``fm_est_rls`` and the SOVA window unit, 46 in all, then the second draw
-below, 61 in all, four rows for the timing epoch unit, 65 in all, and the third draw
-below, 67 in all. Six rows are marked
-removed because their lines are gone (M024, M026, M027, M028 and M030 when the register
-slave and the register block were rewritten, and M045 when
-``win_label`` of ``fm_sova`` changed its type), which left 59 rows that run. When the RLS
-lane gained its two stages, the rank-one products of M041 and M042 were split into halves
-and their lines went, so they were marked removed and a third draw added two rows on the
-new lane (``--seed-name third_draw_rls_lane_stages --files rtl/fm_est_rls_lane.sv:2``,
-M066 and M067, both caught by ``fm_est_tb``), 59 rows again. The unit name
+``fm_sova``, ``fm_est_rls`` and the SOVA window unit, the second draw below (15 rows),
+four rows for the timing epoch unit, two rows on the RLS lane after it gained its two
+stages (``--seed-name third_draw_rls_lane_stages --files rtl/fm_est_rls_lane.sv:2``, M066
+and M067, both caught by ``fm_est_tb``), and six rows on the lines that two-antenna
+combining added to ``fm_branch``, ``fm_est`` and ``fm_phase`` (M068 to M073, drawn with
+``--changed-since``). That makes 73 rows. Eight of them are marked removed because their
+lines are gone, and the other 65 run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - line that went
+   * - M012
+     - a saturation bound of the phase detector, rewritten for two-antenna combining
+   * - M026
+     - ``s_axil_arready`` of the register slave, now a register of its own
+   * - M027, M028, M030
+     - the per-context drop test of ``fm_regs_stats``, and the ``ErrRefused`` set and the
+       ``reset_q`` clear of ``fm_regs``
+   * - M041, M042
+     - two rank-one products of the RLS lane, now split into halves
+   * - M045
+     - the declaration of ``win_label`` in ``fm_sova``, which changed its type
+
+The unit name
 ``fm_sova`` also takes ``fm_sova_select`` and ``fm_sova_update``, so the four rows of
 ``rtl/fm_sova.sv`` (M043 to M046) were drawn with ``--root`` on a tree that holds only that
 file, ``--seed-name fm_sova_win`` and ``--tests fm_sova=fm_sova_win_tb``.
@@ -2401,13 +2417,17 @@ only lines whose text stands once in the file under the same comparison.
 ``scripts/mutants.py run --mark`` writes the new line numbers into the table. A row
 whose text is gone, or whose mutation no longer builds, is printed and does not fail the
 run, and ``--mark`` records it as ``removed: line gone`` or ``removed: does not build``.
-The runner never edits old or new text. Text that now stands on several lines of the file
-is reported as ambiguous and fails the run until the row is settled by hand.
+The runner never edits old or new text. Text that now stands on several lines of the file is reported as ambiguous and fails the
+run until the row is settled by hand. M024 (``if (!rst_n) begin`` of the register slave)
+is such a row. Its text stands on four lines, so it is found only on its own line, the
+reset branch of the block that holds the ready and buffer flags (``git blame`` traces that
+line to the one the row was drawn on). Once that line moves, the row must be renumbered
+by hand. ``python3 scripts/mutants.py run --ids M024,M062 --jobs 2`` took 81 s. Assertion
+``a_ready_low_in_reset`` of ``fm_regs_axil`` stops ``fm_regs_tb`` on M024, and the
+``rot_valid`` check of ``fm_timing_small_tb`` catches M062.
 
 One row is waived as equivalent with a written reason (M009, in the phase detector's
-saturation). M012, waived for the same reason, was marked removed when two-antenna
-combining rewrote its line, as was M062. Six more are proved equivalent (M036, M038, M050, M061, M064
-and M065).
+saturation). Six more are proved equivalent (M036, M038, M050, M061, M064 and M065).
 For a row whose status begins with ``equivalent``, ``make mutants`` runs ``eqy`` with the
 script ``dv/mutants/<file>.eqy`` of the row's RTL file, reading the unchanged tree as gold
 and the mutated copy as gate, and the row passes only when eqy reports PASS. An eqy error
@@ -2415,15 +2435,14 @@ or time-out (20 minutes by default) is no proof. The runner reports a listed row
 neither caught nor proved as known, and such a row does not fail the run. M033 widens a
 register of ``fm_ffe_shared`` by two entries that nothing reads, so no simulation can see
 it. It is caught by ``unit_lint_ffe``, which runs Verilator ``-Wall`` and slang on
-``fm_ffe`` and fails on the width warning. M045 widened ``win_label`` of ``fm_sova`` in the
-same way and was removed when its line went. The runner counts the waivers and fails on
+``fm_ffe`` and fails on the width warning. The runner counts the waivers and fails on
 more than two.
 
 Later draws only add rows, and a draw is committed before its rows are ever run. The
-second draw covered the register slave and the register block, which lost M024, M026,
-M027, M028 and M030 when they were rewritten, and the files without a row, on the merged
-RTL, with ``--files``, which takes each file with its own count and keeps half of the rows
-in control logic over the whole draw:
+second draw covered the register slave and the register block, both rewritten since the
+first draw, and the files without a row, on the merged RTL, with ``--files``, which takes
+each file with its own count and keeps half of the rows in control logic over the whole
+draw:
 
 .. code-block:: sh
 
@@ -2433,8 +2452,8 @@ in control logic over the whole draw:
    rtl/fm_sova_select.sv:2,rtl/fm_smu_ring.sv:2
 
 It added 15 rows (M047 to M061). Before that draw the rows whose lines had moved were
-renumbered by their text (M011, M013, M043 to M046), and M027, M028 and M030 were marked
-removed because their lines are gone. Nine of the 15 new rows are caught. Six are not:
+renumbered by their text (M011, M013, M043 to M046). Nine of the 15 new rows are caught.
+Six are not:
 
 .. list-table::
    :header-rows: 1
