@@ -966,8 +966,8 @@ The decided symbols come from block traceback. The DATA symbols of a burst are s
 blocks of 32 (the last one may be shorter). Symbols are counted from 0 at the first TRAIN
 step. The traceback of a block starts at step e = min(j_last + d, N - 1), where j_last is
 the block's last symbol and d = max(tb_depth, sova_win - 1), from the best state after
-step e. A block is due once step e has issued and, when e = N - 1, the burst's TLAST is
-queued. Its traceback starts when a traceback walker takes it, which can be later while
+step e. A block is due once step e has issued and, when its start is clamped
+(j_last + d > N - 1), the burst's TLAST is queued. Its traceback starts when a traceback walker takes it, which can be later while
 the output is held and every walker's buffers are full. At every step j on the way back,
 the path's state d_j gives the stored winner of that step: the symbol label of the winning
 candidate is the decided symbol of step j, and d_(j-1) is the winning predecessor p_y.

@@ -849,9 +849,9 @@ pulse has been seen, the aborted FINAL must still be waiting 400 cycles later, a
 issue once the jobs are done.
 
 Its abort phases hold the traceback jobs of an aborted burst against the due rule of
-Traceback, written in the testbench: a block is due once step e has issued and, when
-e = N - 1, the burst's TLAST is queued, and an empty last job follows unless the last
-block was due. One QPSK context is aborted, once by ``ctx_reset`` and once by clearing
+Traceback, written in the testbench: a block is due once step e has issued and, when its
+start is clamped (j_last + d > N - 1), the burst's TLAST is queued, and an empty last job
+follows unless the last block was due. One QPSK context is aborted, once by ``ctx_reset`` and once by clearing
 ``ctx_enable``, after a chosen number of issued steps and before FINAL. The cases are two
 blocks that both start at step N - 1, a block due inside a tail of 8 and the same block
 one step before it is due, blocks clamped to N - 1 with N = 80, the same with a window of

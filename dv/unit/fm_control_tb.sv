@@ -1048,8 +1048,9 @@ module fm_control_tb;
   int abort_steps[Contexts];
   bit abort_tlast[Contexts];
 
-  // Jobs of an aborted burst. A block is due once step e has issued and, when e = N - 1, the
-  // burst's TLAST is queued. Unless the last block was due, an empty last job ends the burst.
+  // Jobs of an aborted burst. A block is due once step e has issued and, when its start is
+  // clamped (j_last + d > N - 1), the burst's TLAST is queued. Unless the last block was due,
+  // an empty last job ends the burst.
   function automatic void expected_abort_jobs(int c, fm_ctx_cfg_t cfg, burst_t b, geo_t geo,
                                               int burst_id, ref fm_tb_req_t jobs[$]);
     fm_tb_req_t all[$];
@@ -1058,10 +1059,13 @@ module fm_control_tb;
     foreach (all[i]) begin
       int j_last;
       int e;
+      int depth;
       if (all[i].count == '0) break;
+      depth = (int'(cfg.sova_win) - 1 > int'(cfg.tb_depth)) ? int'(cfg.sova_win) - 1 :
+          int'(cfg.tb_depth);
       j_last = int'(cfg.pre_len) + BlockLen * i + int'(all[i].count) - 1;
       e = j_last + int'(all[i].skip);
-      if (e >= abort_steps[c] || (e == b.n - 1 && !abort_tlast[c])) break;
+      if (e >= abort_steps[c] || (j_last + depth > b.n - 1 && !abort_tlast[c])) break;
       jobs.push_back(all[i]);
     end
     if (jobs.size() == 0 || !jobs[$].last) begin
