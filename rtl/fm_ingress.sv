@@ -95,6 +95,8 @@ module fm_ingress
   beat_t              skid_sample_q;
   logic  [CtxIdW-1:0] skid_ctx_q;
   logic               skid_last_q;
+  logic               skid_accept_q;
+  logic               beat_take;
   logic               skid_blocked;
   logic               skid_full;
   logic               skid_done;
@@ -106,22 +108,27 @@ module fm_ingress
   // therefore holds ready low for its one cycle.
   assign s_axis_tready = alive_q && !skid_full;
   assign skid_done = skid_valid_q && !skid_blocked;
+  assign beat_take = s_axis_tvalid && s_axis_tready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_valid_q <= 1'b0;
-    end else if (s_axis_tvalid && s_axis_tready) begin
+    end else if (beat_take) begin
       skid_valid_q <= 1'b1;
     end else if (skid_done) begin
       skid_valid_q <= 1'b0;
     end
   end
 
+  // A beat may wait here across a disable, reset or enable, but it arrived at its handshake.
+  // So we keep whether its context accepted samples then, and the stream position moves at the
+  // handshake too (mid_q below), not when the beat leaves.
   always_ff @(posedge clk) begin
-    if (s_axis_tvalid && s_axis_tready) begin
+    if (beat_take) begin
       skid_sample_q <= beat_t'(s_axis_tdata);
       skid_ctx_q <= s_axis_tuser;
       skid_last_q <= s_axis_tlast;
+      skid_accept_q <= ctx_accept[s_axis_tuser];
     end
   end
 
@@ -193,7 +200,7 @@ module fm_ingress
     beat_disabled = 1'b0;
     beat_write = 1'b0;
     if (skid_valid_q) begin
-      if (!ctx_accept[skid_ctx_q]) begin
+      if (!skid_accept_q) begin
         beat_dropped  = 1'b1;
         beat_disabled = 1'b1;
       end else if (discard_now[skid_ctx_q]) begin
@@ -260,9 +267,13 @@ module fm_ingress
       write_here = beat_write && skid_ctx_q == CtxIdW'(c);
       write_last = write_here && skid_last_q;
 
-      // Stream position and pairing
+      // Stream position at the handshake
+      if (beat_take && s_axis_tuser == CtxIdW'(c)) begin
+        mid_d[c] = !s_axis_tlast;
+      end
+
+      // Pairing, and the end of a discarded burst
       if (beat_here) begin
-        mid_d[c] = !skid_last_q;
         if (skid_last_q) begin
           discard_d[c] = 1'b0;
         end
@@ -601,6 +612,11 @@ module fm_ingress
     assert property (@(posedge clk) disable iff (!rst_n || !alive_q)
         !(flush_open[c] && pop_valid && pop_ctx == CtxIdW'(c) && tlasts_q[c] == '0));
   end
+
+  // The waiting beat set the stream position of its context at its handshake
+  a_skid_sets_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid_q |-> mid_q[skid_ctx_q] == !skid_last_q);
 
   a_blocked_beat_holds_ready :
   assert property (@(posedge clk) disable iff (!rst_n) skid_blocked |-> skid_full);

@@ -246,6 +246,47 @@ module fm_ingress_formal
     assert property (@(posedge clk) !rst_n || balance_q == BalanceW'(held_now));
   end
 
+  // A beat is judged by its handshake: it counts as dropped for a context that does not accept
+  // samples exactly when its context refused samples in that cycle, however long it waits.
+  logic skid_refused_q;
+
+  always_ff @(posedge clk) begin
+    if (s_axis_tvalid && s_axis_tready) begin
+      skid_refused_q <= !ctx_accept[s_axis_tuser];
+    end
+  end
+
+  // The input is in mid-burst from the handshake of a beat without TLAST to the handshake of
+  // the next beat with TLAST, and only then does a disable or enable drop the open burst.
+  logic [Contexts-1:0] mid_burst_q;
+  logic [Contexts-1:0] accept_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mid_burst_q <= '0;
+      accept_before_q <= '0;
+    end else begin
+      accept_before_q <= ctx_accept;
+      if (s_axis_tvalid && s_axis_tready) begin
+        mid_burst_q[s_axis_tuser] <= !s_axis_tlast;
+      end
+    end
+  end
+
+  if (CheckAccounting) begin : g_handshake
+    a_refused_at_handshake :
+    assert property (@(posedge clk)
+        !rst_n || !dut.skid_valid_q ||
+        skid_refused_q == (dut.skid_done && dut.beat_dropped && dut.beat_disabled));
+
+    for (genvar c = 0; c < Contexts; c++) begin : g_open
+      a_open_burst_by_handshake :
+      assert property (@(posedge clk)
+          !rst_n || dut.flush_open[c] == (mid_burst_q[c] && !dut.flush_all[c] &&
+          accept_before_q[c] != ctx_accept[c]));
+    end
+  end
+
   // Queue order of one context: a written pair comes back at the pop that its place in the
   // queue gives it, unless a skip or a flush takes its burst first.
   logic               track_write;

@@ -1162,6 +1162,227 @@ module fm_control_tb;
     end
   endtask
 
+  // Beats that wait in the input register across a disable, reset or enable. A beat arrives at
+  // its handshake, so these cases take the drop rules of the interface specification with the
+  // waiting beat already arrived. The sender ignores room so that the input register holds a
+  // beat that completes a place of a full queue, and held jobs stop the steps after a full
+  // ring.
+  localparam int WaitGuard = 40000;
+
+  int dropped_mark;
+  int drop_count_mark;
+
+  // Every dropped sample counts in DROPPED, and those dropped for a context that did not
+  // accept samples also in DROP_COUNT
+  task automatic check_drops(int c, int dropped, int counted, string what);
+    int dropped_now;
+    int counted_now;
+    dropped_now = drops_discard[c] + drops_disabled[c] - dropped_mark;
+    counted_now = drops_disabled[c] - drop_count_mark;
+    check(dropped_now == dropped && counted_now == counted, $sformatf(
+          "%s: DROPPED +%0d and DROP_COUNT +%0d, expected +%0d and +%0d",
+          what,
+          dropped_now,
+          counted_now,
+          dropped,
+          counted
+          ));
+  endtask
+
+  // CTRL changes land between clock edges, away from the edge at which the waiting beat is
+  // judged, so that the unit's assertions and its flops see the same cycle
+  task automatic set_enable(int c, bit value);
+    @(negedge clk);
+    ctx_enable[c] = value;
+  endtask
+
+  task automatic pulse_reset(int c);
+    @(negedge clk);
+    ctx_reset[c] = 1'b1;
+    @(negedge clk);
+    ctx_reset[c] = 1'b0;
+  endtask
+
+  // Fresh scoreboard of c, so that a failed case leaves nothing to the next one
+  task automatic start_waiting_case(int c, string what);
+    phase_name = what;
+    dropped_mark = drops_discard[c] + drops_disabled[c];
+    drop_count_mark = drops_disabled[c];
+    last_job_seen[c] = 1'b0;
+    expected[c].delete();
+    status_log[c].delete();
+    saved_log[c].delete();
+    final_sent[c].delete();
+    jobs_seen[c].delete();
+    started_log[c].delete();
+  endtask
+
+  // Until the burst running on c has stopped after a full ring, the sender is out of beats and
+  // the input register holds a beat that waits for a place of c
+  task automatic wait_for_waiting_beat(int c, string what);
+    int guard;
+    guard = 0;
+    while (!(running[c] && next_index[c] == int'(CFG.ring_rows) && lane[c].size() == 0 &&
+             !s_axis_tready) && guard < WaitGuard) begin
+      @(posedge clk);
+      guard++;
+    end
+    wait_cycles(100);
+    check(running[c] && next_index[c] == int'(CFG.ring_rows) && !s_axis_tready, $sformatf(
+          "%s: ctx %0d stopped after %0d of %0d steps with tready %0b, expected a waiting beat",
+          what,
+          c,
+          next_index[c],
+          CFG.ring_rows,
+          s_axis_tready
+          ));
+  endtask
+
+  // Until the aborted burst has sent its status and its last job
+  task automatic wait_for_abort_end(int c, string what);
+    int guard;
+    guard = 0;
+    while ((running[c] || !last_job_seen[c]) && guard < WaitGuard) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < WaitGuard, $sformatf("%s: the aborted burst ended", what));
+    last_job_seen[c] = 1'b0;
+  endtask
+
+  // Burst A stalled with its last 13 places queued, burst B of 40 samples behind it with its
+  // TLAST beat waiting. A disable (and enable) or a reset aborts A and drops its 26 queued
+  // samples in DROPPED only. B's TLAST was handshaked before the write, so B is complete, the
+  // input is not in mid-burst, and B is kept and decoded. Burst C follows.
+  task automatic waiting_tlast_case(int c, bit by_reset);
+    string what;
+    burst_t aborted_burst;
+    int aborted_id;
+    what = by_reset ? "waiting TLAST, reset" : "waiting TLAST, disable";
+    start_waiting_case(c, what);
+    job_hold[c] = 1'b1;
+    send_burst(c, 2 * (int'(CFG.ring_rows) + 13));
+    send_burst(c, 40);
+    wait_for_waiting_beat(c, what);
+    aborted_burst = current[c];
+    aborted_id = burst_number[c];
+    aborted_now[c] = 1'b1;
+    if (by_reset) pulse_reset(c);
+    else set_enable(c, 1'b0);
+    wait_for_abort_end(c, what);
+    check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+    wait_cycles(100);
+    check_drops(c, 26, 0, {what, ", after the abort"});
+    check(s_axis_tready, $sformatf("%s: the TLAST beat of B left the input register", what));
+    set_enable(c, 1'b1);
+    job_hold[c] = 1'b0;
+    send_burst(c, 60);
+    wait_lanes_empty();
+    wait_idle(30000);
+    check(
+        started_log[c].size() == 2 && started_log[c][0].samples.size() == 40 &&
+              started_log[c][1].samples.size() == 60,
+        $sformatf("%s: B and C ran after A", what));
+    check_burst_results(c, started_log[c][0], burst_number[c] - 1, 1'b0, 1'b1);
+    check_burst_results(c, started_log[c][1], burst_number[c], 1'b0, 1'b1);
+    check_drops(c, 26, 0, {what, ", after B and C"});
+  endtask
+
+  // The waiting beat belongs to the running burst, whose TLAST has not been sent. The disable
+  // drops it with the burst's 64 queued samples and the first sample beside the queue, all in
+  // DROPPED only. Only the 14 beats sent after the disable count in DROP_COUNT.
+  task automatic waiting_current_case(int c);
+    string what;
+    int head;
+    int rest;
+    burst_t aborted_burst;
+    int aborted_id;
+    what = "waiting beat of the running burst, disable";
+    start_waiting_case(c, what);
+    job_hold[c] = 1'b1;
+    head = 2 * int'(CFG.ring_rows) + 2 * Pairs + 2;
+    send_burst_head(c, 2 * (int'(CFG.ring_rows) + 40), head);
+    wait_for_waiting_beat(c, what);
+    aborted_burst = current[c];
+    aborted_id = burst_number[c];
+    aborted_now[c] = 1'b1;
+    set_enable(c, 1'b0);
+    wait_for_abort_end(c, what);
+    check_burst_results(c, aborted_burst, aborted_id, 1'b1, 1'b0);
+    wait_cycles(100);
+    check_drops(c, 2 * Pairs + 2, 0, {what, ", no beat after the disable"});
+    send_rest(c);
+    wait_lanes_empty();
+    wait_cycles(50);
+    rest = 2 * (int'(CFG.ring_rows) + 40) - head;
+    check_drops(c, 2 * Pairs + 2 + rest, rest, {what, ", after the rest"});
+    set_enable(c, 1'b1);
+    job_hold[c] = 1'b0;
+    send_burst(c, 2 * 20);
+    wait_lanes_empty();
+    wait_idle(30000);
+    check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+    check(current[c].samples.size() == 40, $sformatf("%s: the burst after the enable ran", what));
+  endtask
+
+  // No current burst: A has ended but its jobs are not taken, so B of 33 places cannot start
+  // and its TLAST beat waits behind 32 queued places. The disable and the enable that follow
+  // find the input not in mid-burst and drop nothing, and B runs whole once A's jobs go.
+  task automatic waiting_next_case(int c);
+    string what;
+    int guard;
+    burst_t first_burst;
+    int first_id;
+    what = "waiting TLAST without a current burst";
+    start_waiting_case(c, what);
+    ready_percent = 0;
+    send_burst(c, 2 * 40);
+    guard = 0;
+    while (status_log[c].size() == 0 && guard < WaitGuard) begin
+      @(posedge clk);
+      guard++;
+    end
+    first_burst = current[c];
+    first_id = burst_number[c];
+    send_burst(c, 2 * (Pairs + 1));
+    wait_lanes_empty();
+    wait_cycles(100);
+    check(!running[c] && !s_axis_tready, $sformatf(
+          "%s: running %0b tready %0b, expected a waiting beat and no current burst",
+          what,
+          running[c],
+          s_axis_tready
+          ));
+    set_enable(c, 1'b0);
+    wait_cycles(100);
+    set_enable(c, 1'b1);
+    wait_cycles(100);
+    check_drops(c, 0, 0, {what, ", after the disable and the enable"});
+    check(!s_axis_tready, {what, ": the TLAST beat of B still waits"});
+    ready_percent = 70;
+    wait_idle(30000);
+    check_burst_results(c, first_burst, first_id, 1'b0, 1'b1);
+    check_burst_results(c, current[c], burst_number[c], 1'b0, 1'b1);
+    check(current[c].samples.size() == 2 * (Pairs + 1) && burst_number[c] == first_id + 1,
+          $sformatf("%s: B ran whole after A", what));
+    check_drops(c, 0, 0, {what, ", after B"});
+  endtask
+
+  task automatic waiting_beat_cases();
+    int c;
+    c = 7;
+    configure(c, make_cfg(2, 2, 2, 2, 0, 0, 0, 8, 250));
+    ctx_enable[c] = 1'b1;
+    respect_room = 1'b0;
+    tready_must_hold = 1'b0;
+    waiting_tlast_case(c, 1'b0);
+    waiting_tlast_case(c, 1'b1);
+    waiting_current_case(c);
+    waiting_next_case(c);
+    respect_room = 1'b1;
+    tready_must_hold = 1'b1;
+  endtask
+
   // Scenarios
   fm_ctx_cfg_t cfg_main;
   int base_count;
@@ -2121,6 +2342,9 @@ module fm_control_tb;
                timing_steps, timing_zero_pairs);
       check(timing_inits >= 10 && timing_zero_pairs >= 15, "timing cases exercised");
     end
+
+    // Beats waiting in the input register across a disable, reset or enable
+    waiting_beat_cases();
 
     // Reset in mid-traffic, then a beat in the first cycle after reset
     phase_name = "block reset";
