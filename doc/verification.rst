@@ -812,6 +812,37 @@ with a window that follows no symbol step must issue only after the context's la
 pulse has been seen, the aborted FINAL must still be waiting 400 cycles later, and it must
 issue once the jobs are done.
 
+Its waiting-beat phases check that a beat is judged by its handshake when it waits in the
+input register across a CTRL change (interface specification, Ingress flow control,
+section Drops). Context 7 runs 4-state QPSK in bypass with pre_len = tail_len = 0, the
+sender ignores room, and held done pulses stop the steps after 128 symbols, so that a beat
+that completes a place of a full queue waits with ``s_axis_tready`` low. The drop events
+are counted as DROPPED (every event) and DROP_COUNT (events marked ``drop_ev_disabled``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - waiting beat and CTRL change
+     - expected
+   * - TLAST, disable
+     - burst A stopped with its last 13 places queued, the TLAST beat of the 40-sample
+       burst B waits behind B's 19 places, then ``ctx_enable`` clears and is set again
+     - A aborted, DROPPED +26, DROP_COUNT +0, then B and a burst C sent after the
+       enable decode whole
+   * - TLAST, reset
+     - the same, with a ``ctx_reset`` pulse instead
+     - the same
+   * - running burst, disable
+     - the beat completes place 33 of the running burst, whose TLAST has not been sent
+     - DROPPED +66 (64 queued samples, the first sample beside the queue and the waiting
+       beat) and DROP_COUNT +0 with no later beat, then DROPPED +80 and DROP_COUNT +14
+       once the 14 remaining beats have arrived
+   * - TLAST, no current burst
+     - the previous burst has ended but its jobs are not taken, so burst B of 33 places
+       cannot start and its TLAST beat waits, then a disable and an enable
+     - nothing dropped, the beat still waits, and B decodes whole once the jobs go
+
 The unit test ``fm_sova_win_tb`` (both builds) drives ``fm_sova`` with issue, select and
 competitor buses and keeps every survivor's window in a register-exchange model of the
 Soft output rule written in the testbench. Winners, new labels, competitor sources, labels
@@ -1465,6 +1496,12 @@ cycle later. The buffer only moves the state, so most tasks give it 2 bits, but
 which the pair must come back. The beat accounting check keeps a balance per context:
 accepted beats, less the samples written in pairs and the dropped samples, must equal the
 beats held in the skid register and as first halves.
+The same task keeps its own record of each handshake, taken at the ports: whether the
+beat's context accepted samples then, and whether the beat leaves its context in mid-burst.
+A beat must count for DROP_COUNT exactly when its context refused it at the handshake,
+however long it waits in the skid register. A disable or enable must drop the open burst
+exactly when the record shows the context in mid-burst, unless the open burst is the current
+one and goes with it.
 
 Legal traffic
 ~~~~~~~~~~~~~
@@ -1770,11 +1807,13 @@ configuration is the small build's, with the pool shortened as stated.
      - ``smtbmc bitwuzla``
      - pass, 29 s (29 s)
    * - ``ingress_accounting``
-     - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``
+     - ``a_occupancy``, ``a_ready``, ``a_beat_accounting``, ``a_refused_at_handshake``,
+       ``a_open_burst_by_handshake``
      - 2 contexts, 4 pairs each
      - bounded, depth 18
      - ``abc dc2; bmc3``
-     - pass, 45 s (44 s)
+     - pass, 44 s (43 s), run alone with ``make formal.ingress_accounting`` after the two
+       handshake checks were added
    * - ``ingress_order``
      - ``a_queue_order``
      - 2 contexts, 4 pairs each
