@@ -99,6 +99,9 @@ RESET and the beat counts of FILL and OVERFILL, which are decimal.
      - hold ``m_axis_tready`` low from here, and return to the random backpressure
    * - ``WAIT_OUTPUT``
      - after HOLD, wait until an output beat has waited for ``m_axis_tready``
+   * - ``IGNORE_ROOM ctx on``
+     - with on = 1, the samples of ctx that follow go out whatever ``s_axis_room[ctx]``
+       says, and with on = 0 they wait for room again
    * - ``FILL ctx limit count``
      - room testbench only: the samples of ctx that follow go out alone and without gaps,
        each in the cycle after one with ``s_axis_room[ctx]`` high, onto an empty queue
@@ -116,6 +119,12 @@ The beats of one context keep their order, and the order between contexts is fre
 Beats that leave before a RESET are compared with the expected beats given before it.
 A SYNC between HOLD and RELEASE waits in vain and fails on the progress check, so a case
 lets time pass with IDLE while the output is held.
+
+IGNORE_ROOM lets one context's sender fill its queue and leave a beat waiting in the input
+register, while every other context keeps to room. The room check skips the beats of that
+context, but a beat of another context offered with room still fails it when it finds
+``s_axis_tready`` low, so a case turns IGNORE_ROOM on only while no other context has a
+sample to send with room. Every run of the case starts with it off.
 
 CMP needs no model. The two contexts must differ, a context may be named by one CMP only,
 and a compared context may have no O lines, or the case is refused before the run. The
@@ -262,6 +271,13 @@ traceback limits it that way.
      - large build, 12 contexts of 4-state TCM 8-PSK with tb_depth 64 (400 symbols each)
        and 4 contexts sending 100 bursts of one DATA symbol each
      - 107
+   * - ``ff_step_rate_large``
+     - large build, one 16-state 16-QAM context (k = Z = 4, L = 1) in filter mode 1 with
+       4 filter taps, LMS, no preamble or tail, tb_depth 32, one burst of 500 symbols
+     - 6.15, which is 502 steps of 51 cycles and 400 cycles more
+   * - ``ff_step_rate_small``
+     - small build, the same with 16-state QPSK (k = Z = 2)
+     - 8.01, which is 502 steps of 39 cycles and 400 cycles more
 
 The walker mix puts one-step traceback jobs of short bursts between the full blocks of
 96 walked steps. With round-robin walkers this order could put every full block on one
@@ -272,6 +288,15 @@ target is the 107 Msym/s of the TCM case, so a traceback that falls behind the i
 it. With free walkers the case measured 118.85 Msym/s (``make test``,
 ``top_throughput_walker_mix``). The testbench cannot force the job order, and the buffer
 limit of the mix stays a known issue.
+
+The two step-rate cases check the step spacing of a filter-mode-1 context alone, which the
+interface specification gives in section Scheduling as 19 + 2^out + 1 cycles after the last
+of the step's 16 issue cycles. That is 15 + 19 + 16 + 1 = 51 cycles for 16-QAM and
+15 + 19 + 4 + 1 = 39 cycles for QPSK. The counted cycles cover INIT, the 500 symbol steps and
+FINAL, so the target allows 502 steps at that spacing and 400 cycles for the first pair's
+way into the queue, the walk of the last block and the output of its data beats and status
+record. A context that loses one step period at each of the 15 traceback start steps needs
+765 cycles (large) or 585 cycles (small) more than the spacing allows and fails.
 
 Running a case
 --------------
@@ -504,6 +529,25 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
      - a disable with burst A current, a complete burst D and an open burst E queued. A is
        aborted and E dropped whole, and D stays queued while the context is disabled, also
        once the output is released, and runs after the enable.
+   * - ``top_waiting_tlast_disable_large``, ``top_waiting_tlast_disable_small``
+     - both
+     - burst A current and stopped as in ``top_drops_example_small`` (the large build fills
+       the walkers from twelve other contexts), its last 20 samples queued with TLAST. With
+       IGNORE_ROOM, burst B of 46 samples fills the queue and its TLAST beat is handshaked
+       and waits in the input register. A disable aborts A and drops its 20 samples, and B
+       arrived before the write, so it is a complete burst queued behind A and is kept. After
+       the enable B and then C are decoded. DROPPED grows by 20, DROP_COUNT and GLB_ERR bit 1
+       stay 0.
+   * - ``top_waiting_tlast_reset_large``, ``top_waiting_tlast_reset_small``
+     - both
+     - the same with CTRL.reset instead of the disable and enable
+   * - ``top_waiting_beat_disable_large``, ``top_waiting_beat_disable_small``
+     - both
+     - burst A current and stopped, and 66 more of its samples sent with IGNORE_ROOM, so the
+       last waits in the input register. A disable drops all 66 in DROPPED only, and
+       DROP_COUNT and GLB_ERR bit 1 read 0 before any later beat. The last 38 samples of A
+       then arrive while the context is disabled and count in both, and C after the enable is
+       decoded.
    * - ``top_frozen_write``
      - small
      - SLVERR on writes to a frozen configuration until INIT takes it
@@ -592,6 +636,10 @@ reset in mid-traffic. Each test has its own fixed ``+seed``.
    * - ``top_ff_throughput_large_1ctx``
      - large
      - rate of one per-survivor filter context
+   * - ``top_ff_step_rate_large``, ``top_ff_step_rate_small``
+     - both
+     - step spacing of one filter-mode-1 context alone (section Throughput), with no step
+       period lost at the traceback start of a block
    * - ``top_sova_worked_example``
      - large
      - the soft-output example of the interface specification, LLRs +17 and +25 on the

@@ -3762,10 +3762,12 @@ def case_tail_refused_small() -> Case:
 WALKER_FILL_CONTEXTS = (0, 1, 2, 3, 4, 5, 6)
 
 
-def walker_fill_configs(case: Case, target: int, rng, target_cfg: ContextConfig | None = None):
-    """Six contexts besides the target, and the target, configured. Each is 16-state QPSK
-    with LMS and the phase loop, and the preambles differ so that the contexts step apart."""
-    others = tuple(ctx for ctx in WALKER_FILL_CONTEXTS if ctx != target)
+def walker_fill_configs(case: Case, target: int, rng, target_cfg: ContextConfig | None = None,
+                        fill_contexts=WALKER_FILL_CONTEXTS):
+    """The contexts besides the target (six by default), and the target, configured. Each is
+    16-state QPSK with LMS and the phase loop, and the preambles differ so that the contexts
+    step apart."""
+    others = tuple(ctx for ctx in fill_contexts if ctx != target)
     configs, paths = {}, {}
     for i, ctx in enumerate(others + (target,)):
         cfg = ContextConfig(m_log=2, n=4, k=2, z=2, l=1, est=EST_LMS, mu=mu_word(0.01),
@@ -3775,7 +3777,7 @@ def walker_fill_configs(case: Case, target: int, rng, target_cfg: ContextConfig 
         set_taps(cfg, [1.0, 0.25])
         configs[ctx] = cfg
         paths[ctx] = make_labels(cfg, cfg.pre_len + cfg.tail_len + 1, rng)[0]
-    assign_rows(configs.values(), "small")
+    assign_rows(configs.values(), case.build)
     case.configure(configs)
     return others, configs, paths
 
@@ -6637,6 +6639,212 @@ CASES.update({
 CASES.update({
     "ant2_short_filter_saved_large": lambda: case_ant2_short_filter_saved("large"),
     "ant2_short_filter_saved_small": lambda: case_ant2_short_filter_saved("small"),
+})
+
+
+# A beat that waits in the input register when a CTRL write comes. Context 0 runs the
+# record of the drop cases, its steps stop at step 47 behind walkers that other contexts
+# fill, and its sender then ignores room, so that the queue fills and the beat that would
+# complete place 33 is handshaked and waits. The large build gets twelve other contexts,
+# because its output side may buffer more blocks than six contexts leave.
+WAITING_SEED = DROP_SEED + 100
+WAITING_FILL = {"large": tuple(range(13)), "small": WALKER_FILL_CONTEXTS}
+
+
+def ignore_room(case: Case, ctx: int, on: bool):
+    case.expect()
+    case.lines.append(f"IGNORE_ROOM {ctx:x} {int(on)}")
+
+
+def waiting_setup(case: Case, seed: int):
+    rng = np.random.default_rng(seed)
+    target = 0
+    others, configs, paths = walker_fill_configs(case, target, rng, drop_target_cfg(),
+                                                 WAITING_FILL[case.build])
+    channel = [0.95, 0.25 + 0.05j]
+
+    def burst_words(ctx, n):
+        labels = make_labels(configs[ctx], n, rng, preamble=paths[ctx])[1]
+        return channel_words(2, labels, channel, 20, rng), data_part(configs[ctx], labels)
+
+    return target, others, burst_words
+
+
+def case_waiting_tlast(build: str, action: str) -> Case:
+    reset = action == "reset"
+    case = Case(f"waiting_tlast_{action}_{build}", build,
+                "burst A of context 0 is current with its steps stopped by the held output and "
+                "its TLAST queued. Burst B of 46 samples follows from a sender that ignores room: "
+                "its first 44 samples fill the queue, the 45th waits for its partner and the 46th "
+                "(TLAST) is handshaked and waits in the input register. "
+                + ("CTRL.reset then aborts A and drops its 20 queued samples, and B is kept"
+                   if reset else
+                   "A disable then aborts A and drops its 20 queued samples, B is a complete "
+                   "burst queued behind A and is kept, and it runs after the enable")
+                + ". DROPPED grows by 20 and DROP_COUNT by 0, and C follows B")
+    target, others, burst_words = waiting_setup(
+        case, WAITING_SEED + (1 if build == "large" else 2) + (2 if reset else 0))
+    context = case.model.contexts[target]
+    burst_a, _ = burst_words(target, 58)
+    burst_b, data_b = burst_words(target, 23)
+    burst_c, data_c = burst_words(target, 30)
+    stopped_burst(case, target, burst_a, others, burst_words)
+
+    case.comment("the last 20 samples of A and all 46 of B, whatever room says. 32 places hold "
+                 "A's 20 and B's first 44 samples, and B's TLAST beat waits in the input register")
+    ignore_room(case, target, True)
+    case.send(target, burst_a[96:])
+    case.send(target, burst_b, data_labels=data_b)
+    case.idle(2000)
+    assert context.runner.queued == 20 and len(context.queue) == 1 and context.queue[0][1]
+
+    if reset:
+        case.comment("reset: A is aborted and loses its 20 samples, B is kept")
+        case.write(case.ctx_addr(target, CTRL), CTRL_ENABLE | CTRL_RESET)
+    else:
+        case.comment("disable: A is aborted and loses its 20 samples, B stays queued")
+        case.enable(target, False)
+    assert context.dropped == 20 and len(context.queue) == 1 and not context.dropping
+    case.model.hold_steps(target, False)
+    ignore_room(case, target, False)
+    case.idle(1000)
+    drop_counters(case, target)
+    if not reset:
+        case.comment("enable: B runs once the blocks of A have started their traceback")
+        case.enable(target, True)
+
+    case.comment("burst C, then the output is released: A's block 0 and status, B, then C")
+    case.send(target, burst_c, data_labels=data_c)
+    case.idle(2000)
+    case.model.hold_traceback(target, False)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    assert context.dropped == 20 and case.model.drop_count == 0 and context.bursts == 3
+    drop_counters(case, target)
+    case.read(case.ctx_addr(target, CTRL))
+    case.counters(target)
+    for ctx in others:
+        case.read(case.ctx_addr(ctx, BURSTS))
+    check_decoded(case, target, 0.02)
+    return case
+
+
+def case_waiting_beat_disable(build: str) -> Case:
+    case = Case(f"waiting_beat_disable_{build}", build,
+                "burst A of context 0 is current with its steps stopped by the held output and "
+                "its TLAST not sent. A sender that ignores room sends 66 more samples of A: 64 "
+                "fill the queue, one waits for its partner and one is handshaked and waits in "
+                "the input register. A disable aborts A and drops all 66, which count in "
+                "DROPPED only, so DROP_COUNT and GLB_ERR bit 1 stay 0. The last 38 samples of A "
+                "then arrive while the context is disabled and count in both, and burst C after "
+                "the enable is decoded")
+    target, others, burst_words = waiting_setup(
+        case, WAITING_SEED + (5 if build == "large" else 6))
+    context = case.model.contexts[target]
+    burst_a, _ = burst_words(target, 100)
+    burst_c, data_c = burst_words(target, 30)
+    stopped_burst(case, target, burst_a, others, burst_words)
+
+    case.comment("66 more samples of A whatever room says: 64 queued, one waiting for its "
+                 "partner and one in the input register")
+    ignore_room(case, target, True)
+    case.send(target, burst_a[96:162], last=False)
+    case.idle(2000)
+    assert context.runner.queued == 66 and not context.runner.tlast
+    case.read(REG_DROP_COUNT)
+    case.read(REG_GLB_ERR, GLB_DROPPED)
+
+    case.comment("disable: A is aborted and its 66 samples are dropped, none of them on arrival")
+    case.enable(target, False)
+    assert context.dropped == 66 and context.dropping and case.model.drop_count == 0
+    case.model.hold_steps(target, False)
+    ignore_room(case, target, False)
+    case.idle(1000)
+    drop_counters(case, target)
+    case.read(REG_GLB_ERR, GLB_DROPPED)
+
+    case.comment("the last 38 samples of A arrive while the context is disabled")
+    case.send(target, burst_a[162:])
+    case.idle(1000)
+    assert context.dropped == 104 and case.model.drop_count == 38
+    drop_counters(case, target)
+
+    case.comment("enable, the input is not in mid-burst, so C is decoded on its own")
+    case.enable(target, True)
+    case.send(target, burst_c, data_labels=data_c)
+    case.idle(2000)
+    case.model.hold_traceback(target, False)
+    case.release()
+    case.sync()
+    case.idle(SETTLE)
+    drop_counters(case, target)
+    case.counters(target)
+    for ctx in others:
+        case.read(case.ctx_addr(ctx, BURSTS))
+    check_decoded(case, target, 0.02)
+    return case
+
+
+# Step rate of one context in filter mode 1, where a step issues 19 + 2^out + 1 cycles after
+# the last issue cycle of the step before (interface specification, section Scheduling). A
+# 16-state step has 16 issue cycles, so with 2^out = U it is 15 + 19 + U + 1 cycles long:
+# 51 for 16-QAM (U = 16) and 39 for QPSK (U = 4).
+STEP_RATE_SYMBOLS = 500
+STEP_RATE_PERIOD = {"large": 51, "small": 39}
+# INIT and FINAL, the first pair's path into the queue, the walk of the last block and the
+# output of its data beats and the status record
+STEP_RATE_ALLOWANCE = 400
+
+
+def step_rate_cfg(build: str) -> ContextConfig:
+    large = build == "large"
+    cfg = ContextConfig(m_log=4 if large else 2, n=4, k=4 if large else 2, z=4 if large else 2,
+                        l=1, est=EST_LMS, bm_shift=5 if large else 4, mu=mu_word(0.01),
+                        g1=g1_word(0.03), pre_len=0, tail_len=0, tb_depth=32, sova_win=0,
+                        lock_thr=40, ff_mode=FF_SURVIVOR, ff_taps=4, ff_base=0,
+                        ff_mu=ff_alpha(0.01, 4), ff_init=True)
+    cfg.ff_init_taps = [(0, 0), q14(1.0)] + [(0, 0)] * 14
+    set_taps(cfg, [1.0, 0.0])
+    return cfg
+
+
+def step_rate_target(build: str) -> float:
+    """Msym/s of the throughput figure at the Scheduling step spacing with the allowance"""
+    cycles = (STEP_RATE_SYMBOLS + 2) * STEP_RATE_PERIOD[build] + STEP_RATE_ALLOWANCE
+    return STEP_RATE_SYMBOLS * 320.0 / cycles
+
+
+def case_ff_step_rate(build: str) -> Case:
+    cfg = step_rate_cfg(build)
+    period = STEP_RATE_PERIOD[build]
+    case = Case(f"ff_step_rate_{build}", build,
+                f"one context alone in filter mode 1: {describe(cfg)}, 4 filter taps, one "
+                f"burst of {STEP_RATE_SYMBOLS} symbols, output always ready, a sender that waits "
+                f"for room. Run with +throughput, which counts the cycles from the first "
+                f"accepted sample to the last output beat and the {STEP_RATE_SYMBOLS} data beats. "
+                f"The target {step_rate_target(build):.2f} Msym/s allows "
+                f"{STEP_RATE_SYMBOLS + 2} steps (INIT, the symbols and FINAL) of {period} cycles "
+                f"each and {STEP_RATE_ALLOWANCE} cycles more")
+    rng = np.random.default_rng(WAITING_SEED + (7 if build == "large" else 8))
+    _, labels = make_labels(cfg, STEP_RATE_SYMBOLS, rng)
+    case.configure({0: cfg})
+    case.send(0, half_words(cfg.m_log, labels, [(0.0, 1.0)], 0.0, 30, rng),
+              data_labels=data_part(cfg, labels))
+    case.sync()
+    check_decoded(case, 0, 0.02)
+    return case
+
+
+CASES.update({
+    "waiting_tlast_disable_large": lambda: case_waiting_tlast("large", "disable"),
+    "waiting_tlast_disable_small": lambda: case_waiting_tlast("small", "disable"),
+    "waiting_tlast_reset_large": lambda: case_waiting_tlast("large", "reset"),
+    "waiting_tlast_reset_small": lambda: case_waiting_tlast("small", "reset"),
+    "waiting_beat_disable_large": lambda: case_waiting_beat_disable("large"),
+    "waiting_beat_disable_small": lambda: case_waiting_beat_disable("small"),
+    "ff_step_rate_large": lambda: case_ff_step_rate("large"),
+    "ff_step_rate_small": lambda: case_ff_step_rate("small"),
 })
 
 

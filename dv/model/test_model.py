@@ -920,6 +920,57 @@ def test_disable_keeps_complete_bursts_queued_until_enable():
     assert model.take_outputs(0) == alone(cfg, burst_d)
 
 
+@pytest.mark.parametrize("writes", [(0, 1), (3,)], ids=["disable_enable", "reset"])
+def test_waiting_tlast_beat_arrived_before_the_write(writes):
+    """B's TLAST beat was handshaked before the CTRL write and waits in the input register
+    behind a full queue. It arrived before the write, so B is a complete burst queued behind
+    the current burst A, and a disable or reset drops only A's 20 queued samples"""
+    cfg = drop_cfg()
+    burst_a, burst_b, burst_c = drop_bursts(cfg, (58, 23, 30), 75)
+    model = FmModel("small")
+    stopped_current_burst(model, cfg, burst_a)
+    send(model, 0, burst_b)
+    assert model.contexts[0].runner.queued + len(burst_b) == 66
+    for value in writes:
+        model.write(ctx_addr(0, CTRL), value)
+    model.hold_steps(0, False)
+    assert counters(model) == (20, 0, 0x50, 0x08)
+    send(model, 0, burst_c)
+    model.hold_traceback(0, False)
+    beats = model.take_outputs(0)
+    assert [b[1] for b in beats[:32]] == [0] * 32 and beats[32][0] >> 24 == 1 << 3
+    assert beats[39:] == alone(cfg, burst_b) + alone(cfg, burst_c)
+    assert counters(model) == (20, 0, 0x50, 0x08)
+    assert model.read(ctx_addr(0, 0x200))[0] == 3
+
+
+def test_waiting_beat_of_the_current_burst_counts_in_dropped_only():
+    """66 samples of the current burst A are queued or wait (the last in the input register)
+    when a disable comes. All of them arrived while the context accepted samples, so they
+    count in DROPPED only, and DROP_COUNT and GLB_ERR bit 1 move only for the beats of A that
+    are handshaked after the write"""
+    cfg = drop_cfg()
+    burst_a, burst_c = drop_bursts(cfg, (100, 30), 76)
+    model = FmModel("small")
+    model.configure(0, cfg)
+    model.hold_traceback(0, True)
+    send(model, 0, burst_a[:96], last=False)
+    assert model.contexts[0].runner.steps == 48
+    model.hold_steps(0, True)
+    send(model, 0, burst_a[96:162], last=False)
+    model.write(ctx_addr(0, CTRL), 0)
+    model.hold_steps(0, False)
+    assert counters(model) == (66, 0, 0x50, 0x08)
+    send(model, 0, burst_a[162:])
+    assert counters(model) == (104, 38, 0x50, 0x0A)
+    model.write(ctx_addr(0, CTRL), 1)
+    send(model, 0, burst_c)
+    model.hold_traceback(0, False)
+    beats = model.take_outputs(0)
+    assert [b[1] for b in beats[:32]] == [0] * 32 and beats[32][0] >> 24 == 1 << 3
+    assert beats[39:] == alone(cfg, burst_c)
+
+
 def test_counters_of_each_kind_of_drop():
     """Beats for a context that does not accept samples count in DROP_COUNT as well, the
     rest of a burst dropped by an enable only in DROPPED, and the samples that short and odd

@@ -24,7 +24,8 @@ package fm_tb_pkg;
     CmdHold,
     CmdRelease,
     CmdWaitOutput,
-    CmdCompare
+    CmdCompare,
+    CmdIgnoreRoom
   } fm_cmd_e;
 
   typedef struct {
@@ -357,6 +358,12 @@ package fm_tb_pkg;
             cmd.kind   = (words[0] == "IDLE") ? CmdIdle : CmdReset;
             cmd.cycles = field[0];
             line_ok &= fields == 1 && (cmd.kind == CmdIdle || field[0] != 0);
+          end
+          "IGNORE_ROOM": begin
+            cmd.kind = CmdIgnoreRoom;
+            cmd.ctx  = field[0];
+            cmd.data = field[1];
+            line_ok &= fields == 2 && field[0] < contexts && field[1] <= 1;
           end
           "QUICK", "HOLD", "RELEASE", "WAIT_OUTPUT": begin
             case (words[0])
@@ -711,6 +718,9 @@ package fm_tb_pkg;
     int unsigned gap_percent;
     bit ignore_room;
 
+    // IGNORE_ROOM sends the samples of one context whatever its room says
+    bit ignore_room_of[MaxContexts];
+
     fm_sample_t pending[MaxContexts][$];
     int unsigned queued;
     bit quick;
@@ -779,7 +789,7 @@ package fm_tb_pkg;
                      ));
         return;
       end
-      if (!after_reset && !ignore_room && !vif.cb.s_axis_room[ctx]) begin
+      if (!after_reset && !ignore_room && !ignore_room_of[ctx] && !vif.cb.s_axis_room[ctx]) begin
         fm_log::fail($sformatf(
                      "line %0d: the sample cannot go out at once, context %0d has no room",
                      pending[ctx][0].line,
@@ -817,7 +827,8 @@ package fm_tb_pkg;
           void'(pending[offer_ctx].pop_front());
           queued--;
           offering = 1'b0;
-        end else if (on_bus && !flushing && !ignore_room && high_edges > 3 && !held) begin
+        end else if (on_bus && !flushing && !ignore_room && !ignore_room_of[offer_ctx] &&
+                     high_edges > 3 && !held) begin
           held = 1'b1;
           fm_log::fail($sformatf(
                        "s_axis_tready low for a beat of context %0d offered with room (line %0d)",
@@ -836,7 +847,8 @@ package fm_tb_pkg;
         if (!offering && queued != 0 && (quick || !rng.chance(gap_percent))) begin
           ready_count = 0;
           for (int unsigned ctx = 0; ctx < contexts; ctx++) begin
-            if (pending[ctx].size() != 0 && (ignore_room || quick || vif.cb.s_axis_room[ctx])) begin
+            if (pending[ctx].size() != 0 &&
+                (ignore_room || ignore_room_of[ctx] || quick || vif.cb.s_axis_room[ctx])) begin
               ready_ctx[ready_count] = ctx;
               ready_count++;
             end
@@ -1473,6 +1485,7 @@ package fm_tb_pkg;
     // Runs the commands in file order until the end or an injected reset
     local task execute();
       fm_command_t cmd;
+      foreach (source.ignore_room_of[ctx]) source.ignore_room_of[ctx] = 1'b0;
       foreach (test_case.commands[i]) begin
         if (reset_due) break;
         cmd = test_case.commands[i];
@@ -1496,6 +1509,7 @@ package fm_tb_pkg;
           CmdHold: sink.hold = 1'b1;
           CmdRelease: sink.hold = 1'b0;
           CmdWaitOutput: wait_output();
+          CmdIgnoreRoom: source.ignore_room_of[cmd.ctx] = cmd.data[0];
           default: ;
         endcase
 
