@@ -1407,9 +1407,11 @@ def test_case_files_follow_the_format():
         commands = [l for l in lines if l and not l.startswith("#")]
         assert commands[0] in ("build large", "build small")
         words_per_line = dict(W=3, WE=4, R=4, RR=4, RE=3, S=4, O=5, SYNC=1, IDLE=2, RESET=2, QUICK=1,
-                              HOLD=1, RELEASE=1, WAIT_OUTPUT=1)
+                              HOLD=1, RELEASE=1, WAIT_OUTPUT=1, IGNORE_ROOM=3)
         if path.stem in gen_cases.ROOM_CASES:
+            # The room testbench has FILL and OVERFILL, and no IGNORE_ROOM
             words_per_line.update(FILL=4, OVERFILL=3)
+            del words_per_line["IGNORE_ROOM"]
         if path.stem.startswith("ant2_same_samples_"):
             words_per_line.update(CMP=3)
             del words_per_line["O"]
