@@ -364,7 +364,7 @@ it in both builds), so one filter datapath of N_f complex taps serves every issu
 A step of a 16-state QPSK context then takes 16 issue cycles, and its slot-pool range is
 slot_base .. slot_base + S - 1. Alone, such a context starts a step every 15 + 19 + 4 + 1
 cycles (the last issue cycle, StWrite, 2^out = 4 and the later filter write), 8.2 Msym/s at
-320 MHz. ``make test`` measured 7.50 Msym/s for one 16-state
+320 MHz. ``make test`` measured 7.69 Msym/s for one 16-state
 QPSK context with a 16-tap filter in the large build (``top_ff_throughput_large_1ctx``,
 which counts the preamble and the pipeline fill).
 

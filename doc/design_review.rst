@@ -240,7 +240,7 @@ depth and its write timing, and the mode-1 step length were recomputed and hold.
        cycle, which is wrong for mode 1 with U above 4 (16-state 16-QAM writes last at 35).
      - low
      - The Scheduling section gives the gap as 19 + 2^out cycles, plus one in mode 1 and
-       21 for RLS, with the 16-QAM example.
+       23 for RLS, with the 16-QAM example.
      - ``top_ff_throughput_large_1ctx`` (step spacing of mode 1)
      - passes
 

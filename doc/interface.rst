@@ -1212,8 +1212,9 @@ rules use three terms:
        issued, the rest is at most the last sample of an odd count. When the input is in
        mid-burst with a burst other than the current one, that burst is dropped whole in
        the same way.
-     - Every complete burst queued behind the current burst. These stay queued while the
-       context is disabled and run once it accepts samples again.
+     - Every burst behind the current burst whose TLAST beat has arrived, also while that
+       beat still waits for a place in the queue. These stay queued while the context is
+       disabled and run once it accepts samples again.
    * - reset: CTRL is written with bits 0 and 1 set
      - The current burst, if there is one, is aborted, and the rest of it is dropped as
        for a disable.

@@ -285,7 +285,7 @@ walker, at 5.6 cycles per symbol or 57 Msym/s (Design review, section Decision r
 SOVA review, V3). Jobs now go to free walkers, and full blocks spread over the walkers need
 at most 1.54 cycles per symbol, which is faster than the input can deliver symbols. The
 target is the 107 Msym/s of the TCM case, so a traceback that falls behind the input fails
-it. With free walkers the case measured 118.85 Msym/s (``make test``,
+it. With free walkers the case measured 118.56 Msym/s (``make test``,
 ``top_throughput_walker_mix``). The testbench cannot force the job order, and the buffer
 limit of the mix stays a known issue.
 

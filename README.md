@@ -65,13 +65,13 @@ testbench and the test plan. `sw/fm_mlse_regs.h` is the register header.
 | large build, same configuration, one context | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_throughput_large_1ctx`) |
 | small build, 16 states, M = 4 | one of 300 symbols per context, pre_len 8, tail_len 2 (290 data symbols) | at least 18 Msym/s | 19.05 Msym/s | `make test` (`top_throughput_small_16state`) |
 | large build, 4-state TCM 8-PSK, 16 contexts at full input rate | one of 300 symbols per context, pre_len 4, tail_len 2 (294 data symbols) | above the one-step traceback limit of 107 Msym/s | 132.99 Msym/s | `make test` (`top_throughput_large_tcm4`) |
-| large build, 12 contexts of 4-state TCM 8-PSK with one-symbol bursts of 4 more between their traceback blocks | one of 400 symbols on each of the 12 contexts, pre_len 4, tail_len 2 (394 data symbols), and 100 of one data symbol on each of the other 4, pre_len 0, tail_len 0 | above the one-step traceback limit of 107 Msym/s | 118.85 Msym/s | `make test` (`top_throughput_walker_mix`) |
+| large build, 12 contexts of 4-state TCM 8-PSK with one-symbol bursts of 4 more between their traceback blocks | one of 400 symbols on each of the 12 contexts, pre_len 4, tail_len 2 (394 data symbols), and 100 of one data symbol on each of the other 4, pre_len 0, tail_len 0 | above the one-step traceback limit of 107 Msym/s | 118.56 Msym/s | `make test` (`top_throughput_walker_mix`) |
 | large build, 64 states, M = 4, 4 taps with RLS, one and 8 contexts | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | none set | 5.18 and 18.74 Msym/s | `make test` (`top_throughput_rls_1ctx`, `top_throughput_rls_8ctx`) |
-| large build, 16-state QPSK with a 16-tap per-survivor filter, one context | one of 300 symbols per context, pre_len 12, tail_len 2 (286 data symbols) | none set | 7.50 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
+| large build, 16-state QPSK with a 16-tap per-survivor filter, one context | one of 300 symbols per context, pre_len 12, tail_len 2 (286 data symbols) | none set | 7.69 Msym/s | `make test` (`top_ff_throughput_large_1ctx`) |
 | large build, 64 states, M = 4, 5 taps, 8 contexts, SOVA window 32 | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | at least 36 Msym/s | 36.55 Msym/s | `make test` (`top_sova_throughput_large_8ctx`) |
 | large build, same configuration, one context, SOVA window 32 | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_sova_throughput_large_1ctx`) |
 | small build, 16 states, M = 4, SOVA window 32 | one of 300 symbols per context, pre_len 8, tail_len 2 (290 data symbols) | at least 18 Msym/s | 19.04 Msym/s | `make test` (`top_sova_throughput_small_16state`) |
-| large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | one of 300 symbols per context, pre_len 4, tail_len 2 (294 data symbols) | above the one-step traceback limit of 107 Msym/s | 132.85 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
+| large build, 4-state TCM 8-PSK, 16 contexts at full input rate, SOVA window 32 | one of 300 symbols per context, pre_len 4, tail_len 2 (294 data symbols) | above the one-step traceback limit of 107 Msym/s | 132.83 Msym/s | `make test` (`top_sova_throughput_large_tcm4`) |
 | large build, 64 states, M = 4, 5 taps, one context, timing epoch on | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_timing_throughput_large_1ctx`) |
 | large build, 64 states, M = 4, two antennas of 4 taps, 8 contexts | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | at least 36 Msym/s | 36.55 Msym/s | `make test` (`top_ant2_throughput_large_8ctx`) |
 | large build, same configuration, one context | one of 300 symbols per context, pre_len 12, tail_len 3 (285 data symbols) | at least 10 Msym/s | 10.92 Msym/s | `make test` (`top_ant2_throughput_large_1ctx`) |
