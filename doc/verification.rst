@@ -1837,7 +1837,11 @@ ISI and LMS paths beside the tap memory, whose width did not change. The ingress
 48-bit beats, and ``a_queue_order`` compares both antennas of the popped sample.
 ``make formal`` starts the longest tasks first, gives every task a limit of 30 minutes
 (``FORMAL_TIMEOUT``) and a listed task one of 5 minutes (``FORMAL_KNOWN_TIMEOUT``). Every
-configuration is the small build's, with the pool shortened as stated.
+configuration is the small build's, with the pool shortened as stated. The table predates
+the changes of version 1.1.1 to ``fm_ingress`` and ``fm_sched``, so the rows of their tasks give
+runs of one task at a time on the changed RTL, where the row says so, and otherwise the
+earlier run. Every task of the table passed again in the ``.ci/run`` at commit ``3a46ba5``
+(1,009 s of task time in all).
 
 .. list-table::
    :header-rows: 1

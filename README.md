@@ -8,9 +8,13 @@ its winning predecessor's state and updates it with the winning branch's error, 
 "Per-Survivor Processing: A General Approach to MLSE in Uncertain Environments" (Raheli,
 Polydoros and Tzou).
 
-Version 1.1 is the RTL of commit `f8e55ba`, with every feature below, two-antenna
-combining included, and the synthesis figures of the table below describe it. Version 1.0,
-the RTL of commit `9c4d802`, had every feature but two-antenna combining.
+Version 1.1.1 is the RTL of commit `cc464f2`, with every feature below, two-antenna
+combining included, and the synthesis figures of the table below describe it. It is version
+1.1 (commit `f8e55ba`) with four faults of burst control, ingress and scheduling mended: an
+aborted burst keeps the traceback blocks that were due, a beat waiting in the input register
+is judged by its handshake, a filter-mode-1 context no longer loses a step period at a
+traceback block, and an assertion that fired on a legal record was restated. Version 1.0, the
+RTL of commit `9c4d802`, had every feature but two-antenna combining.
 
 ```
  s_axis: T/2 samples of 1 or 2 antennas, context in tuser    m_axis: symbols, LLRs, status
@@ -85,8 +89,10 @@ its data symbols, for example 36.54 · 300/285 = 38.46 Msym/s for the first row.
 
 ## Synthesis and layout
 
-The synthesis figures of the table are those of version 1.1, and *Synthesis and layout*
-(section Runs of version 1.1) gives them in full. `fm_sova` was not synthesized again in
+The synthesis figures of the table are those of version 1.1.1. Only `fm_control` changed
+from version 1.1, and its row gives its runs at `cc464f2` (*Synthesis and layout*, section
+Runs of version 1.1.1). The other rows give the runs of version 1.1, which that section and
+section Runs of version 1.1 give in full. `fm_sova` was not synthesized again in
 either build, because its files did not change and it reads none of the new bus fields, so its
 row gives the runs of release 1.0, and so do the small build's `fm_egress`, `fm_reset_sync` and
 `fm_smu`. The small `fm_acs`, `fm_est`, `fm_ffe`, `fm_phase` and `fm_timing` give their runs of
@@ -105,7 +111,7 @@ connection between the units from the units' own port reports.
 |---|---|---|---|---|---|
 | `fm_acs` | 522,465 | +1,422.6 ps | 126,646 | +1,455.0 ps | not laid out, both runs stopped in global routing (134 overflows at 40% utilization, 48 at 25%, commits `0d2aaa6` and `dd65922`) |
 | `fm_branch` | 454,999 | +100.0 ps | 56,385 | +416.9 ps | passes `make pnr-check` and `make gatesim` (commit `2718816`) |
-| `fm_control` | 271,129 | +435.8 ps | 60,310 | +986.2 ps | not run |
+| `fm_control` | 252,455 | +302.0 ps | 59,171 | +952.8 ps | not run |
 | `fm_egress` | 19,058 | +1,645.8 ps | 17,331 | +1,671.7 ps | large build: passes `make pnr-check` (commit `8e42d91`) |
 | `fm_est` | 3,534,943 with its four RLS lanes | +140.9 ps | 63,493 | +589.5 ps | passes `make pnr-check` (setup +410.22 ps, hold +18.18 ps) and `make gatesim` |
 | `fm_ffe` | 794,184 | +325.6 ps | 472,659 | +690.3 ps | not run |
@@ -116,8 +122,12 @@ connection between the units from the units' own port reports.
 | `fm_sova` | 1,573,793 (release 1.0) | +1,294.7 ps | 79,679 (release 1.0) | +1,586.5 ps | not run |
 | `fm_timing` | 546,799 | +470.5 ps | 67,717 | +801.9 ps | not run |
 
-`make boundary-check FM_BUILD=small` passes on the runs of version 1.1: 134 connections, the
-worst at +642.3 ps from `u_phase.sel_eps` to `u_ffe`. `make boundary-check FM_BUILD=large` passes too (141 connections, worst +277.6 ps on the same connection), with the release run's port report for `fm_sova`. The large `fm_est` is synthesized
+`make boundary-check FM_BUILD=small` passes on the runs of version 1.1.1: 134 connections, the
+worst at +642.3 ps from `u_phase.sel_eps` to `u_ffe`. `make boundary-check FM_BUILD=large`
+passed on the runs of version 1.1 (141 connections, worst +277.6 ps on the same connection,
+with the release run's port report for `fm_sova`) and was not run with the new `fm_control`,
+because the port reports of the other large units are not kept here and running them again
+takes about eight hours. The large `fm_est` is synthesized
 with its four RLS lanes as black boxes and timed with the lane's own netlist linked in, and with
 them it meets with +140.9 ps. The whole small build with SOVA finished `make synth FM_BUILD=small` before the
 timing epoch (1,073,442 cells, 132,076 flops, 285 macros) and met 3,125 ps after buffering with
@@ -175,7 +185,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run`, in a fresh clone at commit `fa535df` on 8 cores with an empty HOME and `CI=true`, passed in 19 minutes: lint 15 s, elab 2 min, test 7 min with 238 passed, coverage 13 s (99.4% of lines and 98.6% of branches in the large build, 99.0% and 98.5% in the small build), formal 2 min, mutants 6 min (56 killed, 6 proved equivalent, 1 waived), 7,264 CPU seconds, so about an hour on two cores. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run`, in a fresh clone at commit `3a46ba5` on 8 cores with an empty HOME and `CI=true`, passed in 16 minutes: lint 12 s, elab 2 min, test 7 min with 256 passed, coverage 9 s (99.4% of lines and 98.4% of branches in the large build, 99.0% and 98.3% in the small build), formal 2 min with 23 tasks, mutants 4 min (58 killed, 6 proved equivalent, 1 waived), 5,452 CPU seconds, so about 45 minutes on two cores. Later commits change documents only. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
