@@ -208,35 +208,35 @@ package fm_pkg;
 
   // Per-context configuration record
   typedef struct packed {
-    logic [2:0]        m_log;       // 1 BPSK, 2 QPSK, 3 8-PSK, 4 16-QAM
-    logic [3:0]        n;           // log2 S
-    logic [2:0]        k;           // log2 U
-    logic [2:0]        z;           // partition depth
-    logic [3:0]        nu;          // log2 C, 0 when uncoded
-    logic [2:0]        l;           // channel memory, taps f_0 .. f_l
+    logic [2:0]        m_log;         // 1 BPSK, 2 QPSK, 3 8-PSK, 4 16-QAM
+    logic [3:0]        n;             // log2 S
+    logic [2:0]        k;             // log2 U
+    logic [2:0]        z;             // partition depth
+    logic [3:0]        nu;            // log2 C, 0 when uncoded
+    logic [2:0]        l;             // channel memory, taps f_0 .. f_l
     fm_est_e           est;
     logic [GainW-1:0]  mu;
-    logic [GainW-1:0]  forget;      // RLS forgetting factor
+    logic [GainW-1:0]  forget;        // RLS forgetting factor
     logic [GainW-1:0]  g1;
     logic [GainW-1:0]  g2;
     logic [3:0]        bm_shift;
     fm_ff_e            ff_mode;
     logic [4:0]        ff_len;
     logic [GainW-1:0]  ff_mu;
-    logic              ff_init;     // start from FF_INIT_TAPS, else a unit tap 1
+    logic              ff_init;       // start from FF_INIT_TAPS, else a unit tap 1
     logic              blind;
     logic              from_saved;
     logic [StateW-1:0] init_state;
-    logic [6:0]        pre_len;     // 0 .. 64 preamble symbols
-    logic [4:0]        tail_len;    // 0 .. 16 tail labels
-    logic [6:0]        tb_depth;    // 1 .. 64
-    logic [6:0]        sova_win;    // 0 .. 64, 0 gives hard LLRs
+    logic [6:0]        pre_len;       // 0 .. 64 preamble symbols
+    logic [4:0]        tail_len;      // 0 .. 16 tail labels
+    logic [6:0]        tb_depth;      // 1 .. 64
+    logic [6:0]        sova_win;      // 0 .. 64, 0 gives hard LLRs
     logic [RowW-1:0]   slot_base;
     logic [7:0]        rls_base;
     logic [5:0]        ff_base;
     logic [BmW-1:0]    lock_thr;
-    logic [2:0]        llr_shift;   // SOVA difference scale
-    logic              tim_on;      // per-survivor timing epoch
+    logic [2:0]        llr_shift;     // SOVA difference scale
+    logic              tim_on;        // per-survivor timing epoch
     logic [GainW-1:0]  tim_g1;
     logic [GainW-1:0]  tim_g2;
     logic              two_antennas;  // second antenna in the high half of every beat
@@ -265,11 +265,11 @@ package fm_pkg;
     fm_taps_t                 taps;
     logic [PhaseW-1:0]        phase;
     logic signed [FreqW-1:0]  freq;
-    fm_ff_taps_t              ff_taps;    // filter start taps, already chosen
-    logic                     ff_saved;   // saved state holds filter taps
-    logic signed [EpochW-1:0] epoch;      // start epoch and drift, already chosen
+    fm_ff_taps_t              ff_taps;       // filter start taps, already chosen
+    logic                     ff_saved;      // saved state holds filter taps
+    logic signed [EpochW-1:0] epoch;         // start epoch and drift, already chosen
     logic signed [EpochW-1:0] drift;
-    logic                     tim_saved;  // saved state holds an epoch and a drift
+    logic                     tim_saved;     // saved state holds an epoch and a drift
     logic                     taps_saved;    // INIT: taps and filter taps from the saved state
     logic                     two_antennas;  // saved state: written by a two-antenna burst
   } fm_init_t;
@@ -291,21 +291,21 @@ package fm_pkg;
     logic                       grp_first;
     logic                       grp_last;
     logic [CycleW-1:0]          cycle;
-    logic                       bank;        // bank read by this step
-    logic [RingRowW-1:0]        ring_row;    // decision ring row of the step
+    logic                       bank;         // bank read by this step
+    logic [RingRowW-1:0]        ring_row;     // decision ring row of the step
     fm_ctx_cfg_t                cfg;
     fm_geom_t                   geom;
     fm_sample_t sample;
-    fm_pair_t                   ahead;       // filter and timing modes: pair of the next symbol
-    fm_pair_t                   ahead2;      // timing mode: the pair after that
-    fm_sample_t                 ant1_sample; // second antenna, as the three above
+    fm_pair_t                   ahead;        // filter and timing modes: pair of the next symbol
+    fm_pair_t                   ahead2;       // timing mode: the pair after that
+    fm_sample_t                 ant1_sample;  // second antenna, as the three above
     fm_pair_t                   ant1_ahead;
     fm_pair_t                   ant1_ahead2;
-    logic [LabelW-1:0]          known;       // TRAIN symbol or TAIL label
-    logic [LabelW-1:0]          x_base;      // first branch label of the cycle
-    fm_code_row_t [GMaxAll-1:0] code_row;    // code row of each column's source
+    logic [LabelW-1:0]          known;        // TRAIN symbol or TAIL label
+    logic [LabelW-1:0]          x_base;       // first branch label of the cycle
+    fm_code_row_t [GMaxAll-1:0] code_row;     // code row of each column's source
     fm_init_t                   init;
-    fm_src_t [GMaxAll-1:0]      src;         // indexed by column
+    fm_src_t [GMaxAll-1:0]      src;          // indexed by column
   } fm_issue_t;
 
   // Source tails from the survivor memory, per column
