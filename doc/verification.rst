@@ -1841,7 +1841,7 @@ configuration is the small build's, with the pool shortened as stated. The table
 the changes of version 1.1.1 to ``fm_ingress`` and ``fm_sched``, so the rows of their tasks give
 runs of one task at a time on the changed RTL, where the row says so, and otherwise the
 earlier run. Every task of the table passed again in the ``.ci/run`` at commit ``3a46ba5``
-(1,009 s of task time in all).
+(1,009 s of task time in all) and at ``6eaddb2``.
 
 .. list-table::
    :header-rows: 1

@@ -185,7 +185,7 @@ filter against bypass, the LLR calibration and the open-loop phase detector curv
 bursts of every statistical workload are replayed on the RTL bit for bit (`top_stats_*` in
 `make test`).
 
-The last `.ci/run`, in a fresh clone at commit `3a46ba5` on 8 cores with an empty HOME and `CI=true`, passed in 16 minutes: lint 12 s, elab 2 min, test 7 min with 256 passed, coverage 9 s (99.4% of lines and 98.4% of branches in the large build, 99.0% and 98.3% in the small build), formal 2 min with 23 tasks, mutants 4 min (58 killed, 6 proved equivalent, 1 waived), 5,452 CPU seconds, so about 45 minutes on two cores. Later commits change documents and the alignment of comments in `fm_pkg` only. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
+The last `.ci/run`, in a fresh clone at commit `6eaddb2` on 8 cores with an empty HOME and `CI=true`, passed in 15 minutes: lint 11 s, elab 2 min, test 6 min with 256 passed, coverage 9 s (99.4% of lines and 98.4% of branches in the large build, 99.0% and 98.3% in the small build), formal 2 min with 23 tasks, mutants 4 min (58 killed, 6 proved equivalent, 1 waived), 5,478 CPU seconds, so about 45 minutes on two cores. The one later commit changes documents only. CI runs `.ci/run`, which installs `ccache` and the Python packages it needs, runs the six
 targets marked above in the order lint, elab, test, coverage, formal, mutants, and prints
 the time of each. Every target runs even when an earlier one fails, and any failure
 fails CI. Verilator builds compile through `ccache`, so tests and mutants that share
