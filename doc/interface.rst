@@ -1585,8 +1585,9 @@ The small build has no RLS pool and checks no RLS range, so a record there that 
 RLS is refused with reason 10, and its RLS base never sets reason 14. Both ranges are
 checked at commit and at enable in the same way, each against the ranges of its own pool. For example, a 64-state QPSK RLS context
 has G = 4, so it owns 16 rows of each pool, and at most 16 such contexts fit the RLS
-pool. A disabled context keeps its rows until its last survivor write
-and its last traceback block have finished.
+pool. A disabled context keeps its rows until its last survivor write has finished and
+the walk of its last traceback block has ended, and it may keep them until that block's
+last data beat has been sent.
 
 A context in filter mode 1 also owns block ``FF.base`` of the filter pool, which holds 16
 filter slots per bank. The pool has 16 blocks in the large build and 8 in the small
